@@ -1,0 +1,1197 @@
+Pipestone-DSP interface specification
+=====================================
+
+Pipestone-DSP is a five-slot VLIW vector DSP core. It runs on one clock,
+``clk_i``, with one synchronous active-low reset, ``rst_ni``. The host reaches
+it through a 32-bit AXI4-Lite slave, data moves over a 128-bit AXI4 master, and
+one level interrupt, ``irq_o``, reports events. This document fixes everything
+that is visible at those ports and in the instruction set. The shared
+definitions package (``pds_pkg``) carries the same encodings as constants, and
+where the two differ this document is right.
+
+Release 1 contains fetch, decode, the scalar slots, the vector register file,
+the FMA and ALU slots, the address generators, the load-store slot with its
+vector memory and the DMA. The JACC and CSR opcodes are reserved and fault as
+illegal. Shadow configuration pages, the bank swap and preemption belong to a
+later release and are marked as such.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock, 333 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - synchronous reset, active low, already synchronized by the SoC
+   * - ``s_axil_aw{valid,ready,addr,prot}``
+     - slave
+     - addr 20, prot 3
+     - host write address
+   * - ``s_axil_w{valid,ready,data,strb}``
+     - slave
+     - data 32, strb 4
+     - host write data
+   * - ``s_axil_b{valid,ready,resp}``
+     - slave
+     - resp 2
+     - host write response
+   * - ``s_axil_ar{valid,ready,addr,prot}``
+     - slave
+     - addr 20, prot 3
+     - host read address
+   * - ``s_axil_r{valid,ready,data,resp}``
+     - slave
+     - data 32, resp 2
+     - host read data
+   * - ``m_axi_aw{valid,ready,id,addr,len,size,burst,cache,prot}``
+     - master
+     - id 4, addr 32, len 8, size 3, burst 2, cache 4, prot 3
+     - DMA write address
+   * - ``m_axi_w{valid,ready,data,strb,last}``
+     - master
+     - data 128, strb 16
+     - DMA write data
+   * - ``m_axi_b{valid,ready,id,resp}``
+     - master
+     - id 4, resp 2
+     - DMA write response
+   * - ``m_axi_ar{valid,ready,id,addr,len,size,burst,cache,prot}``
+     - master
+     - as AW
+     - DMA read address
+   * - ``m_axi_r{valid,ready,id,data,resp,last}``
+     - master
+     - id 4, data 128, resp 2
+     - DMA read data
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+The master always drives ``size`` = 4 (16 bytes), ``burst`` = INCR,
+``cache`` = 0b0011 and ``prot`` = 0. The slave ignores ``prot``.
+
+Reset
+-----
+
+While ``rst_ni`` is low every ready output of the slave and every valid output
+of the master is low, so no port accepts or starts a transfer. Reset returns
+every register, queue and state machine to idle: both kernel slots idle, no
+DMA descriptor queued or running, interrupt status and enables cleared,
+rounding mode ties-to-even, FP flags clear, loop state inactive. The program
+banks and the vector memory keep their contents. Scalar, vector and predicate
+register contents are undefined after reset (p0 and r0 still read as all ones
+and zero), and a test must write a register before reading it.
+
+The core has one clock and one reset, so a reset of one domain alone is a
+reset of the whole block. The AXI master forgets every outstanding
+transaction at reset. Because responses to those transactions may still be in
+the interconnect, ``rst_ni`` may be asserted alone only while the DMA is idle
+(``DMA_STATUS.IDLE``, after ``DMA_CTRL.QUIESCE``). A reset during DMA traffic
+must also reset the attached AXI path. The first transfer accepted after reset
+ends is handled normally, including one presented in the first cycle.
+
+Host address map
+----------------
+
+All host accesses are 32-bit words. ``wstrb`` is honoured in the vector-memory
+window and in the program banks. Register writes with a partial strobe update
+only the enabled bytes. An unmapped address gives SLVERR and has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - range
+     - window
+   * - 0x00000 to 0x000FF
+     - control and status registers
+   * - 0x00100 to 0x001FF
+     - DMA channel registers, 0x40 bytes a channel
+   * - 0x00200 to 0x002FF
+     - DMA common registers
+   * - 0x01000 to 0x01FFF
+     - debug window (while halted)
+   * - 0x08000 to 0x0FFFF
+     - shadow configuration pages (later release, SLVERR in release 1)
+   * - 0x10000 to 0x17FFF
+     - program bank 0 (32 KiB)
+   * - 0x18000 to 0x1FFFF
+     - program bank 1 (32 KiB)
+   * - 0x40000 to 0x7FFFF
+     - vector memory (256 KiB)
+
+The slave takes one transaction at a time. When a read and a write address
+arrive in the same cycle the write is served first. A write's response is
+sent only after its effect is complete, so a later access always sees it.
+
+Control and status registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields and side effects
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x50445350
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - release 1.0
+   * - 0x008
+     - ``START``
+     - WO
+     - 0
+     - bit 0 slot. Starts that slot at its entry PC. Refused (SLVERR,
+       ``ERR_STATUS.START_BUSY``) unless the core is idle.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 running, bit 1 halted, bit 2 active slot, bit 3 faulted,
+       bits 31:16 PC of the next bundle (word address)
+   * - 0x010
+     - ``ENTRY0``
+     - RW
+     - 0
+     - bits 12:0 entry word address of slot 0
+   * - 0x014
+     - ``ENTRY1``
+     - RW
+     - 0
+     - bits 12:0 entry word address of slot 1
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - bit 0 done, bit 1 fault, bit 2 halted (breakpoint, step or halt
+       request), bit 3 host write refused, bit 4 DMA descriptor done, bit 5
+       DMA error, bit 6 DMA descriptor refused
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x028
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - bit 0 write to running bank refused, bit 1 start refused while busy,
+       bit 2 unmapped access, bits 11:8 fault cause of the last fault
+   * - 0x02C
+     - ``FAULT_PC``
+     - RO
+     - 0
+     - bits 12:0 address of the bundle that faulted
+   * - 0x030
+     - ``REFUSED_ADDR``
+     - RO
+     - 0
+     - byte address of the last refused host write
+   * - 0x040
+     - ``DBG_CTRL``
+     - WO
+     - 0
+     - bit 0 halt request (held until a resume, step or abort), bit 1 resume, bit 2
+       single step, bit 3 abort. Resume, step and abort are pulses and are
+       ignored unless halted.
+   * - 0x050 to 0x05C
+     - ``BP0`` to ``BP3``
+     - RW
+     - 0
+     - bit 31 enable, bits 12:0 bundle address
+
+The core is idle when no kernel is running or halted. A fault leaves the core
+halted with ``STATUS.faulted`` set. It returns to idle when the host writes
+``DBG_CTRL`` bit 3 (abort), which is accepted only while halted.
+
+The fault cause codes are those of the illegal-bundle table below.
+
+Program banks
+~~~~~~~~~~~~~
+
+Each bank is 32 KiB, 8192 words. Word ``w`` of a bank is at host offset
+``4*w`` from the bank's base and is instruction word ``w`` for the kernel. A
+host write to the bank of a running or halted kernel is refused: it has no
+effect, sets ``ERR_STATUS`` bit 0 and ``IRQ_STATUS`` bit 3, latches
+``REFUSED_ADDR`` and answers SLVERR. A host read of that bank also answers
+SLVERR (no status bit). A write to the other bank reads the 256-bit line,
+merges the word and writes it back before the response. A ``START`` and a
+program write cannot overlap, because the slave serves one at a time.
+
+Vector-memory window
+~~~~~~~~~~~~~~~~~~~~
+
+Host offset ``0x40000 + a`` reaches vector-memory byte address ``a``
+(bits 17:2 used). Accesses go through the memory arbiter at the lowest
+priority, beside the DMA, and are served at any time. The order between a
+host access and kernel or DMA accesses to the same bytes is free.
+
+Debug window
+~~~~~~~~~~~~
+
+While halted, the host reads ``0x01000 + 4*i`` for scalar register ``i``,
+``0x01080 + 4*i`` for predicate register ``i``, ``0x010C0`` upwards for the
+loop state (per level: start, last, count, active, four words each) and
+``0x01800 + 64*v + 4*w`` for word ``w`` of vector register ``v``. Reads while
+not halted answer SLVERR.
+
+DMA registers
+~~~~~~~~~~~~~
+
+Channel ``c`` has its registers at ``0x100 + 0x40*c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - meaning
+   * - 0x00
+     - ``AXI_ADDR``
+     - RW
+     - AXI byte address, multiple of 16
+   * - 0x04
+     - ``VM_ADDR``
+     - RW
+     - vector-memory byte address, multiple of 16
+   * - 0x08
+     - ``ROW_LEN``
+     - RW
+     - bytes per row, multiple of 16, 16 to 65520
+   * - 0x0C
+     - ``ROWS``
+     - RW
+     - number of rows, 1 to 65535
+   * - 0x10
+     - ``AXI_PITCH``
+     - RW
+     - bytes between row starts on AXI, multiple of 16
+   * - 0x14
+     - ``VM_PITCH``
+     - RW
+     - bytes between row starts in vector memory, multiple of 16
+   * - 0x18
+     - ``FLAGS``
+     - RW
+     - bit 0 direction (1 = vector memory to AXI), bit 1 fence
+   * - 0x1C
+     - ``PUSH``
+     - WO
+     - any write pushes the staged descriptor (the six registers above)
+   * - 0x20
+     - ``STATUS``
+     - RO/W1C
+     - bits 1:0 queued descriptors (0 to 2), bit 2 running, bit 3 error
+       (W1C, clears the stopped state), bits 6:4 result of the last push,
+       bits 15:8 descriptors finished (wrapping count)
+   * - 0x24
+     - ``ERR_ADDR``
+     - RO
+     - AXI address of the burst that got the error response
+
+Common DMA registers at 0x200: ``DMA_CTRL`` (bit 0 QUIESCE: no channel starts
+a new burst, outstanding ones complete) and ``DMA_STATUS`` (bit 0 IDLE: no AXI
+transaction outstanding and no burst being started).
+
+A host push whose descriptor is refused answers SLVERR, as well as setting the
+result code and ``IRQ_STATUS`` bit 6.
+
+Interrupts
+----------
+
+``irq_o`` is ``|(IRQ_STATUS & IRQ_ENABLE)``, a level. Each status bit is set by
+its event and cleared by writing one. An event in the same cycle as the clear
+wins, so no event is lost.
+
+Instruction set
+---------------
+
+Bundles
+~~~~~~~
+
+A bundle is one to five 32-bit syllables, at most one per slot, in ascending
+slot order: S0, S1, LS, FMA, ALU. A syllable may be followed by one 32-bit
+extension word, and a bundle holds at most two, so the longest bundle is
+seven words. The syllable with the end bit set is the last of its bundle.
+Absent slots do nothing. Bundles start at any word address and may straddle
+256-bit lines. PCs are word addresses inside the running kernel's bank.
+
+.. list-table:: Syllable
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31
+     - end of bundle
+   * - 30
+     - an extension word follows this syllable
+   * - 29:27
+     - slot (0 S0, 1 S1, 2 LS, 3 FMA, 4 ALU; 5 to 7 illegal)
+   * - 26:21
+     - opcode of that slot
+   * - 20:0
+     - arguments
+
+Scalar arguments (S0, S1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - form
+     - 20:17
+     - 16:12
+     - 11:7
+     - 6:0
+   * - R
+     - guard
+     - rd
+     - rs1
+     - rs2 in 6:2, aux in 1:0
+   * - I
+     - guard
+     - rd
+     - rs1
+     - imm7 (signed)
+   * - B
+     - guard
+     - rs1
+     - rs2
+     - off7 (signed words)
+   * - J
+     - guard
+     - rd
+     - off12 in 11:0 (signed words)
+     -
+   * - LOOP
+     - guard
+     - level in 16:15
+     - rs1 (``loop``) or count5 (``loopi``) in 14:10
+     - last in 9:0 (words after the loop op)
+   * - CFG
+     - guard
+     - group
+     - rs1
+     - field in 6:2
+
+The guard is ``{neg, preg[2:0]}``. The syllable takes effect when bit 0 of
+predicate register ``preg`` differs from ``neg``. Guard 0 (p0, not negated)
+is always true. A false guard suppresses every effect of the syllable,
+including branches, loop set-up, ``done``, configuration writes and
+``dma.go`` (whose result register is then not written).
+
+With an extension word, the word replaces the immediate, offset or count field:
+``imm``, ``off`` and ``count`` become the full 32-bit word.
+
+Vector arguments (LS, FMA, ALU): ``pred`` 20:18, ``vd`` 17:13, ``va`` 12:8,
+``vb`` 7:3, ``sub`` 2:0. LS memory ops use ``vd`` 17:13 (data or destination),
+``rs`` 12:8 (base), and ``imm8`` 7:0 (signed), or ``rt`` 7:3 as given below.
+Every vector syllable is predicated. Lane ``i`` of a 16-bit op is written
+only where bit ``i`` of ``pred`` is set. For 32-bit elements, element ``j``
+is written where bit ``j`` is set (bits 0 to 15). ``p0`` reads all ones.
+Scalar results of vector slots (scalar loads, ``vext``, ``ptos``) are written
+only where bit 0 of ``pred`` is set.
+
+Elements
+~~~~~~~~
+
+A vector register holds 32 16-bit lanes or 16 32-bit elements, lane ``i`` in
+bits ``16i+15:16i``, element ``j`` in bits ``32j+31:32j``. Memory is
+little-endian. fp16 is IEEE binary16 and fp32 is binary32.
+
+Latency rules
+~~~~~~~~~~~~~
+
+Latencies are counted in issued bundles. An op issued in bundle ``n`` with
+latency ``L`` makes its result visible to bundles ``n+L`` and later. Hardware
+checks none of the three rules below; the reference model flags a program
+that breaks one, and such a program has undefined results.
+
+1. No bundle from ``n+1`` to ``n+L-1`` reads the destination of the op.
+2. No later op writes the same destination so that it would land at or
+   before ``n+L`` (write-after-write must land in program order).
+3. Two ops of one slot whose ``issue bundle + latency`` is equal must not
+   both write the same class of register (vector, scalar or predicate) of
+   that slot's write port. S0 and S1 each have one scalar write port; LS has
+   one vector and one scalar port; FMA one vector port; ALU one vector, one
+   scalar and one predicate port.
+
+Stalls add cycles but no bundles, so they never change which value a bundle
+reads. Decode holds a bundle for a cycle when a write port it needs is
+already reserved in the landing cycle because of an earlier stall; this is
+never a fault.
+
+.. list-table:: Latencies
+   :header-rows: 1
+
+   * - class
+     - bundles
+   * - scalar ALU, ``jal`` link, ``rdcfg``, ``dma.wait`` result
+     - 1
+   * - scalar multiply
+     - 3
+   * - scalar and vector loads (fixed path)
+     - 4
+   * - ``dma.go`` result
+     - 4
+   * - VFMA, every op
+     - 6
+   * - VALU class A: logic, integer add, sub, shifts, moves, broadcast,
+       predicate ops
+     - 2
+   * - VALU class B: compares, min, max, abs, neg, shuffles, extract
+     - 3
+   * - VALU class C: conversions, integer segmented ops
+     - 4
+   * - VALU segmented fp16 ops
+     - 8
+   * - VALU segmented fp32 ops
+     - 12
+   * - gathers and strided loads
+     - interlocked (see below)
+
+Memory effects of stores, configuration writes and loop set-up are seen by
+every later bundle.
+
+Interlocks and holds
+~~~~~~~~~~~~~~~~~~~~
+
+Only three things interlock in the full design, and release 1 has the first.
+
+- Gathers and strided or circular loads. Their destination is written when
+  the scheduler finishes. A bundle that reads or writes the destination of an
+  unfinished gather waits. A bundle with a fifth scheduler op while four are
+  in flight waits.
+- CSR queues (later release).
+- Accumulator readout of JACC (later release).
+
+Decode also holds issue, with no effect on results, for: ``dma.wait`` until
+the channel has no queued or running descriptor, ``vsync`` until the
+scheduler is empty, an aged memory client's request for one hole, a stream
+whose per-lane offsets are still being computed after a configuration write,
+a write-port collision after a stall, and halt requests. No op that has
+issued is ever frozen.
+
+Illegal bundles
+~~~~~~~~~~~~~~~
+
+An illegal bundle is found before issue. It is not issued, the core halts
+with ``STATUS.faulted``, ``ERR_STATUS`` holds the cause, ``FAULT_PC`` its
+address, and ``IRQ_STATUS`` bit 1 is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - code
+   * - slot out of ascending order, or a slot twice
+     - 1
+   * - slot field 5 to 7
+     - 2
+   * - undefined opcode for its slot
+     - 3
+   * - reserved JACC or CSR opcode
+     - 4
+   * - branch, jump, loop, cfg, rdcfg, DMA op or done in S1
+     - 5
+   * - more than five vector register reads
+     - 6
+   * - two slots write one register
+     - 7
+   * - more than two extension words
+     - 8
+   * - no end bit within seven words
+     - 9
+
+Vector register reads are counted per syllable as listed with each op (a
+predicate or scalar operand does not count). "Two slots write one register"
+compares the destinations of different slots in one bundle in the same
+register class, whatever their latencies; r0 and p0 are exempt.
+
+S0 and S1 ops
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - code
+     - form
+     - semantics
+   * - ``nop``
+     - 0x00
+     - R
+     -
+   * - ``add sub and or xor``
+     - 0x01 to 0x05
+     - R
+     - rd = rs1 op rs2
+   * - ``sll srl sra``
+     - 0x06 to 0x08
+     - R
+     - shift rs1 by rs2[4:0]
+   * - ``slt sltu seq sne``
+     - 0x09 to 0x0C
+     - R
+     - rd = 1 if true, else 0
+   * - ``sel``
+     - 0x0D
+     - R
+     - rd = bit 0 of p(aux) ? rs1 : rs2 (aux selects p0 to p3)
+   * - ``min max``
+     - 0x0E, 0x0F
+     - R
+     - signed
+   * - ``addi andi ori xori``
+     - 0x11, 0x13 to 0x15
+     - I
+     - rd = rs1 op imm
+   * - ``slli srli srai``
+     - 0x16 to 0x18
+     - I
+     - shift by imm[4:0]
+   * - ``slti sltiu``
+     - 0x19, 0x1A
+     - I
+     - set if less than imm
+   * - ``lui``
+     - 0x1B
+     - I
+     - rd = imm (with an extension word, any 32-bit constant)
+   * - ``mul mulh mulhu mulhsu``
+     - 0x20 to 0x23
+     - R
+     - low word, high word signed, unsigned, signed by unsigned; latency 3
+   * - ``beq bne blt bge bltu bgeu``
+     - 0x28 to 0x2D
+     - B
+     - if true, branch to bundle pc + off (S0 only)
+   * - ``jal``
+     - 0x2E
+     - J
+     - rd = address of the next bundle, branch to pc + off (S0 only)
+   * - ``jr``
+     - 0x2F
+     - R
+     - branch to rs1[12:0] (S0 only)
+   * - ``loop``
+     - 0x30
+     - LOOP
+     - set up level with count rs1 (S0 only)
+   * - ``loopi``
+     - 0x31
+     - LOOP
+     - set up level with count immediate (S0 only)
+   * - ``cfg``
+     - 0x34
+     - CFG
+     - write rs1 to configuration field (S0 only)
+   * - ``cfgi``
+     - 0x35
+     - CFG
+     - write the extension word to the field (S0 only, extension required)
+   * - ``rdcfg``
+     - 0x36
+     - CFG
+     - read a configuration field into rd; rd is in 11:7 (S0 only)
+   * - ``dma.go``
+     - 0x38
+     - R
+     - push the kernel's staged descriptor to channel aux; rd = result
+       code (S0 only, latency 4)
+   * - ``dma.wait``
+     - 0x39
+     - R
+     - hold until channel aux has nothing queued or running; rd = 0, or 1 if
+       the channel is stopped on an error (S0 only)
+   * - ``done``
+     - 0x3C
+     - R
+     - end the kernel (S0 only)
+   * - reserved
+     - 0x3D to 0x3F
+     -
+     - CSR and JACC control, illegal in this release
+
+Other codes are undefined (cause 3). Immediates are sign-extended. There are
+no delay slots. Decode issues nothing in the cycle after a bundle holding a
+branch, jump, loop set-up or ``done``, so a branch not taken and a loop set-up
+cost one cycle and a taken branch costs four. Every slot of a bundle
+holding a taken branch executes. Branch offsets are in words from the
+branching bundle's first word.
+
+Zero-overhead loops
+~~~~~~~~~~~~~~~~~~~
+
+There are three loop levels. ``loop``/``loopi`` at address ``a`` sets level
+``k`` active with ``start`` = the next bundle's address, ``last`` =
+``a + last`` (the first word of the body's last bundle) and ``count``. A count
+of zero makes the loop inactive and continues after the bundle at ``last``.
+When a bundle whose address equals ``last`` of an active level issues, the
+levels are checked from 0 to 2. The first active level whose ``last`` matches
+and whose count is above one decrements its count and the next bundle is its
+``start``. Every matching level checked before it has count one and becomes
+inactive. If no level loops, the matching levels become inactive and
+execution falls through. A taken branch in the last bundle of a body wins over
+the loop end, and the loop level keeps its state. A branch out of a loop body
+leaves the level active. Setting up a level that is active replaces it. A loop
+end costs no cycle. Loop state is architectural at the issue boundary.
+
+Configuration
+~~~~~~~~~~~~~
+
+Kernel ``cfg`` ops write the active configuration in program order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - field
+     - meaning
+   * - 0 FP
+     - 0
+     - rounding mode: 0 ties to even, 1 toward zero, 2 toward minus
+       infinity, 3 toward plus infinity, 4 ties away (5 to 7 act as 0)
+   * - 0 FP
+     - 1
+     - FP status flags: bit 0 inexact, 1 underflow, 2 overflow, 3 invalid.
+       A write replaces them.
+   * - 1 to 4 stream 0 to 3
+     - 0
+     - mode: 0 affine, 1 circular. Writing any field restarts the stream.
+   * -
+     - 1
+     - base byte address
+   * -
+     - 2, 4, 6
+     - count of dimension 0, 1, 2 (0 is taken as 1)
+   * -
+     - 3, 5, 7
+     - byte stride of dimension 0, 1, 2 (signed)
+   * -
+     - 8
+     - circular length B in 16-bit elements (1 to 65535)
+   * -
+     - 9
+     - circular step L in 16-bit elements
+   * -
+     - 10
+     - circular pointer in elements
+   * -
+     - 11
+     - read only: the byte address the next use returns
+   * - 5 DMA staging
+     - 0 to 6
+     - the kernel's staged descriptor: AXI address, vector-memory address,
+       row length, rows, AXI pitch, vector-memory pitch, flags, with the
+       host register meanings
+   * - 6 kernel
+     - 0
+     - read only: active slot
+
+Streams
+~~~~~~~
+
+An affine stream returns the address ``base + i0*s0 + i1*s1 + i2*s2`` and then
+steps ``i0``. When ``i0`` reaches ``count0`` it returns to 0 and ``i1`` steps,
+and so on. After the last element the stream wraps to its first address.
+
+A circular stream keeps a pointer ``p`` in a buffer of ``B`` elements at
+``base``. A use returns ``base + 2p`` and then sets ``p = p + L`` wrapped by
+one compare and subtract. The step is first reduced below ``B`` at
+configuration time (``L mod B``, computed by repeated subtraction), so any
+``L`` is allowed, including one that does not divide ``B`` or exceeds it. A
+per-lane use (``vldc``) gives lane ``i`` the element at
+``(p + i*L) mod B``, from offsets computed serially after each configuration
+write, during which the stream is busy and decode holds its users.
+
+LS ops
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - code
+     - VRF reads
+     - semantics
+   * - ``vld vd, imm(rs)``
+     - 0x01
+     - 0
+     - 64 bytes at rs + 2*imm8 (or + extension word in bytes); any 2-byte
+       alignment; latency 4
+   * - ``vst vd, imm(rs)``
+     - 0x02
+     - 1
+     - store the enabled lanes of vd
+   * - ``vld.s vd, stream``
+     - 0x03
+     - 0
+     - unit stride at the stream's address (stream in 12:11); latency 4
+   * - ``vst.s vd, stream``
+     - 0x04
+     - 1
+     - unit-stride store at the stream's address
+   * - ``vlds vd, rs, rt``
+     - 0x05
+     - 0
+     - lane i at rs + i*rt (rt in 7:3, bytes); scheduler, interlocked
+   * - ``vsts vd, rs, rt``
+     - 0x06
+     - 1
+     - strided store, scheduler
+   * - ``vgather vd, rs, vb``
+     - 0x07
+     - 1
+     - lane i at rs + 2*vb[i] (unsigned); scheduler, interlocked
+   * - ``vscatter vd, rs, vb``
+     - 0x08
+     - 2
+     - indexed store; with equal indices the higher lane wins
+   * - ``vldc vd, stream``
+     - 0x09
+     - 0
+     - circular per-lane gather from the stream, then steps the pointer
+   * - ``vsync``
+     - 0x0A
+     - 0
+     - hold until the scheduler is empty
+   * - ``lb lbu lh lhu lw rd, imm(rs)``
+     - 0x10 to 0x14
+     - 0
+     - scalar load at rs + imm8 bytes; latency 4
+   * - ``sb sh sw rt, imm(rs)``
+     - 0x18 to 0x1A
+     - 0
+     - scalar store of rt (in 17:13)
+   * - reserved
+     - 0x30 to 0x33
+     -
+     - ``vgather.csr``, ``vscatter.csr``; illegal in this release
+
+Addresses wrap modulo 256 KiB. An element access ignores the address bits
+below its size. The core has no memory faults. A byte store (``sb``) is the
+one read-merge-write in the core, because the memory columns are 16 bits wide
+with no write mask. Decode issues nothing in the cycle after a bundle holding
+``sb``.
+
+FMA ops
+~~~~~~~
+
+All FMA ops have latency 6 and read the VRF as listed: two-operand ops read
+va and vb, the fused forms also read vd.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - code (fp16 / fp32)
+     - semantics
+   * - ``fma``
+     - 0x01 / 0x09
+     - vd = va*vb + vd, one rounding
+   * - ``fms``
+     - 0x02 / 0x0A
+     - vd = va*vb - vd
+   * - ``fnma``
+     - 0x03 / 0x0B
+     - vd = -(va*vb) + vd
+   * - ``fnms``
+     - 0x04 / 0x0C
+     - vd = -(va*vb) - vd
+   * - ``fmul``
+     - 0x05 / 0x0D
+     - vd = va*vb
+   * - ``fadd``
+     - 0x06 / 0x0E
+     - vd = va + vb
+   * - ``fsub``
+     - 0x07 / 0x0F
+     - vd = va - vb
+   * - ``fwiden``
+     - 0x10
+     - vd (fp32) = fp16 lanes 0 to 15 (sub[0] = 0) or 16 to 31 of va, exact
+   * - ``imul``
+     - 0x18
+     - acc[sub0] = va*vb, int16 lanes into 40-bit accumulators
+   * - ``imac``
+     - 0x19
+     - acc[sub0] += va*vb
+   * - ``imsu``
+     - 0x1A
+     - acc[sub0] -= va*vb
+   * - ``fir``
+     - 0x1B
+     - acc[sub0] += (va + vb) * rs[15:0], rs in 17:13, 17-bit pre-add
+   * - ``firseed``
+     - 0x1C
+     - acc[sub0] = va * rs[15:0]
+   * - ``accrd16``
+     - 0x1D
+     - vd lane i = sat16(round(acc[sub0][i] >> vb)), vb field is the shift 0 to 31
+   * - ``accrd32``
+     - 0x1E
+     - vd element j = sat32(round(acc[sub0][j + 16*sub1] >> vb))
+   * - ``accclr``
+     - 0x1F
+     - acc[sub0] = 0 in enabled lanes
+
+Accumulator lanes are written only in enabled lanes. Readout rounds half up
+(adds ``2^(shift-1)`` before the arithmetic shift when shift > 0) and
+saturates. Accumulators wrap modulo ``2^40``. The FMA slot reads VRF ports:
+``fma``-family 3, two-operand ops 2, ``fwiden`` 1, ``imul``/``imac``/``imsu``/
+``fir`` 2, ``firseed`` 1, readout and clear 0.
+
+Floating-point rules (FMA and ALU)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The rounding mode is the active one in program order at the op's bundle.
+- Subnormal inputs and outputs are kept, never flushed.
+- Tininess is detected after rounding. Underflow is raised when the result is
+  tiny and inexact.
+- A NaN result is the canonical quiet NaN (0x7E00, 0x7FC00000), with the sign
+  positive. Invalid is raised for a signalling NaN input, ``inf * 0`` and
+  ``inf - inf`` in fused and plain forms, and ``0 * inf + qNaN`` also raises
+  invalid.
+- An exact zero sum has sign positive except toward minus infinity, where it
+  is negative; ``x + x`` keeps the sign of ``x``.
+- Flags of enabled lanes only are ORed into the FP status at the op's write
+  point.
+
+ALU ops
+~~~~~~~
+
+``sub[0]`` selects 32-bit elements (1) or 16-bit lanes (0) where it applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - code
+     - reads
+     - class
+     - semantics
+   * - ``vand vor vxor vandn``
+     - 0x01 to 0x04
+     - 2
+     - A
+     - bitwise, vandn = va & ~vb
+   * - ``vadd vsub``
+     - 0x05, 0x06
+     - 2
+     - A
+     - integer, wrapping
+   * - ``vsll vsrl vsra``
+     - 0x07 to 0x09
+     - 1
+     - A
+     - shift every lane by scalar register vb-field (amount mod lane width)
+   * - ``vslli vsrli vsrai``
+     - 0x0A to 0x0C
+     - 1
+     - A
+     - shift by the vb field (mod lane width)
+   * - ``vmov``
+     - 0x0D
+     - 1
+     - A
+     - vd = va
+   * - ``vbcast``
+     - 0x0E
+     - 0
+     - A
+     - every lane or element = scalar register in the va field
+   * - ``vext``
+     - 0x0F
+     - 1
+     - B
+     - scalar rd (vd field) = lane or element vb-field of va, zero-extended
+   * - ``pand por pxor pandn``
+     - 0x10 to 0x13
+     - 0
+     - A
+     - pd = pa op pb; pd in 17:15, pa in 12:10, pb in 7:5; pred masks lanes
+   * - ``pfroms``
+     - 0x14
+     - 0
+     - A
+     - pd = scalar register in the va field
+   * - ``ptos``
+     - 0x15
+     - 0
+     - A
+     - scalar rd = pa (in 12:10)
+   * - ``vfcmp.h vfcmp.s``
+     - 0x18, 0x19
+     - 2
+     - B
+     - pd = va cond vb, cond in sub: 0 eq, 1 ne, 2 lt, 3 le, 4 unordered
+   * - ``vicmp.h vicmp.s``
+     - 0x1A, 0x1B
+     - 2
+     - B
+     - signed integer compare, same conditions (4 is undefined)
+   * - ``vfmin vfmax``
+     - 0x1C, 0x1D
+     - 2
+     - B
+     - IEEE 754-2019 minimumNumber and maximumNumber, -0 < +0
+   * - ``vimin vimax``
+     - 0x1E, 0x1F
+     - 2
+     - B
+     - signed
+   * - ``vfabs vfneg``
+     - 0x20, 0x21
+     - 1
+     - B
+     - sign bit cleared or flipped, no flags, NaNs unchanged
+   * - ``vcvt``
+     - 0x22
+     - 1
+     - C
+     - conversion selected by sub, below
+   * - ``vperm``
+     - 0x28
+     - 2
+     - B
+     - vd[i] = va[vb[i] mod 32], 16-bit lanes
+   * - ``vblane``
+     - 0x29
+     - 1
+     - B
+     - vd[i] = va[imm], imm in the vb field
+   * - ``vrot``
+     - 0x2A
+     - 1
+     - B
+     - vd[i] = va[(i + imm) mod 32]
+   * - ``vslide``
+     - 0x2B
+     - 2
+     - B
+     - vd[i] = va[i + imm] if i + imm < 32, else old vd[i + imm - 32]; imm
+       in the vb field
+   * - ``vziplo vziphi``
+     - 0x2C, 0x2D
+     - 2
+     - B
+     - vd[2i] = va[i + h], vd[2i+1] = vb[i + h], h = 0 or 16
+   * - ``vunzipe vunzipo``
+     - 0x2E, 0x2F
+     - 2
+     - B
+     - vd = even (or odd) lanes of va, then of vb
+   * - ``vsegsum vsegmin vsegmax``
+     - 0x30 to 0x32
+     - 1
+     - C, fp16 8, fp32 12
+     - segmented reduction of va, segment ends in p(vb[2:0]); type in sub[1:0]
+   * - ``vsegclr``
+     - 0x33
+     - 0
+     - A
+     - empty the carry register
+   * - reserved
+     - 0x38 to 0x3F
+     -
+     -
+     - JACC and CSR value ops; illegal in this release
+
+Ops that write a predicate take ``pd`` from bits 17:15. A 32-bit compare
+writes predicate bits 0 to 15 (element ``j`` to bit ``j``, where enabled) and
+leaves bits 16 to 31 unchanged. Ops that write a
+scalar register take ``rd`` from the vd field.
+
+Conversions (``sub``): 0 fp16 lanes 0..15 to fp32, 1 fp16 lanes 16..31 to
+fp32, 2 fp32 to fp16 into lanes 0..15 (lanes 16..31 not written), 3 fp16 to
+int16, 4 int16 to fp16, 5 fp32 to int32, 6 int32 to fp32. Float to integer
+rounds in the active mode and saturates; NaN gives the largest positive value;
+out of range and NaN raise invalid, not inexact. A fp16-to-fp32 conversion is
+exact (a signalling NaN raises invalid).
+
+Segmented reductions. Bit ``i`` of the segment predicate set marks lane ``i``
+as the last lane of a segment. The ALU keeps a carry register holding the
+running value of a segment left open by the previous segmented op (or
+nothing). The result at each segment-end lane is the reduction of the
+segment's lanes, combined with the carry for the first segment of the vector.
+Only segment-end lanes (and enabled by ``pred``) are written. The carry is
+then the running value of the lanes after the last end (combined with the old
+carry when the vector has no end lane), or empty when lane 31 (element 15) is
+an end. Disabled lanes take no part. The fp order is fixed: an inclusive scan
+with distances 1, 2, 4, 8, 16 (8 for fp32), where a lane combines with the
+lane at distance ``d`` below only when no segment end lies in between, each
+step rounded; then the carry is combined into the first segment's lanes as
+``carry + x``. The carry register follows the latency rule of the op that
+wrote it. Mixing element types between segmented ops while the carry is not
+empty gives undefined results.
+
+Vector memory
+-------------
+
+The vector memory is 256 KiB in 16 banks of 2048 x 64 bits. The bank of a
+byte address is bits 6:3 and the row bits 17:7. Each bank is four 16-bit
+columns, so every 16-bit element is written without read-modify-write. The
+context areas of slots 0 and 1 are the 8 KiB at 0x3C000 and 0x3E000; DMA
+descriptors may not touch them.
+
+Ordering rules:
+
+- Fixed-path accesses (``vld``, ``vst``, ``vld.s``, ``vst.s``, scalar loads
+  and stores) happen in program order.
+- A scheduler op (strided, indexed, circular) sees every fixed-path store of
+  earlier bundles. A fixed-path access of a later bundle may pass it. A program
+  uses ``vsync`` between a scatter and a later access to the same bytes, and
+  between a gather and a later store to the bytes it reads.
+- Scheduler ops complete in issue order among themselves.
+- There is no order between DMA and the core except through ``dma.wait`` and
+  window ownership, and none between host-window accesses and the core or the
+  DMA.
+
+Clients in priority order: the context engine (later release), the fixed
+path (never refused), the scheduler, the CSR prefetch port (later release),
+then DMA and the host window. A client that has waited 16 cycles is aged: it
+outranks the scheduler for one grant on its bank and asks decode for one
+issue hole.
+
+DMA
+---
+
+Four channels share the master. A descriptor moves ``ROWS`` rows of
+``ROW_LEN`` bytes between AXI (row ``r`` at ``AXI_ADDR + r*AXI_PITCH``) and
+vector memory (row ``r`` at ``VM_ADDR + r*VM_PITCH``). Each channel has a
+queue of two descriptors and runs them in order. Bursts are INCR of up to 16
+beats of 16 bytes, never crossing a 4 KiB boundary, with the channel number as
+ID and full strobes. A channel has at most four reads and four writes
+outstanding.
+
+A descriptor's window is the vector-memory bytes from ``VM_ADDR`` to
+``VM_ADDR + (ROWS-1)*VM_PITCH + ROW_LEN - 1``. A push is refused, with a
+result code, when:
+
+- the channel's queue is full (code 1),
+- its window overlaps the window of a descriptor accepted on another channel
+  and not yet finished, queued or running (code 2), or a context area (2),
+- an address, length or pitch is not a multiple of 16, ``ROW_LEN`` or
+  ``ROWS`` is zero, or the window passes the end of vector memory (code 3),
+- the channel is stopped on an error that has not been cleared (code 4).
+
+A descriptor owns its window from acceptance until it finishes. A descriptor
+with the fence flag starts only when every descriptor accepted before it on
+any channel has finished.
+
+An error response (SLVERR or DECERR) stops the channel: it starts no new
+burst, waits for its outstanding transactions, records ``ERR_ADDR``, sets
+``STATUS.error`` and raises ``IRQ_STATUS`` bit 5. The failing descriptor and
+those queued behind it on that channel finish with error; their windows are
+released, fences waiting on them proceed, and ``dma.wait`` returns 1 until the host clears the error. Data
+already written by the failing descriptor stays. The channel refuses pushes
+until the host clears ``STATUS.error``.
+
+DMA runs on when the core halts or ends a kernel. A finished descriptor sets
+``IRQ_STATUS`` bit 4.
+
+The kernel stages a descriptor with ``cfg`` group 5 and pushes it with
+``dma.go``. The host stages and pushes through the channel registers. The
+kernel's staging descriptor and the host's are separate. A kernel push and a
+host push to one channel in the same cycle are served kernel first.
+
+Accesses that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - S0 and S1 write one scalar register in one bundle
+     - illegal bundle (cause 7)
+   * - two slots write one vector or predicate register in one bundle
+     - illegal bundle (cause 7)
+   * - two ops of one slot land in one cycle after a stall
+     - decode holds the later bundle one cycle
+   * - host write to the running or halted kernel's bank
+     - refused, ``ERR_STATUS`` bit 0, ``REFUSED_ADDR``, SLVERR
+   * - host ``START`` while a program write is in progress
+     - cannot happen; the slave serves one access at a time
+   * - host write of a register the kernel also writes (FP status)
+     - the host has no write path to kernel configuration in release 1
+   * - DMA and the core on one bank
+     - the core wins; the DMA is aged after 16 cycles and then served
+   * - DMA and the host window on one bank
+     - served in arrival order, ties to DMA
+   * - two DMA descriptors on overlapping windows
+     - the later push is refused (code 2)
+   * - kernel and host push to one channel in one cycle
+     - kernel first; the host push sees the queue after it
+
+Rules fixed for later releases
+------------------------------
+
+These rules belong to units of later releases. They are fixed now so that the
+shared definitions do not have to change when those units arrive.
+
+- CSR engine. The three queues (gather indices with row-end predicates,
+  values, row numbers) each prefetch from their own architectural position.
+  A full queue never stops another queue from advancing, and queue depth
+  affects only speed, so a kernel may run any number of chunks of one queue
+  ahead of another without a hang.
+- Context image. The image holds every active configuration group (all four
+  streams, the CSR walk descriptor, the rounding mode and FP status, the
+  JACC block shape) and all JACC control state (open bank, rows in it,
+  readout register state). A kernel that starts fresh starts from the reset
+  values of every group, with both JACC banks and the readout register
+  cleared, and only then is its armed shadow page applied.
+- Shadow pages. A host write to a page whose arm bit is set is refused with a
+  status bit and SLVERR. The host withdraws an armed page with a disarm
+  write, and a status field tells it whether the page was withdrawn or had
+  already been applied, so a commit always applies one complete setting.
+
+Context image
+-------------
+
+The context image (later release) is 4941 bytes in the slot's context area:
+vector registers 2048, JACC banks and readout register 1965, INT16
+accumulators 320, AGU streams, CSR walk positions and the VALU carry 384,
+scalar and predicate registers, PC, loop state and FP status 224.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - effect
+   * - illegal bundle
+     - not issued, core halts, cause and PC, interrupt bit 1
+   * - host write to running bank
+     - refused, status bit, address latched, SLVERR, interrupt bit 3
+   * - unmapped host address
+     - SLVERR, ``ERR_STATUS`` bit 2, no effect
+   * - DMA error response
+     - channel stops after its outstanding transactions, ``ERR_ADDR``,
+       interrupt bit 5, ``dma.wait`` returns 1
+   * - DMA descriptor refused
+     - never starts, result code, interrupt bit 6; a kernel's ``dma.go``
+       gets the code in its result register
+   * - FP exceptions
+     - sticky flags only
