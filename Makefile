@@ -1,0 +1,66 @@
+include tools/tools.mk
+
+BUILD        := build
+TOP          := pds_top
+SHIPPED_LIST := rtl/pds_top.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+MACRO_MODELS := rtl/macros/fakeram7_2048x39.sv rtl/macros/fakeram7_256x256.sv
+MACRO_CELLS  := $(basename $(notdir $(MACRO_MODELS)))
+CHECKERS     := rtl/checkers/pds_hs_chk.sv rtl/checkers/pds_fifo_chk.sv rtl/checkers/pds_common_bind.sv
+
+# Unit tests under dv/, appended to by each unit
+TEST_TARGETS := fifo fifo-sim ram ram-sim
+
+# DESIGN TOPS
+# Until the top module is listed, the common blocks are checked as tops of their own.
+SHIPPED_SOURCES := $(shell sed -e 's|//.*||' $(SHIPPED_LIST))
+COMMON_TOPS     := pds_fifo pds_ram_vmcol pds_ram_prog
+DESIGN_TOPS     := $(if $(shell grep -l -E '^module $(TOP)\b' $(SHIPPED_SOURCES)),$(TOP),$(COMMON_TOPS))
+
+# SYNTHESIS SETUP
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS     := $(addprefix $(ASAP7_LIB_DIR)/, \
+                   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                   $(addsuffix .lib,$(MACRO_CELLS)))
+DONT_USE      := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_TOP     ?= $(TOP)
+SDC           := syn/pds_top.sdc
+
+.PHONY: lint lint-verilator lint-slang test elab synth clean
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for top in $(DESIGN_TOPS); do \
+	  echo "lint $$top"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) \
+	    --top-module $$top || exit 1; \
+	done
+
+lint-slang:
+	slang -Werror -q -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) $(addprefix --top ,$(DESIGN_TOPS))
+
+test:
+	$(MAKE) -C dv $(TEST_TARGETS)
+
+# The front end of synthesis refuses latches, loops, and undriven or multiply driven nets.
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for top in $(DESIGN_TOPS); do \
+	  $(call elab_run,$$top,$(SHIPPED_LIST),$(BUILD)/elab,$(MACRO_CELLS),$(MACRO_MODELS)) || exit 1; \
+	done
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the flow with the ASAP7 platform" >&2; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	@$(call synth_run,$(SYNTH_TOP),$(SHIPPED_LIST),$(SDC),$(BUILD)/synth,$(SLOW_LIBS),$(DONT_USE))
+
+# Only the folders that these targets write, so that other work under build/ survives
+CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth
+
+clean:
+	rm -rf $(CLEAN_DIRS)

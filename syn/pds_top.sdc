@@ -1,0 +1,18 @@
+# Times in ps, the unit of the first ASAP7 library that synthesis reads.
+set clock_period 3000.0
+set input_max    [expr {0.20 * $clock_period}]
+set input_min    [expr {0.02 * $clock_period}]
+set output_max   [expr {0.20 * $clock_period}]
+set output_min   0.0
+
+# CLOCK
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# INPUTS
+# rst_ni is synchronous, so it is timed with the data inputs.
+set_input_delay -clock clk_i -max $input_max [all_inputs -no_clocks]
+set_input_delay -clock clk_i -min $input_min [all_inputs -no_clocks]
+
+# OUTPUTS
+set_output_delay -clock clk_i -max $output_max [all_outputs]
+set_output_delay -clock clk_i -min $output_min [all_outputs]
