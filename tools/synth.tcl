@@ -1,0 +1,36 @@
+lassign $argv top file_list sdc_file out_dir liberty_files dont_use
+
+# LIBRARIES
+# The first library sets the time unit, so the macros' libraries (in ns) come last.
+foreach liberty $liberty_files {
+  read_liberty $liberty
+}
+set_dont_use $dont_use
+
+# SOURCES
+set sources {}
+set list_file [open $file_list]
+foreach line [split [read $list_file] "\n"] {
+  regsub {//.*$} $line {} line
+  set line [string trim $line]
+  if {$line ne ""} {
+    lappend sources $line
+  }
+}
+close $list_file
+
+read_rtl -top $top -ignore_assertions $sources
+set_design_rules -same_polarity
+read_sdc $sdc_file
+
+# BUILD
+synthesize
+
+# REPORTS
+report_results > $out_dir/results.txt
+report_wns > $out_dir/wns.txt
+report_tns > $out_dir/tns.txt
+report_checks -path_count 20 > $out_dir/worst_paths.txt
+report_checks -path_count 200 -format end > $out_dir/endpoints.txt
+report_cell_usage > $out_dir/cells.txt
+write_netlist $out_dir/$top.v

@@ -1,0 +1,15 @@
+#!/usr/bin/env bash
+set -euo pipefail
+out_dir=$1
+top=$2
+
+for report in results.txt wns.txt tns.txt worst_paths.txt endpoints.txt cells.txt "${top}.v"; do
+  if [ ! -s "${out_dir}/${report}" ]; then
+    echo "FAIL synthesis: ${out_dir}/${report} missing or empty" >&2
+    exit 1
+  fi
+done
+
+grep -h -E 'wns|tns' "${out_dir}/wns.txt" "${out_dir}/tns.txt"
+grep -m1 -E "FLOW-04[012]" "${out_dir}/synth.log" || true
+echo "synthesis reports in ${out_dir}"
