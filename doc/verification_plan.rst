@@ -1,0 +1,98 @@
+Verification plan
+=================
+
+We verify Pipestone-DSP against one bundle-level reference model written from
+the interface specification by engineers who did not read the RTL. The model
+executes each bundle atomically and checks the three latency rules, so a
+random program that breaks them is reported as a generator error rather than
+a design mismatch. The top-level testbench runs ``pds_top`` under Verilator
+and under the simulator's Verilator front end from one C++ harness, with an
+AXI4 memory model (random latency, backpressure, error responses) and an
+AXI4-Lite host model.
+
+Bound monitors watch every architectural write with its bundle tag: the three
+VRF write ports, the predicate write port, every scalar write port, the FP
+status, the INT16 accumulators and the store trace of the VLSU. The lock-step
+engine steps the model at each issued bundle, checks the PC, and matches each
+write of the design against the model's write of the same tag. A test ends
+with every expected write seen and the touched memory compared.
+
+Only the hardest units get a testbench of their own: the VFMA against
+softfloatpy vectors, the VALU conversions and segmented reductions, the VLSU
+scheduler and arbiter, and the DMA against the AXI memory model. The fetch
+align buffer and the host register block also have small unit tests.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - level
+     - what it shows
+   * - FIFO and RAM wrapper tests
+     - unit
+     - ordering, full and empty, flush, reset in mid-traffic; read-back of
+       both RAM wrappers
+   * - fetch align test
+     - unit
+     - one bundle a cycle with back-to-back seven-word bundles, straddling
+       lines, random decode backpressure
+   * - host register test
+     - unit
+     - every register, W1C, ``irq_o``, SLVERR cases, refusal of the running
+       bank, reset in mid-transfer, access in the first cycle after reset
+   * - VFMA vectors
+     - unit
+     - every fp op, format and rounding mode against softfloatpy, with
+       specials and random operands; INT16 and FIR against an integer model
+   * - VALU vectors
+     - unit
+     - conversions, compares, min and max against softfloatpy; segmented
+       reductions and shuffles against a model of the specified order
+   * - VLSU scheduler
+     - unit
+     - ordering, nothing lost or duplicated, conflicts, combining, aging
+       bound, reset in mid-traffic
+   * - DMA
+     - unit
+     - 2D shapes, 4 KiB crossings, backpressure, error responses,
+       ownership refusals against queued descriptors, fences, quiesce, reset
+       in mid-transfer, first access after reset
+   * - main path
+     - top
+     - host loads a program, starts slot 0, scalar, loop, vector load, FMA,
+       ALU and store ops, DMA in and out, ``done`` and the interrupt
+   * - random lock-step
+     - top
+     - random legal programs on fixed seeds over every release-1 op and slot
+       with AXI backpressure, compared at every architectural write
+   * - reset
+     - top
+     - reset in mid-traffic on both AXI ports (the AXI path reset with it),
+       and an access in the first cycle after reset ends
+
+Cover points
+------------
+
+The coverage run checks these points in addition to 90 percent of lines and
+branches of the RTL.
+
+- Every release-1 opcode of every slot issued at least once, with a true and
+  a false guard or an all-off and a partial predicate.
+- Bundles of every length from one to seven words, and a bundle straddling a
+  256-bit line.
+- Every illegal-bundle cause.
+- Loops: count zero, count one, nested levels ending on one bundle, a taken
+  branch out of a body, a loop set up right before its body.
+- Each FP rounding mode with each fp op class, and each FP flag raised.
+- A write-port collision hold after a stall (design review DR1).
+- Gather destination interlock, fifth scheduler op, ``vsync`` hold.
+- An aged DMA and an aged host-window client on a bank busy with a strided
+  loop (design review DR5).
+- DMA push results of every code, a fence waiting, an error with a queued
+  descriptor behind it, quiesce then idle.
+- AXI4-Lite SLVERR for an unmapped address and for a refused bank write.
+- Halt, single step, each breakpoint, and resume from a breakpoint inside a
+  loop and while an interlock waits.
