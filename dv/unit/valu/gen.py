@@ -1,0 +1,204 @@
+#!/usr/bin/env python3
+"""Writes a random ALU op stream and the port writes the model expects for it."""
+
+import argparse
+import random
+
+import valu_model as m
+
+SPECIAL16 = [0x0000, 0x8000, 0x7C00, 0xFC00, 0x7E00, 0x7D00, 0xFE01, 0x0001, 0x8001, 0x03FF,
+             0x0400, 0x7BFF, 0xFBFF, 0x3C00, 0xBC00, 0x3800, 0x3E00, 0x4100, 0x7800, 0x7A00,
+             0xC1FF, 0x0200]
+SPECIAL32 = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x7FA00000,
+             0xFF800001, 0x00000001, 0x807FFFFF, 0x00800000, 0x7F7FFFFF, 0xFF7FFFFF, 0x3F800000,
+             0xBF800000, 0x3F000000, 0x3FC00000, 0x4F000000, 0xCF000000, 0xCF000001, 0x4EFFFFFF,
+             0x477FE000, 0x477FF000, 0x38800000, 0x33800000, 0x33000000, 0x387FC000, 0xC7000000]
+INT16 = [0x0000, 0x0001, 0xFFFF, 0x7FFF, 0x8000, 0x0801, 0x0FFF, 0xF001, 0x1001, 0x7FF0]
+INT32 = [0x00000000, 0x00000001, 0xFFFFFFFF, 0x7FFFFFFF, 0x80000000, 0x01000001, 0xFEFFFFFF,
+         0x00FFFFFF, 0x7FFFFFC0, 0x80000001]
+
+CLASS_A = [m.A_AND, m.A_OR, m.A_XOR, m.A_ANDN, m.A_ADD, m.A_SUB, m.A_SLL, m.A_SRL, m.A_SRA,
+           m.A_SLLI, m.A_SRLI, m.A_SRAI, m.A_MOV, m.A_BCAST, m.A_PAND, m.A_POR, m.A_PXOR,
+           m.A_PANDN, m.A_PFROMS, m.A_PTOS]
+CLASS_B = [m.A_EXTRACT, m.A_FCMP_H, m.A_FCMP_S, m.A_ICMP_H, m.A_ICMP_S, m.A_FMIN, m.A_FMAX,
+           m.A_IMIN, m.A_IMAX, m.A_FABS, m.A_FNEG, m.A_PERM, m.A_BLANE, m.A_ROT, m.A_SLIDE,
+           m.A_ZIPLO, m.A_ZIPHI, m.A_UNZIPE, m.A_UNZIPO]
+
+NO_ADDR = 0xFF
+
+
+def fp_lane(rng, width, style):
+    if style == 'special' or rng.random() < 0.25:
+        return rng.choice(SPECIAL16 if width == 16 else SPECIAL32)
+    if style == 'narrow':
+        # values of similar size, so that adds round and cancel
+        if width == 16:
+            return rng.getrandbits(1) << 15 | rng.randint(12, 18) << 10 | rng.getrandbits(10)
+        return rng.getrandbits(1) << 31 | rng.randint(120, 134) << 23 | rng.getrandbits(23)
+    if style == 'tiny':
+        if width == 16:
+            return rng.getrandbits(1) << 15 | rng.randint(0, 2) << 10 | rng.getrandbits(10)
+        return rng.getrandbits(1) << 31 | rng.randint(0, 2) << 23 | rng.getrandbits(23)
+    if style == 'huge':
+        if width == 16:
+            return rng.getrandbits(1) << 15 | rng.randint(28, 30) << 10 | rng.getrandbits(10)
+        return rng.getrandbits(1) << 31 | rng.randint(250, 254) << 23 | rng.getrandbits(23)
+    if style == 'toint':
+        # around the integer range and at halves
+        if width == 16:
+            return rng.getrandbits(1) << 15 | rng.randint(13, 30) << 10 | rng.getrandbits(10)
+        return rng.getrandbits(1) << 31 | rng.randint(120, 160) << 23 | rng.getrandbits(23)
+    return rng.getrandbits(width)
+
+
+def vector(rng, width, style):
+    n = 512 // width
+    if style == 'int':
+        table = INT16 if width == 16 else INT32
+        return m.pack([rng.choice(table) if rng.random() < 0.3 else rng.getrandbits(width)
+                       for _ in range(n)], width)
+    return m.pack([fp_lane(rng, width, style) for _ in range(n)], width)
+
+
+def make_op(rng, tag):
+    kind = rng.random()
+    if kind < 0.22:
+        code = rng.choice(CLASS_A)
+    elif kind < 0.50:
+        code = rng.choice(CLASS_B)
+    elif kind < 0.72:
+        code = m.A_CVT
+    else:
+        code = rng.choice(m.SEG_OPS + (m.A_SEGCLR,) if rng.random() < 0.1 else m.SEG_OPS)
+
+    sub = rng.getrandbits(3)
+    if code in (m.A_FCMP_H, m.A_FCMP_S):
+        sub = rng.randint(0, 4)
+    elif code in (m.A_ICMP_H, m.A_ICMP_S):
+        sub = rng.randint(0, 3)
+    elif code == m.A_CVT:
+        sub = rng.randint(0, 6)
+
+    fp = code in (m.A_FCMP_H, m.A_FCMP_S, m.A_FMIN, m.A_FMAX, m.A_FABS, m.A_FNEG, m.A_CVT) \
+        or (code in m.SEG_OPS and sub & 2)
+    if code == m.A_FCMP_S or (code in (m.A_FMIN, m.A_FMAX, m.A_FABS, m.A_FNEG) and sub & 1):
+        width = 32
+    elif code == m.A_CVT:
+        width = 32 if sub in (2, 5, 6) else 16
+    elif code in m.SEG_OPS or code not in (m.A_FCMP_H,):
+        width = 32 if sub & 1 else 16
+    else:
+        width = 16
+
+    if code == m.A_CVT and sub in (4, 6):
+        style = 'int'
+    elif code == m.A_CVT and sub in (3, 5):
+        style = rng.choice(['toint', 'toint', 'special', 'random'])
+    elif fp:
+        style = rng.choice(['special', 'narrow', 'tiny', 'huge', 'random', 'narrow'])
+    else:
+        style = 'int'
+
+    if code in m.SEG_OPS:
+        mask = rng.choice([0xFFFFFFFF, rng.getrandbits(32), rng.getrandbits(32) | rng.getrandbits(32)])
+        ends = rng.choice([0, 1 << 31, 1 << 15, rng.getrandbits(32) & rng.getrandbits(32),
+                           rng.getrandbits(32) & rng.getrandbits(32) & rng.getrandbits(32)])
+    else:
+        mask = rng.choice([0xFFFFFFFF, rng.getrandbits(32)])
+        ends = rng.getrandbits(32)
+
+    return {
+        'code': code, 'sub': sub, 'pred': rng.randint(0, 7), 'vd': rng.getrandbits(5),
+        'va': rng.getrandbits(5), 'vb': rng.getrandbits(5), 'rmode': rng.choice([0, 1, 2, 3, 4, 0, 1, 2, 3, 4, 5, 7]),
+        'mask': mask, 'pa': rng.getrandbits(32), 'pb': ends,
+        'scalar': rng.choice([rng.getrandbits(32), rng.getrandbits(5)]),
+        'a': vector(rng, width, style), 'b': vector(rng, width, style),
+        'c': rng.getrandbits(512), 'tag': tag & 0xFF,
+    }
+
+
+def ports(code):
+    used = []
+    if code in m.SEG_OPS or code in (m.A_CVT, m.A_FMIN, m.A_FMAX, m.A_IMIN, m.A_IMAX, m.A_FABS,
+                                     m.A_FNEG) or m.A_AND <= code <= m.A_BCAST \
+            or m.A_PERM <= code <= m.A_UNZIPO:
+        used.append('vrf')
+    if m.A_PAND <= code <= m.A_PFROMS or m.A_FCMP_H <= code <= m.A_ICMP_S:
+        used.append('preg')
+    if code in (m.A_EXTRACT, m.A_PTOS):
+        used.append('sreg')
+    if code in (m.A_FCMP_H, m.A_FCMP_S, m.A_FMIN, m.A_FMAX, m.A_CVT) or code in m.SEG_OPS:
+        used.append('flags')
+    return used
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--ops', type=int, default=3000)
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--out', default='.')
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+
+    carry = m.Carry()
+    carry_type = 0
+    busy = {}            # (port, cycle) already taken
+    cycle = 0
+    seg_free = 0         # first cycle a segmented op or vsegclr may read
+    stim = []
+    events = []
+
+    for tag in range(args.ops):
+        op = make_op(rng, tag)
+        # Mixing element types while the carry holds a value is undefined, so empty it first.
+        if op['code'] in m.SEG_OPS:
+            if carry.value is not None and carry_type != op['sub'] & 3:
+                op['code'] = m.A_SEGCLR
+            else:
+                carry_type = op['sub'] & 3
+        lat = m.latency(op['code'], op['sub'])
+        cycle += 1 + (rng.random() < 0.3) * rng.randint(0, 3)
+        if op['code'] in m.SEG_OPS + (m.A_SEGCLR,):
+            cycle = max(cycle, seg_free)
+        while any((p, cycle + lat - 1) in busy for p in ports(op['code'])):
+            cycle += 1
+        if op['code'] in m.SEG_OPS + (m.A_SEGCLR,):
+            seg_free = cycle + lat
+        land = cycle + lat - 1
+        for p in ports(op['code']):
+            busy[(p, land)] = True
+
+        res = m.execute(op, carry)
+        code = op['code']
+        seg = code in m.SEG_OPS
+        pb_addr = (op['vb'] & 7) if seg else (op['vb'] >> 2)
+        uses_scalar = code in (m.A_SLL, m.A_SRL, m.A_SRA, m.A_BCAST, m.A_PFROMS)
+        sreg_addr = (op['vb'] if code in (m.A_SLL, m.A_SRL, m.A_SRA) else op['va']) \
+            if uses_scalar else NO_ADDR
+        uses_pa = m.A_PAND <= code <= m.A_PANDN or code == m.A_PTOS
+        uses_pb = m.A_PAND <= code <= m.A_PANDN or seg
+        stim.append([cycle, code, op['sub'], op['pred'], op['vd'], op['va'], op['vb'],
+                     op['rmode'], op['mask'], op['pa'], op['pb'], op['scalar'], op['tag'],
+                     (op['va'] >> 2) if uses_pa else NO_ADDR, pb_addr if uses_pb else NO_ADDR,
+                     sreg_addr, op['a'], op['b'], op['c']])
+        if 'vrf' in res:
+            events.append([land, 0, op['tag'], op['vd'], res['vrf'][1], res['vrf'][0]])
+        if 'preg' in res:
+            events.append([land, 1, op['tag'], op['vd'] >> 2, res['preg'][1], res['preg'][0]])
+        if 'sreg' in res:
+            events.append([land, 2, op['tag'], op['vd'], 1, res['sreg']])
+        if 'flags' in res:
+            events.append([land, 3, op['tag'], 0, 1, res['flags']])
+
+    events.sort(key=lambda e: (e[0], e[1]))
+    with open(f'{args.out}/stim.hex', 'w') as f:
+        for s in stim:
+            f.write(' '.join(f'{x:x}' for x in s) + '\n')
+    with open(f'{args.out}/expect.hex', 'w') as f:
+        for e in events:
+            f.write(' '.join(f'{x:x}' for x in e) + '\n')
+    print(f'{len(stim)} ops, {len(events)} expected writes, last cycle {cycle}')
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,81 @@
+// Checker for pds_valu, bound into every instance.
+module pds_valu_chk
+  import pds_pkg::*;
+(
+  input logic    clk_i,
+  input logic    rst_ni,
+  input logic    rd_valid,       // op in its first execute cycle
+  input opcode_t code,
+  input logic    b_valid,        // class B op in its write cycle
+  input opcode_t b_code,
+  input logic    c_valid,        // conversion in its write cycle
+  input logic    seg_write,
+  input logic    seg_busy
+);
+
+  logic a_vrf;
+  logic a_preg;
+  logic a_sreg;
+  logic b_vrf;
+  logic b_preg;
+  logic b_sreg;
+  logic seg_start;
+  logic seg_clear;
+
+  assign a_vrf     = rd_valid && code inside {[A_AND:A_BCAST]};
+  assign a_preg    = rd_valid && code inside {[A_PAND:A_PFROMS]};
+  assign a_sreg    = rd_valid && code == A_PTOS;
+  assign b_vrf     = b_valid && b_code inside {[A_FMIN:A_FNEG], [A_PERM:A_UNZIPO]};
+  assign b_preg    = b_valid && b_code inside {[A_FCMP_H:A_ICMP_S]};
+  assign b_sreg    = b_valid && b_code == A_EXTRACT;
+  assign seg_start = rd_valid && code inside {[A_SEGSUM:A_SEGMAX]};
+  assign seg_clear = rd_valid && code == A_SEGCLR;
+
+  // PORT SHARING
+  // The classes are separate pipelines merged at the ports, which relies on
+  // decode never landing two ops on one port in a cycle.
+  a_one_vrf_source: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({a_vrf, b_vrf, c_valid, seg_write})
+  ) else $error("two ALU results on the vector write port");
+
+  a_one_preg_source: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({a_preg, b_preg})
+  ) else $error("two ALU results on the predicate write port");
+
+  a_one_sreg_source: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({a_sreg, b_sreg})
+  ) else $error("two ALU results on the scalar write port");
+
+  a_one_flags_source: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({b_valid && b_code inside {A_FCMP_H, A_FCMP_S, A_FMIN, A_FMAX}, c_valid, seg_write})
+  ) else $error("two ALU flag reports in one cycle");
+
+  // CARRY REGISTER
+  // Every segmented op reads the carry, so the latency rules keep them apart.
+  a_seg_not_overlapped: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !(seg_start && seg_busy)
+  ) else $error("segmented op issued while another is in flight");
+
+  a_segclr_not_overlapped: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !(seg_clear && (seg_busy || seg_write))
+  ) else $error("vsegclr while a segmented op is in flight");
+
+endmodule
+
+bind pds_valu pds_valu_chk u_pds_valu_chk (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .rd_valid  (rd_valid_q),
+  .code      (rd_code_q),
+  .b_valid   (b_valid_q),
+  .b_code    (b_code_q),
+  .c_valid   (c_valid_q[1]),
+  .seg_write (u_seg.write),
+  .seg_busy  (u_seg.busy_q)
+);

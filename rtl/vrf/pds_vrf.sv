@@ -1,0 +1,93 @@
+// Vector and predicate register files with their read, write and debug ports.
+module pds_vrf
+  import pds_pkg::*;
+(
+  input  logic        clk_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic        rst_ni,     // register contents are undefined after reset, so nothing here is reset
+  /* verilator lint_on UNUSEDSIGNAL */
+  pds_vrf_rd_if.vrf   rd,
+  pds_vrf_wr_if.vrf   wr_ls,
+  pds_vrf_wr_if.vrf   wr_fma,
+  pds_vrf_wr_if.vrf   wr_alu,
+  pds_preg_rd_if.vrf  pr_s0g,
+  pds_preg_rd_if.vrf  pr_s0sel,
+  pds_preg_rd_if.vrf  pr_s1g,
+  pds_preg_rd_if.vrf  pr_s1sel,
+  pds_preg_rd_if.vrf  pr_ls,
+  pds_preg_rd_if.vrf  pr_fma,
+  pds_preg_rd_if.vrf  pr_alu,
+  pds_preg_rd_if.vrf  pr_alu_a,
+  pds_preg_rd_if.vrf  pr_alu_b,
+  pds_preg_wr_if.vrf  pw_alu,
+  pds_dbg_if.vrf      dbg
+);
+
+  localparam int unsigned SLICE_LANES = SLICE_W / 16;
+
+  // VECTOR REGISTERS
+  // Each 64-bit slice holds four lanes of every register. Where two ports write
+  // one lane (never in a legal program) ALU wins over FMA, and FMA over LS.
+  logic [SLICE_W-1:0] slice_q [SLICES][NUM_VREGS];
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    always_ff @(posedge clk_i) begin
+      for (int r = 0; r < NUM_VREGS; r++) begin
+        for (int l = 0; l < SLICE_LANES; l++) begin
+          int unsigned lane;
+          lane = s * SLICE_LANES + l;
+          if (wr_alu.en && wr_alu.addr == ridx_t'(r) && wr_alu.lane_en[lane]) begin
+            slice_q[s][r][16*l +: 16] <= wr_alu.data[16*lane +: 16];
+          end else if (wr_fma.en && wr_fma.addr == ridx_t'(r) && wr_fma.lane_en[lane]) begin
+            slice_q[s][r][16*l +: 16] <= wr_fma.data[16*lane +: 16];
+          end else if (wr_ls.en && wr_ls.addr == ridx_t'(r) && wr_ls.lane_en[lane]) begin
+            slice_q[s][r][16*l +: 16] <= wr_ls.data[16*lane +: 16];
+          end
+        end
+      end
+    end
+
+    for (genvar p = 0; p < VRF_RD_PORTS; p++) begin : g_port
+      assign rd.data[p][SLICE_W*s +: SLICE_W] = rd.en[p] ? slice_q[s][rd.addr[p]] : '0;
+    end
+  end
+
+  // PREDICATE REGISTERS
+  // p0 has no storage; it reads all ones and drops writes.
+  pmask_t preg_q [1:NUM_PREGS-1];
+
+  always_ff @(posedge clk_i) begin
+    for (int r = 1; r < NUM_PREGS; r++) begin
+      for (int i = 0; i < LANES16; i++) begin
+        if (pw_alu.en && pw_alu.addr == pidx_t'(r) && pw_alu.lane_en[i]) begin
+          preg_q[r][i] <= pw_alu.data[i];
+        end
+      end
+    end
+  end
+
+  function automatic pmask_t preg_read(input pidx_t addr);
+    if (addr == '0) begin
+      return '1;
+    end
+    return preg_q[addr];
+  endfunction
+
+  assign pr_s0g.data    = preg_read(pr_s0g.addr);
+  assign pr_s0sel.data  = preg_read(pr_s0sel.addr);
+  assign pr_s1g.data    = preg_read(pr_s1g.addr);
+  assign pr_s1sel.data  = preg_read(pr_s1sel.addr);
+  assign pr_ls.data     = preg_read(pr_ls.addr);
+  assign pr_fma.data    = preg_read(pr_fma.addr);
+  assign pr_alu.data    = preg_read(pr_alu.addr);
+  assign pr_alu_a.data  = preg_read(pr_alu_a.addr);
+  assign pr_alu_b.data  = preg_read(pr_alu_b.addr);
+
+  // DEBUG READS
+  logic [SLICE_W-1:0] dbg_slice;
+
+  assign dbg_slice      = slice_q[dbg.vreg_word[3:1]][dbg.vreg_addr];
+  assign dbg.vreg_data  = dbg.vreg_req ? dbg_slice[32*dbg.vreg_word[0] +: 32] : '0;
+  assign dbg.preg_data  = preg_read(dbg.preg_addr);
+
+endmodule
