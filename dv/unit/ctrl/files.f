@@ -1,0 +1,11 @@
+rtl/common/pds_pkg.sv
+rtl/common/pds_runctl_if.sv
+rtl/common/pds_progwr_if.sv
+rtl/common/pds_vmport_if.sv
+rtl/common/pds_regbus_if.sv
+rtl/common/pds_dbg_if.sv
+rtl/common/pds_irq_if.sv
+rtl/ctrl/pds_ctrl.sv
+rtl/checkers/pds_hs_chk.sv
+rtl/checkers/pds_ctrl_chk.sv
+dv/unit/ctrl/tb_pds_ctrl.sv

@@ -1,0 +1,1036 @@
+// AXI4-Lite testbench for pds_ctrl with stand-ins for the core, fetch, vector memory, DMA and debug ports.
+module tb_pds_ctrl #(
+  parameter int unsigned RANDOM_OPS = 600,
+  parameter int unsigned WATCHDOG   = 200000
+);
+  import pds_pkg::*;
+
+  // SPECIFICATION VALUES
+  localparam logic [19:0] A_ID           = 20'h00000;
+  localparam logic [19:0] A_VERSION      = 20'h00004;
+  localparam logic [19:0] A_START        = 20'h00008;
+  localparam logic [19:0] A_STATUS       = 20'h0000C;
+  localparam logic [19:0] A_ENTRY0       = 20'h00010;
+  localparam logic [19:0] A_ENTRY1       = 20'h00014;
+  localparam logic [19:0] A_IRQ_STATUS   = 20'h00020;
+  localparam logic [19:0] A_IRQ_ENABLE   = 20'h00024;
+  localparam logic [19:0] A_ERR_STATUS   = 20'h00028;
+  localparam logic [19:0] A_FAULT_PC     = 20'h0002C;
+  localparam logic [19:0] A_REFUSED_ADDR = 20'h00030;
+  localparam logic [19:0] A_DBG_CTRL     = 20'h00040;
+  localparam logic [19:0] A_BP0          = 20'h00050;
+  localparam logic [19:0] A_DMA          = 20'h00100;
+  localparam logic [19:0] A_DBG          = 20'h01000;
+  localparam logic [19:0] A_SHADOW       = 20'h08000;
+  localparam logic [19:0] A_BANK0        = 20'h10000;
+  localparam logic [19:0] A_BANK1        = 20'h18000;
+  localparam logic [19:0] A_VMEM         = 20'h40000;
+
+  localparam logic [31:0] ID_VALUE      = 32'h5044_5350;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] ENTRY_MASK    = 32'h0000_1FFF;
+  localparam logic [31:0] BP_MASK       = 32'h8000_1FFF;
+  localparam logic [31:0] IRQ_MASK      = 32'h0000_007F;
+
+  localparam logic [1:0] OKAY   = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  localparam int IRQ_DONE = 0, IRQ_FAULT = 1, IRQ_HALTED = 2, IRQ_REFUSED = 3;
+  localparam int IRQ_DMA_DONE = 4, IRQ_DMA_ERROR = 5, IRQ_DMA_REFUSED = 6;
+  localparam int ERR_BANK = 0, ERR_START_BUSY = 1, ERR_UNMAPPED = 2;
+
+  // CLOCK AND DUT
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic        awvalid;
+  logic        awready;
+  logic [19:0] awaddr;
+  logic        wvalid;
+  logic        wready;
+  logic [31:0] wdata;
+  logic [3:0]  wstrb;
+  logic        bvalid;
+  logic        bready;
+  logic [1:0]  bresp;
+  logic        arvalid;
+  logic        arready;
+  logic [19:0] araddr;
+  logic        rvalid;
+  logic        rready;
+  logic [31:0] rdata;
+  logic [1:0]  rresp;
+  logic        irq;
+
+  pds_runctl_if                run ();
+  pds_progwr_if                progwr ();
+  pds_vmport_if #(.DATA_W(32)) vm ();
+  pds_regbus_if                dma_regs ();
+  pds_dbg_if                   dbg ();
+  pds_irq_if                   dma_irq ();
+
+  pds_ctrl u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .s_axil_awvalid (awvalid),
+    .s_axil_awready (awready),
+    .s_axil_awaddr  (awaddr),
+    .s_axil_awprot  (3'b000),
+    .s_axil_wvalid  (wvalid),
+    .s_axil_wready  (wready),
+    .s_axil_wdata   (wdata),
+    .s_axil_wstrb   (wstrb),
+    .s_axil_bvalid  (bvalid),
+    .s_axil_bready  (bready),
+    .s_axil_bresp   (bresp),
+    .s_axil_arvalid (arvalid),
+    .s_axil_arready (arready),
+    .s_axil_araddr  (araddr),
+    .s_axil_arprot  (3'b000),
+    .s_axil_rvalid  (rvalid),
+    .s_axil_rready  (rready),
+    .s_axil_rdata   (rdata),
+    .s_axil_rresp   (rresp),
+    .run            (run),
+    .progwr         (progwr),
+    .vm             (vm),
+    .dma_regs       (dma_regs),
+    .dbg            (dbg),
+    .dma_irq        (dma_irq),
+    .irq_o          (irq)
+  );
+
+  // RANDOM SOURCE
+  logic [31:0] rng_state;
+
+  function automatic logic [31:0] draw();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned pick(input int unsigned range);
+    return draw() % range;
+  endfunction
+
+  // RESULTS
+  int unsigned passed;
+  int unsigned failed;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s", what);
+    end
+  endtask
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] value,
+                                        input logic [3:0] strb);
+    return (old_value & ~strobe_mask(strb)) | (value & strobe_mask(strb));
+  endfunction
+
+  // CORE STAND-IN
+  // Starts a kernel a cycle after run.start, halts two cycles after a halt
+  // request and leaves the halted state a cycle after resume, step or abort.
+  // The test raises done and fault through the tasks below.
+  int unsigned start_count;
+  int unsigned resume_count;
+  int unsigned step_count;
+  int unsigned abort_count;
+  logic        last_start_slot;
+  pc_t         last_start_pc;
+  int          halt_delay;
+  int          step_delay;
+
+  logic  done_request;
+  logic  fault_request;
+  fault_e fault_request_cause;
+  pc_t   fault_request_pc;
+
+  always @(posedge clk) begin
+    run.done  <= 1'b0;
+    run.fault <= 1'b0;
+    if (!rst_n) begin
+      run.running     <= 1'b0;
+      run.halted      <= 1'b0;
+      run.active_slot <= 1'b0;
+      run.pc          <= '0;
+      start_count     <= 0;
+      resume_count    <= 0;
+      step_count      <= 0;
+      abort_count     <= 0;
+      halt_delay      <= -1;
+      step_delay      <= -1;
+    end else begin
+      if (done_request) begin
+        run.done    <= 1'b1;
+        run.running <= 1'b0;
+      end
+
+      if (fault_request) begin
+        run.fault       <= 1'b1;
+        run.fault_cause <= fault_request_cause;
+        run.fault_pc    <= fault_request_pc;
+        halt_delay      <= 2;
+      end
+
+      if (run.start) begin
+        if (run.running || run.halted) begin
+          $error("start pulse while the core stand-in is busy");
+        end
+        run.running     <= 1'b1;
+        run.active_slot <= run.start_slot;
+        run.pc          <= run.start_pc;
+        last_start_slot <= run.start_slot;
+        last_start_pc   <= run.start_pc;
+        start_count     <= start_count + 1;
+      end
+
+      if (run.halt_req && run.running && !run.halted && halt_delay < 0) begin
+        halt_delay <= 2;
+      end else if (halt_delay > 0) begin
+        halt_delay <= halt_delay - 1;
+      end else if (halt_delay == 0) begin
+        run.halted <= 1'b1;
+        halt_delay <= -1;
+      end
+
+      if (step_delay > 0) begin
+        step_delay <= step_delay - 1;
+      end else if (step_delay == 0) begin
+        run.halted <= 1'b1;
+        run.pc     <= run.pc + 1;
+        step_delay <= -1;
+      end
+
+      if (run.resume) begin
+        if (!run.halted) $error("resume pulse while not halted");
+        run.halted   <= 1'b0;
+        resume_count <= resume_count + 1;
+      end
+      if (run.step) begin
+        if (!run.halted) $error("step pulse while not halted");
+        run.halted <= 1'b0;
+        step_delay <= 3;
+        step_count <= step_count + 1;
+      end
+      if (run.abort) begin
+        if (!run.halted) $error("abort pulse while not halted");
+        run.halted  <= 1'b0;
+        run.running <= 1'b0;
+        abort_count <= abort_count + 1;
+      end
+    end
+  end
+
+  initial begin
+    run.bp_hit          = 1'b0;
+    done_request        = 1'b0;
+    fault_request       = 1'b0;
+    fault_request_cause = FAULT_NONE;
+    fault_request_pc    = '0;
+  end
+
+  function automatic loop_state_t loop_pattern(input int level);
+    loop_state_t value;
+    value.active = level[0];
+    value.start  = pc_t'(13'h0100 + level);
+    value.last   = pc_t'(13'h0200 + level);
+    value.count  = 32'h0001_0000 + level;
+    return value;
+  endfunction
+
+  for (genvar level = 0; level < NUM_LOOPS; level++) begin : g_loop
+    assign run.loop_state[level] = loop_pattern(level);
+  end
+
+  task automatic core_done();
+    @(negedge clk);
+    done_request = 1'b1;
+    @(negedge clk);
+    done_request = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic core_fault(input fault_e cause, input pc_t pc);
+    @(negedge clk);
+    fault_request       = 1'b1;
+    fault_request_cause = cause;
+    fault_request_pc    = pc;
+    @(negedge clk);
+    fault_request = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // PROGRAM BANK STAND-IN
+  logic [31:0] prog_mem [logic [13:0]];
+  int unsigned prog_access [2];
+  int          prog_wait;
+
+  function automatic logic [31:0] prog_default(input logic [13:0] index);
+    return {2'b10, index, ~index[7:0], 8'h5A};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      progwr.ack  <= 1'b0;
+      prog_wait   <= -1;
+    end else begin
+      progwr.ack <= 1'b0;
+      if (progwr.req && !progwr.ack) begin
+        if (prog_wait < 0) begin
+          prog_wait <= pick(4);
+        end else if (prog_wait > 0) begin
+          prog_wait <= prog_wait - 1;
+        end else begin
+          progwr.ack <= 1'b1;
+          prog_wait  <= -1;
+          prog_access[progwr.bank] <= prog_access[progwr.bank] + 1;
+          if (progwr.we) begin
+            prog_mem[{progwr.bank, progwr.addr}] = progwr.wdata;
+          end else begin
+            progwr.rdata <= prog_mem.exists({progwr.bank, progwr.addr})
+                          ? prog_mem[{progwr.bank, progwr.addr}]
+                          : prog_default({progwr.bank, progwr.addr});
+          end
+        end
+      end
+    end
+  end
+
+  // VECTOR MEMORY STAND-IN
+  // Grants after zero to three cycles and returns read data one to three
+  // cycles after the grant.
+  logic [31:0] vm_mem [logic [15:0]];
+  int          vm_wait;
+  int          vm_read_wait;
+  logic [31:0] vm_read_data;
+  logic        vm_gnt_now;
+
+  function automatic logic [31:0] vm_default(input logic [15:0] index);
+    return {index, ~index};
+  endfunction
+
+  assign vm_gnt_now = vm.req && (vm_wait == 0);
+  assign vm.gnt     = vm_gnt_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vm_wait      <= 0;
+      vm_read_wait <= -1;
+      vm.rvalid    <= 1'b0;
+    end else begin
+      vm.rvalid <= 1'b0;
+      if (vm.req && vm_wait > 0) begin
+        vm_wait <= vm_wait - 1;
+      end else if (vm_gnt_now) begin
+        vm_wait <= pick(4);
+        if (vm.addr[1:0] != 2'b00) $error("vector-memory address %h not word aligned", vm.addr);
+        if (vm.we) begin
+          vm_mem[vm.addr[17:2]] = merge(vm_mem.exists(vm.addr[17:2]) ? vm_mem[vm.addr[17:2]]
+                                                                      : vm_default(vm.addr[17:2]),
+                                         vm.wdata, vm.wstrb);
+        end else begin
+          vm_read_wait <= pick(3);
+          vm_read_data <= vm_mem.exists(vm.addr[17:2]) ? vm_mem[vm.addr[17:2]] : vm_default(vm.addr[17:2]);
+        end
+      end
+      if (vm_read_wait > 0) begin
+        vm_read_wait <= vm_read_wait - 1;
+      end else if (vm_read_wait == 0) begin
+        vm.rvalid    <= 1'b1;
+        vm.rdata     <= vm_read_data;
+        vm_read_wait <= -1;
+      end
+    end
+  end
+
+  // DMA REGISTER STAND-IN
+  // Offsets above 0x24 of a channel and above 0x104 of the common block answer err.
+  logic [31:0] dma_mem [logic [9:0]];
+  logic [9:0]  dma_last_write_addr;
+  logic [31:0] dma_last_write_data;
+  int unsigned dma_write_count;
+
+  function automatic logic dma_offset_error(input logic [9:0] offset);
+    return offset[8] ? (offset > 10'h104) : (offset[5:0] > 6'h24);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_regs.ack    <= 1'b0;
+      dma_regs.err    <= 1'b0;
+      dma_write_count <= 0;
+    end else begin
+      dma_regs.ack <= dma_regs.req;
+      dma_regs.err <= dma_regs.req && dma_offset_error(dma_regs.addr);
+      if (dma_regs.req) begin
+        dma_regs.rdata <= dma_mem.exists(dma_regs.addr) ? dma_mem[dma_regs.addr] : {22'h0, dma_regs.addr};
+        if (dma_regs.we && !dma_offset_error(dma_regs.addr)) begin
+          dma_mem[dma_regs.addr] = dma_regs.wdata;
+          dma_last_write_addr    <= dma_regs.addr;
+          dma_last_write_data    <= dma_regs.wdata;
+          dma_write_count        <= dma_write_count + 1;
+        end
+      end
+    end
+  end
+
+  // DEBUG AND DMA INTERRUPT STAND-INS
+  function automatic logic [31:0] sreg_pattern(input logic [4:0] index);
+    return 32'h5000_0000 | (32'(index) * 32'h0001_0101);
+  endfunction
+
+  function automatic logic [31:0] preg_pattern(input logic [2:0] index);
+    return 32'hC0DE_0000 | 32'(index);
+  endfunction
+
+  function automatic logic [31:0] vreg_pattern(input logic [4:0] index, input logic [3:0] word);
+    return 32'hE000_0000 | (32'(index) << 8) | 32'(word);
+  endfunction
+
+  assign dbg.sreg_data = dbg.sreg_req ? sreg_pattern(dbg.sreg_addr) : 32'hDEAD_DEAD;
+  assign dbg.preg_data = preg_pattern(dbg.preg_addr);
+  assign dbg.vreg_data = dbg.vreg_req ? vreg_pattern(dbg.vreg_addr, dbg.vreg_word) : 32'hDEAD_DEAD;
+
+  initial begin
+    dma_irq.done    = '0;
+    dma_irq.error   = '0;
+    dma_irq.refused = '0;
+  end
+
+  // AXI4-LITE MASTER
+  // Signals change at the falling edge, and a handshake seen there takes
+  // place at the next rising edge.
+  task automatic master_idle();
+    awvalid = 1'b0;
+    awaddr  = '0;
+    wvalid  = 1'b0;
+    wdata   = '0;
+    wstrb   = '0;
+    bready  = 1'b0;
+    arvalid = 1'b0;
+    araddr  = '0;
+    rready  = 1'b0;
+  endtask
+
+  task automatic send_aw(input logic [19:0] addr, input int delay);
+    repeat (delay) @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = addr;
+    while (!awready) @(negedge clk);
+    @(negedge clk);
+    awvalid = 1'b0;
+    awaddr  = 20'hXXXXX;
+  endtask
+
+  task automatic send_w(input logic [31:0] data, input logic [3:0] strb, input int delay);
+    repeat (delay) @(negedge clk);
+    wvalid = 1'b1;
+    wdata  = data;
+    wstrb  = strb;
+    while (!wready) @(negedge clk);
+    @(negedge clk);
+    wvalid = 1'b0;
+    wdata  = 'x;
+  endtask
+
+  task automatic take_b(output logic [1:0] resp, input int delay);
+    repeat (delay) @(negedge clk);
+    bready = 1'b1;
+    while (!bvalid) @(negedge clk);
+    resp = bresp;
+    @(negedge clk);
+    bready = 1'b0;
+  endtask
+
+  task automatic send_ar(input logic [19:0] addr, input int delay);
+    repeat (delay) @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = addr;
+    while (!arready) @(negedge clk);
+    @(negedge clk);
+    arvalid = 1'b0;
+    araddr  = 20'hXXXXX;
+  endtask
+
+  task automatic take_r(output logic [31:0] data, output logic [1:0] resp, input int delay);
+    repeat (delay) @(negedge clk);
+    rready = 1'b1;
+    while (!rvalid) @(negedge clk);
+    data = rdata;
+    resp = rresp;
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
+  task automatic axi_write(input logic [19:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           output logic [1:0] resp);
+    int aw_delay;
+    int w_delay;
+    int b_delay;
+    aw_delay = pick(3);
+    w_delay  = pick(3);
+    b_delay  = pick(4);
+    fork
+      send_aw(addr, aw_delay);
+      send_w(data, strb, w_delay);
+      take_b(resp, b_delay);
+    join
+  endtask
+
+  task automatic axi_read(input logic [19:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    int ar_delay;
+    int r_delay;
+    ar_delay = pick(3);
+    r_delay  = pick(4);
+    fork
+      send_ar(addr, ar_delay);
+      take_r(data, resp, r_delay);
+    join
+  endtask
+
+  task automatic write_expect(input logic [19:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                              input logic [1:0] expected, input string what);
+    logic [1:0] resp;
+    axi_write(addr, data, strb, resp);
+    check(resp === expected, $sformatf("%s: write %h resp %b, expected %b", what, addr, resp, expected));
+  endtask
+
+  task automatic read_expect(input logic [19:0] addr, input logic [31:0] expected_data,
+                             input logic [1:0] expected, input string what);
+    logic [31:0] data;
+    logic [1:0]  resp;
+    axi_read(addr, data, resp);
+    check(resp === expected, $sformatf("%s: read %h resp %b, expected %b", what, addr, resp, expected));
+    if (expected == OKAY) begin
+      check(data === expected_data,
+            $sformatf("%s: read %h data %h, expected %h", what, addr, data, expected_data));
+    end
+  endtask
+
+  task automatic write_ok(input logic [19:0] addr, input logic [31:0] data);
+    write_expect(addr, data, 4'hF, OKAY, "setup");
+  endtask
+
+  task automatic wait_halted(input int limit, input string what);
+    int count;
+    count = 0;
+    while (run.halted !== 1'b1 && count < limit) begin
+      @(negedge clk);
+      count++;
+    end
+    check(run.halted === 1'b1, $sformatf("%s: not halted within %0d cycles", what, limit));
+  endtask
+
+  // RESET
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    master_idle();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      check(!awready && !wready && !arready && !bvalid && !rvalid,
+            "ready or valid output during reset");
+    end
+  end
+
+  // IRQ MODEL
+  // The expected IRQ_STATUS is kept by the test from the events it raises
+  // and the clears it writes.
+  logic [6:0] expected_irq;
+  logic [6:0] expected_enable;
+
+  task automatic check_irq_state(input string what);
+    read_expect(A_IRQ_STATUS, 32'(expected_irq), OKAY, what);
+    @(negedge clk);
+    check(irq === |(expected_irq & expected_enable),
+          $sformatf("%s: irq_o %b with status %b enable %b", what, irq, expected_irq, expected_enable));
+  endtask
+
+  task automatic pulse_dma_irq(input int bit_index, input int channel);
+    @(negedge clk);
+    unique case (bit_index)
+      IRQ_DMA_DONE:  dma_irq.done[channel]    = 1'b1;
+      IRQ_DMA_ERROR: dma_irq.error[channel]   = 1'b1;
+      default:       dma_irq.refused[channel] = 1'b1;
+    endcase
+    @(negedge clk);
+    dma_irq.done    = '0;
+    dma_irq.error   = '0;
+    dma_irq.refused = '0;
+    expected_irq[bit_index] = 1'b1;
+  endtask
+
+  // The clear is applied in the cycle the DUT commits the register write, so
+  // the event is raised in exactly that cycle.
+  logic clear_race_armed;
+
+  always @(negedge clk) begin
+    if (clear_race_armed && u_dut.reg_write && u_dut.reg_offset == A_IRQ_STATUS[7:0]) begin
+      dma_irq.done[2] = 1'b1;
+      @(negedge clk);
+      dma_irq.done[2]  = 1'b0;
+      clear_race_armed = 1'b0;
+    end
+  end
+
+  // TESTS
+  task automatic test_first_cycle();
+    logic [31:0] data;
+    logic [1:0]  resp;
+    @(negedge clk);
+    rst_n = 1'b0;
+    master_idle();
+    repeat (3) @(negedge clk);
+    rst_n   = 1'b1;
+    arvalid = 1'b1;
+    araddr  = A_ID;
+    fork
+      begin
+        while (!arready) @(negedge clk);
+        @(negedge clk);
+        arvalid = 1'b0;
+      end
+      take_r(data, resp, 0);
+    join
+    check(resp === OKAY && data === ID_VALUE,
+          $sformatf("read in the first cycle after reset: %h resp %b", data, resp));
+  endtask
+
+  task automatic test_reset_values();
+    read_expect(A_ID, ID_VALUE, OKAY, "ID");
+    read_expect(A_VERSION, VERSION_VALUE, OKAY, "VERSION");
+    read_expect(A_STATUS, 32'h0, OKAY, "STATUS after reset");
+    read_expect(A_ENTRY0, 32'h0, OKAY, "ENTRY0 after reset");
+    read_expect(A_ENTRY1, 32'h0, OKAY, "ENTRY1 after reset");
+    read_expect(A_IRQ_STATUS, 32'h0, OKAY, "IRQ_STATUS after reset");
+    read_expect(A_IRQ_ENABLE, 32'h0, OKAY, "IRQ_ENABLE after reset");
+    read_expect(A_ERR_STATUS, 32'h0, OKAY, "ERR_STATUS after reset");
+    read_expect(A_FAULT_PC, 32'h0, OKAY, "FAULT_PC after reset");
+    read_expect(A_REFUSED_ADDR, 32'h0, OKAY, "REFUSED_ADDR after reset");
+    for (int i = 0; i < 4; i++) begin
+      read_expect(A_BP0 + 20'(4 * i), 32'h0, OKAY, "BP after reset");
+    end
+    check(irq === 1'b0, "irq_o after reset");
+  endtask
+
+  task automatic test_rw_registers();
+    logic [31:0] bp_value;
+    write_expect(A_ENTRY0, 32'hFFFF_FFFF, 4'hF, OKAY, "ENTRY0");
+    read_expect(A_ENTRY0, ENTRY_MASK, OKAY, "ENTRY0 width");
+    write_expect(A_ENTRY0, 32'h0000_00AB, 4'h1, OKAY, "ENTRY0 byte 0");
+    read_expect(A_ENTRY0, 32'h0000_1FAB, OKAY, "ENTRY0 partial strobe");
+    write_expect(A_ENTRY1, 32'h0000_0C35, 4'hF, OKAY, "ENTRY1");
+    read_expect(A_ENTRY1, 32'h0000_0C35, OKAY, "ENTRY1 value");
+    for (int i = 0; i < 4; i++) begin
+      bp_value = draw();
+      write_ok(A_BP0 + 20'(4 * i), bp_value);
+      read_expect(A_BP0 + 20'(4 * i), bp_value & BP_MASK, OKAY, "BP value");
+      check(run.bp_en[i] === bp_value[31] && run.bp_pc[i] === bp_value[12:0],
+            $sformatf("BP%0d outputs %b %h", i, run.bp_en[i], run.bp_pc[i]));
+    end
+    write_expect(A_ID, 32'h1234_5678, 4'hF, OKAY, "write to ID");
+    read_expect(A_ID, ID_VALUE, OKAY, "ID unchanged by a write");
+  endtask
+
+  task automatic test_irq();
+    expected_irq    = '0;
+    expected_enable = '0;
+
+    pulse_dma_irq(IRQ_DMA_DONE, 1);
+    check_irq_state("DMA done event, disabled");
+
+    write_ok(A_IRQ_ENABLE, 32'hFFFF_FFFF);
+    expected_enable = 7'h7F;
+    read_expect(A_IRQ_ENABLE, IRQ_MASK, OKAY, "IRQ_ENABLE width");
+    check_irq_state("DMA done event, enabled");
+
+    pulse_dma_irq(IRQ_DMA_ERROR, 3);
+    pulse_dma_irq(IRQ_DMA_REFUSED, 0);
+    check_irq_state("three DMA events");
+
+    write_ok(A_IRQ_ENABLE, 32'(1 << IRQ_DMA_DONE));
+    expected_enable = 7'(1 << IRQ_DMA_DONE);
+    write_ok(A_IRQ_STATUS, 32'(1 << IRQ_DMA_DONE));
+    expected_irq[IRQ_DMA_DONE] = 1'b0;
+    check_irq_state("W1C of one bit");
+
+    write_expect(A_IRQ_STATUS, 32'hFFFF_FFFF, 4'hE, OKAY, "W1C without byte 0");
+    check_irq_state("W1C with byte 0 disabled");
+
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+    check_irq_state("W1C of all bits");
+
+    // event in the cycle of the clear
+    pulse_dma_irq(IRQ_DMA_DONE, 0);
+    check_irq_state("event before the race");
+    clear_race_armed = 1'b1;
+    write_ok(A_IRQ_STATUS, 32'(1 << IRQ_DMA_DONE));
+    check(!clear_race_armed, "clear race: the event was not raised in the clear cycle");
+    check_irq_state("event in the cycle of its clear wins");
+
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+    write_ok(A_IRQ_ENABLE, 32'h0);
+    expected_enable = '0;
+    check_irq_state("interrupts off");
+  endtask
+
+  task automatic test_unmapped();
+    logic [19:0] addresses [8] = '{20'h00018, 20'h0003C, 20'h00060, 20'h00300,
+                                   20'h02000, 20'h20000, 20'h80000, 20'hFFFFC};
+    foreach (addresses[i]) begin
+      write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+      read_expect(addresses[i], 32'h0, SLVERR, "unmapped read");
+      read_expect(A_ERR_STATUS, 32'(1 << ERR_UNMAPPED), OKAY, "ERR_STATUS after unmapped read");
+      write_expect(addresses[i], 32'hFFFF_FFFF, 4'hF, SLVERR, "unmapped write");
+    end
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    read_expect(A_SHADOW, 32'h0, SLVERR, "shadow page read");
+    write_expect(A_SHADOW + 20'h7FFC, 32'h1, 4'hF, SLVERR, "shadow page write");
+    read_expect(A_DBG, 32'h0, SLVERR, "debug read while not halted");
+    read_expect(A_DBG + 20'h800, 32'h0, SLVERR, "vector debug read while not halted");
+    read_expect(A_ERR_STATUS, 32'h0, OKAY, "shadow and debug refusals set no status bit");
+  endtask
+
+  task automatic test_dma_window();
+    logic [9:0]  offset;
+    logic [31:0] value;
+    int unsigned writes_before;
+    for (int channel = 0; channel < 4; channel++) begin
+      for (int register = 0; register <= 6; register++) begin
+        offset = 10'(64 * channel + 4 * register);
+        value  = draw();
+        write_ok(A_DMA + 20'(offset), value);
+        check(dma_last_write_addr === offset && dma_last_write_data === value,
+              $sformatf("DMA write forwarded to %h %h", dma_last_write_addr, dma_last_write_data));
+        read_expect(A_DMA + 20'(offset), value, OKAY, "DMA register read back");
+        write_expect(A_DMA + 20'(offset), 32'hA5A5_A5A5, 4'h4, OKAY, "DMA partial write");
+        read_expect(A_DMA + 20'(offset), merge(value, 32'hA5A5_A5A5, 4'h4), OKAY, "DMA partial merge");
+      end
+    end
+
+    // PUSH and STATUS take the disabled bytes as zero
+    write_expect(A_DMA + 20'h1C, 32'hFFFF_FFFF, 4'h3, OKAY, "PUSH with a partial strobe");
+    check(dma_last_write_addr === 10'h01C && dma_last_write_data === 32'h0000_FFFF,
+          $sformatf("PUSH partial data %h", dma_last_write_data));
+
+    writes_before = dma_write_count;
+    write_expect(A_DMA + 20'h28, 32'h1, 4'hF, SLVERR, "DMA unmapped offset write");
+    read_expect(A_DMA + 20'h3C, 32'h0, SLVERR, "DMA unmapped offset read");
+    check(dma_write_count == writes_before, "DMA refused write changed nothing");
+
+    value = draw();
+    write_ok(A_DMA + 20'h100, value);
+    read_expect(A_DMA + 20'h100, value, OKAY, "DMA_CTRL at offset 0x100 of the block");
+    read_expect(A_DMA + 20'h1FC, 32'h0, SLVERR, "DMA common unmapped");
+  endtask
+
+  // Expected program bank contents, kept by the test
+  logic [31:0] prog_model [logic [13:0]];
+
+  function automatic logic [31:0] prog_expected(input logic bank, input logic [12:0] word);
+    return prog_model.exists({bank, word}) ? prog_model[{bank, word}] : prog_default({bank, word});
+  endfunction
+
+  task automatic prog_write(input logic bank, input logic [12:0] word, input logic [31:0] value,
+                            input logic [3:0] strb);
+    write_expect((bank ? A_BANK1 : A_BANK0) + 20'(4 * word), value, strb, OKAY, "program write");
+    prog_model[{bank, word}] = merge(prog_expected(bank, word), value, strb);
+  endtask
+
+  task automatic test_banks_idle();
+    logic [12:0] word;
+    for (int i = 0; i < 24; i++) begin
+      word = 13'(pick(8192));
+      prog_write(i[0], word, draw(), (i % 3 == 0) ? 4'(pick(16)) : 4'hF);
+      read_expect((i[0] ? A_BANK1 : A_BANK0) + 20'(4 * word), prog_expected(i[0], word), OKAY,
+                  "program read back");
+    end
+    read_expect(A_BANK1 + 20'h7FFC, prog_expected(1'b1, 13'h1FFF), OKAY, "last word of bank 1");
+  endtask
+
+  task automatic test_run_control();
+    int unsigned bank1_accesses;
+    logic [31:0] refused_value;
+
+    write_ok(A_ENTRY0, 32'h0000_0123);
+    write_ok(A_ENTRY1, 32'h0000_1456);
+
+    // start slot 1
+    write_expect(A_START, 32'h1, 4'hF, OKAY, "START slot 1");
+    check(start_count == 1 && last_start_slot === 1'b1 && last_start_pc === 13'h1456,
+          $sformatf("start pulse slot %b pc %h count %0d", last_start_slot, last_start_pc, start_count));
+    read_expect(A_STATUS, {16'h1456, 12'h0, 4'b0101}, OKAY, "STATUS running slot 1");
+
+    // second START is refused
+    write_expect(A_START, 32'h0, 4'hF, SLVERR, "START while running");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_START_BUSY), OKAY, "ERR_STATUS.START_BUSY");
+    check(start_count == 1, "refused START pulsed run.start");
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+
+    // the running bank is refused, the other one served
+    bank1_accesses = prog_access[1];
+    refused_value  = draw();
+    write_expect(A_BANK1 + 20'h0040, refused_value, 4'hF, SLVERR, "write to the running bank");
+    read_expect(A_BANK1 + 20'h0040, 32'h0, SLVERR, "read of the running bank");
+    check(prog_access[1] == bank1_accesses, "running bank reached fetch");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_BANK), OKAY, "ERR_STATUS bank bit");
+    read_expect(A_REFUSED_ADDR, 32'(A_BANK1 + 20'h0040), OKAY, "REFUSED_ADDR");
+    expected_irq[IRQ_REFUSED] = 1'b1;
+    check_irq_state("refused host write raises bit 3");
+    prog_write(1'b0, 13'h0033, draw(), 4'hF);
+    read_expect(A_BANK0 + 20'(4 * 13'h0033), prog_expected(1'b0, 13'h0033), OKAY, "idle bank while running");
+
+    // resume and step are ignored unless halted, abort too
+    write_ok(A_DBG_CTRL, 32'hE);
+    check(resume_count == 0 && step_count == 0 && abort_count == 0, "debug pulses while running");
+    read_expect(A_DBG, 32'h0, SLVERR, "debug read while running");
+
+    // halt request
+    write_ok(A_DBG_CTRL, 32'h1);
+    check(run.halt_req === 1'b1, "halt_req after DBG_CTRL.halt");
+    wait_halted(20, "halt");
+    repeat (2) @(negedge clk);
+    check(run.halt_req === 1'b0, "halt_req dropped once halted");
+    expected_irq[IRQ_HALTED] = 1'b1;
+    check_irq_state("halt raises bit 2");
+    read_expect(A_STATUS, {16'h1456, 12'h0, 4'b0111}, OKAY, "STATUS halted");
+    write_expect(A_BANK1, 32'h0, 4'hF, SLVERR, "write to the halted kernel's bank");
+
+    // debug window while halted
+    for (int i = 0; i < 32; i++) begin
+      read_expect(A_DBG + 20'(4 * i), sreg_pattern(5'(i)), OKAY, "debug scalar register");
+    end
+    for (int i = 0; i < 8; i++) begin
+      read_expect(A_DBG + 20'h080 + 20'(4 * i), preg_pattern(3'(i)), OKAY, "debug predicate register");
+    end
+    for (int level = 0; level < 3; level++) begin
+      read_expect(A_DBG + 20'h0C0 + 20'(16 * level), 32'(loop_pattern(level).start), OKAY, "loop start");
+      read_expect(A_DBG + 20'h0C4 + 20'(16 * level), 32'(loop_pattern(level).last), OKAY, "loop last");
+      read_expect(A_DBG + 20'h0C8 + 20'(16 * level), loop_pattern(level).count, OKAY, "loop count");
+      read_expect(A_DBG + 20'h0CC + 20'(16 * level), 32'(loop_pattern(level).active), OKAY, "loop active");
+    end
+    for (int i = 0; i < 16; i++) begin
+      logic [4:0] v;
+      logic [3:0] w;
+      v = 5'(pick(32));
+      w = 4'(pick(16));
+      read_expect(A_DBG + 20'h800 + 20'(64 * v) + 20'(4 * w), vreg_pattern(v, w), OKAY, "debug vector word");
+    end
+    read_expect(A_DBG + 20'h0A0, 32'h0, SLVERR, "debug hole");
+    write_expect(A_DBG, 32'h0, 4'hF, SLVERR, "debug write");
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+
+    // step, then resume
+    write_ok(A_DBG_CTRL, 32'h4);
+    check(step_count == 1, "step pulse");
+    wait_halted(20, "halt after step");
+    write_ok(A_DBG_CTRL, 32'h2);
+    check(resume_count == 1, "resume pulse");
+    check(run.halted === 1'b0, "running after resume");
+
+    // done
+    core_done();
+    expected_irq[IRQ_DONE] = 1'b1;
+    check_irq_state("done raises bit 0");
+    prog_write(1'b1, 13'h0010, refused_value, 4'hF);
+    read_expect(A_BANK1 + 20'h0040, refused_value, OKAY, "bank 1 after the kernel ended");
+
+    // fault, then abort
+    write_expect(A_START, 32'h0, 4'hF, OKAY, "START slot 0");
+    check(last_start_pc === 13'h0123 && last_start_slot === 1'b0, "start pc of slot 0");
+    core_fault(FAULT_DUP_DEST, 13'h0777);
+    expected_irq[IRQ_FAULT] = 1'b1;
+    check_irq_state("fault raises bit 1 only");
+    read_expect(A_STATUS, {16'h0123, 12'h0, 4'b1011}, OKAY, "STATUS faulted");
+    read_expect(A_ERR_STATUS, 32'(FAULT_DUP_DEST) << 8, OKAY, "ERR_STATUS cause");
+    read_expect(A_FAULT_PC, 32'h0777, OKAY, "FAULT_PC");
+    write_ok(A_DBG_CTRL, 32'h2);
+    check(resume_count == 1, "resume of a faulted core");
+    write_expect(A_DBG_CTRL, 32'h8, 4'hF, OKAY, "abort");
+    check(abort_count == 1, "abort pulse");
+    read_expect(A_STATUS, {16'h0123, 12'h0, 4'b0000}, OKAY, "STATUS idle after abort");
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+    read_expect(A_ERR_STATUS, 32'h0, OKAY, "ERR_STATUS cleared");
+  endtask
+
+  // Expected vector memory, kept by the test
+  logic [31:0] vm_model [logic [15:0]];
+
+  function automatic logic [31:0] vm_expected(input logic [15:0] index);
+    return vm_model.exists(index) ? vm_model[index] : vm_default(index);
+  endfunction
+
+  task automatic test_random_traffic();
+    logic [15:0] index;
+    logic [31:0] value;
+    logic [3:0]  strb;
+    logic [19:0] addr;
+    logic [31:0] reg_model [6];
+    logic [19:0] reg_addr [6] = '{A_ENTRY0, A_ENTRY1, A_BP0, A_BP0 + 20'h4, A_BP0 + 20'h8, A_BP0 + 20'hC};
+    logic [31:0] reg_mask [6] = '{ENTRY_MASK, ENTRY_MASK, BP_MASK, BP_MASK, BP_MASK, BP_MASK};
+    int          which;
+
+    foreach (reg_addr[i]) begin
+      write_ok(reg_addr[i], 32'h0);
+      reg_model[i] = '0;
+    end
+
+    for (int op = 0; op < RANDOM_OPS; op++) begin
+      index = 16'(pick(64)) | (pick(2) != 0 ? 16'hFFC0 : 16'h0000);
+      value = draw();
+      strb  = pick(2) != 0 ? 4'hF : 4'(pick(16));
+      unique case (pick(4))
+        0: begin
+          write_expect(A_VMEM + 20'({index, 2'b00}), value, strb, OKAY, "vector-memory write");
+          vm_model[index] = merge(vm_expected(index), value, strb);
+        end
+        1: begin
+          read_expect(A_VMEM + 20'({index, 2'b00}), vm_expected(index), OKAY, "vector-memory read");
+        end
+        2: begin
+          which = pick(6);
+          write_expect(reg_addr[which], value, strb, OKAY, "register write");
+          reg_model[which] = merge(reg_model[which], value, strb) & reg_mask[which];
+        end
+        default: begin
+          which = pick(6);
+          addr  = reg_addr[which];
+          read_expect(addr, reg_model[which], OKAY, "register read");
+        end
+      endcase
+    end
+  endtask
+
+  task automatic test_write_before_read();
+    logic [1:0]  wresp;
+    logic [31:0] data;
+    logic [1:0]  rresp_seen;
+    write_ok(A_ENTRY0, 32'h0000_0001);
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr  = A_ENTRY0;
+    wvalid  = 1'b1;
+    wdata   = 32'h0000_0BCD;
+    wstrb   = 4'hF;
+    arvalid = 1'b1;
+    araddr  = A_ENTRY0;
+    fork
+      begin
+        while (!awready) @(negedge clk);
+        check(!arready, "read accepted with the write");
+        @(negedge clk);
+        awvalid = 1'b0;
+        wvalid  = 1'b0;
+      end
+      begin
+        while (!arready) @(negedge clk);
+        @(negedge clk);
+        arvalid = 1'b0;
+      end
+      take_b(wresp, 1);
+      take_r(data, rresp_seen, 2);
+    join
+    check(wresp === OKAY && rresp_seen === OKAY && data === 32'h0000_0BCD,
+          $sformatf("write served before a read of the same cycle: read %h", data));
+  endtask
+
+  task automatic test_reset_mid_transfer();
+    logic [1:0] resp;
+    // reset while the write waits for its response
+    write_ok(A_ENTRY1, 32'h0000_0777);
+    fork
+      begin
+        @(negedge clk);
+        awvalid = 1'b1;
+        awaddr  = A_VMEM;
+        wvalid  = 1'b1;
+        wdata   = 32'h1;
+        wstrb   = 4'hF;
+        while (!awready) @(negedge clk);
+        @(negedge clk);
+        awvalid = 1'b0;
+        wvalid  = 1'b0;
+      end
+    join
+    for (int count = 0; count < 20 && !bvalid; count++) @(negedge clk);
+    check(bvalid === 1'b1, "response before the mid-transfer reset");
+    apply_reset(2);
+    check(!bvalid, "bvalid after reset");
+    read_expect(A_ENTRY1, 32'h0, OKAY, "ENTRY1 reset by the mid-transfer reset");
+
+    // reset while a read waits for the vector memory
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = A_VMEM + 20'h100;
+    while (!arready) @(negedge clk);
+    @(negedge clk);
+    arvalid = 1'b0;
+    apply_reset(1);
+    repeat (4) @(negedge clk);
+    check(!rvalid, "rvalid after reset");
+    write_expect(A_ENTRY1, 32'h0000_0042, 4'hF, OKAY, "write after reset");
+    read_expect(A_ENTRY1, 32'h0000_0042, OKAY, "read after reset");
+    axi_write(A_IRQ_STATUS, 32'h0, 4'hF, resp);
+    check(resp === OKAY, "W1C after reset");
+  endtask
+
+  // WATCHDOG
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles", WATCHDOG);
+  end
+
+  // SEQUENCE
+  initial begin
+    if (!$value$plusargs("seed=%d", rng_state)) begin
+      rng_state = 32'h1234_5678;
+    end
+    if (rng_state == 0) begin
+      rng_state = 32'h1;
+    end
+    passed           = 0;
+    failed           = 0;
+    clear_race_armed = 1'b0;
+    expected_irq     = '0;
+    expected_enable  = '0;
+    rst_n            = 1'b0;
+    master_idle();
+
+    test_first_cycle();
+    apply_reset(3);
+    test_reset_values();
+    test_rw_registers();
+    test_irq();
+    test_unmapped();
+    test_dma_window();
+    test_banks_idle();
+    test_run_control();
+    test_write_before_read();
+    test_random_traffic();
+    test_reset_mid_transfer();
+
+    $display("tb_pds_ctrl: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
