@@ -854,7 +854,13 @@ va and vb, the fused forms also read vd.
      - 0x1F
      - acc[sub0] = 0 in enabled lanes
 
-Accumulator lanes are written only in enabled lanes. Readout rounds half up
+Accumulator lanes are written only in enabled lanes. The accumulators are
+written at latency 6 and are zero after reset. ``imac``, ``imsu`` and ``fir``
+add into the accumulator at their write point, so one may follow any earlier
+FMA op on the same accumulator in the next bundle. ``accrd16`` and ``accrd32``
+read the accumulator under the latency rule: a readout sees the ops of bundles
+up to six before it and must not come sooner after an op that changes the
+lanes it reads. Readout rounds half up
 (adds ``2^(shift-1)`` before the arithmetic shift when shift > 0) and
 saturates. Accumulators wrap modulo ``2^40``. The FMA slot reads VRF ports:
 ``fma``-family 3, two-operand ops 2, ``fwiden`` 1, ``imul``/``imac``/``imsu``/

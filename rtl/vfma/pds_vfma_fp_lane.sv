@@ -1,0 +1,373 @@
+// One floating-point fused multiply-add lane, five stages from registered operands to a packed result.
+module pds_vfma_fp_lane
+  import pds_pkg::*;
+#(
+  parameter int unsigned EXP_W  = 5,
+  parameter int unsigned FRAC_W = 10,
+  parameter bit          WIDEN  = 1'b0   // operand a may be fp16 (fwiden)
+) (
+  input  logic                    clk_i,
+  input  logic [EXP_W+FRAC_W:0]   a_i,
+  input  logic [EXP_W+FRAC_W:0]   b_i,
+  input  logic [EXP_W+FRAC_W:0]   c_i,
+  input  rmode_e                  rmode_i,
+  input  logic                    mul_only_i,   // no addend: fmul, fwiden
+  input  logic                    add_only_i,   // a + b: fadd, fsub
+  input  logic                    widen_i,
+  input  logic                    neg_prod_i,
+  input  logic                    neg_add_i,
+  output logic [EXP_W+FRAC_W:0]   result_o,     // E5, combinational
+  output fflags_t                 flags_o
+);
+
+  localparam int unsigned FMT_W   = EXP_W + FRAC_W + 1;
+  localparam int unsigned P       = FRAC_W + 1;
+  localparam int unsigned HALF_P  = P / 2;
+  localparam int unsigned XEXP_W  = EXP_W + 4;
+  localparam int unsigned W       = 3 * P + 5;          // sum window
+  localparam int unsigned GUARD   = 2;                  // window bits below the product
+  localparam int unsigned CLAMP_D = 2 * P + 2;          // highest addend offset kept exact
+  localparam int unsigned ADD_POS = CLAMP_D + GUARD;    // addend LSB before alignment
+  localparam int unsigned SH_W    = $clog2(W + 2);
+  localparam int          BIAS    = (1 << (EXP_W - 1)) - 1;
+  localparam logic [EXP_W-1:0] EXP_ONES = '1;
+
+  localparam logic [FMT_W-1:0] ONE       = {1'b0, 1'b0, {(EXP_W - 1){1'b1}}, {FRAC_W{1'b0}}};
+  localparam logic [FMT_W-1:0] QNAN      = {1'b0, EXP_ONES, 1'b1, {(FRAC_W - 1){1'b0}}};
+
+  typedef logic signed [XEXP_W-1:0] xexp_t;
+
+  function automatic logic round_up(rmode_e rmode, logic sign, logic lsb, logic rnd, logic stk);
+    case (rmode)
+      RM_RTZ:  round_up = 1'b0;
+      RM_RDN:  round_up = sign && (rnd || stk);
+      RM_RUP:  round_up = !sign && (rnd || stk);
+      RM_RMM:  round_up = rnd;
+      default: round_up = rnd && (stk || lsb);
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // E1 UNPACK AND EXPONENTS
+  // ---------------------------------------------------------------------------
+  logic [FMT_W-1:0] b_sel;
+  logic [FMT_W-1:0] c_sel;
+  logic             a_sign, a_zero, a_inf, a_nan, a_snan;
+  logic             b_sign, b_zero, b_inf, b_nan, b_snan;
+  logic             c_sign, c_zero_raw, c_inf_raw, c_nan_raw, c_snan_raw;
+  logic [P-1:0]     a_sig, b_sig, c_sig;
+  xexp_t            a_xexp, b_xexp, c_xexp;
+
+  assign b_sel = (add_only_i || widen_i) ? ONE : b_i;
+  assign c_sel = add_only_i ? b_i : c_i;
+
+  pds_vfma_unpack #(
+    .EXP_W  (EXP_W),
+    .FRAC_W (FRAC_W),
+    .XEXP_W (XEXP_W),
+    .WIDEN  (WIDEN)
+  ) u_unpack_a (
+    .value_i (a_i),
+    .half_i  (widen_i),
+    .sign_o  (a_sign),
+    .zero_o  (a_zero),
+    .inf_o   (a_inf),
+    .nan_o   (a_nan),
+    .snan_o  (a_snan),
+    .sig_o   (a_sig),
+    .xexp_o  (a_xexp)
+  );
+
+  pds_vfma_unpack #(
+    .EXP_W  (EXP_W),
+    .FRAC_W (FRAC_W),
+    .XEXP_W (XEXP_W),
+    .WIDEN  (1'b0)
+  ) u_unpack_b (
+    .value_i (b_sel),
+    .half_i  (1'b0),
+    .sign_o  (b_sign),
+    .zero_o  (b_zero),
+    .inf_o   (b_inf),
+    .nan_o   (b_nan),
+    .snan_o  (b_snan),
+    .sig_o   (b_sig),
+    .xexp_o  (b_xexp)
+  );
+
+  pds_vfma_unpack #(
+    .EXP_W  (EXP_W),
+    .FRAC_W (FRAC_W),
+    .XEXP_W (XEXP_W),
+    .WIDEN  (1'b0)
+  ) u_unpack_c (
+    .value_i (c_sel),
+    .half_i  (1'b0),
+    .sign_o  (c_sign),
+    .zero_o  (c_zero_raw),
+    .inf_o   (c_inf_raw),
+    .nan_o   (c_nan_raw),
+    .snan_o  (c_snan_raw),
+    .sig_o   (c_sig),
+    .xexp_o  (c_xexp)
+  );
+
+  logic          prod_sign;
+  logic          add_sign;
+  logic          add_zero;
+  logic          add_inf;
+  logic          prod_inf;
+  logic          inf_times_zero;
+  logic          inf_cancel;
+  logic          prod_zero;
+  xexp_t         prod_xexp;
+  xexp_t         offset;
+  logic          clamp;
+  xexp_t         align_raw;
+  logic [SH_W-1:0] align;
+
+  // A product alone is summed with a zero of its own sign, so fmul and fwiden keep the sign of a zero product in every mode.
+  assign prod_sign = a_sign ^ b_sign ^ neg_prod_i;
+  assign add_sign  = mul_only_i ? prod_sign : (c_sign ^ neg_add_i);
+  assign add_zero  = mul_only_i || c_zero_raw;
+  assign add_inf   = !mul_only_i && c_inf_raw;
+
+  assign prod_inf       = (a_inf || b_inf) && !a_nan && !b_nan;
+  assign inf_times_zero = (a_inf && b_zero) || (a_zero && b_inf);
+  assign inf_cancel     = prod_inf && add_inf && (prod_sign != add_sign);
+  assign prod_zero      = a_zero || b_zero;
+
+  // The addend is kept exact up to CLAMP_D bits above the product LSB. Beyond that the
+  // product sits wholly below the round bit and is carried as a sticky bit only.
+  assign prod_xexp = a_xexp + b_xexp;
+  assign offset    = c_xexp - prod_xexp;
+  assign clamp     = prod_zero || (!add_zero && (offset > xexp_t'(CLAMP_D - 1)));
+  assign align_raw = xexp_t'(CLAMP_D) - offset;
+  assign align     = clamp ? '0
+                   : (align_raw > xexp_t'(W)) ? SH_W'(W)
+                   : SH_W'(align_raw);
+
+  logic [P-1:0]    s1_a_sig, s1_b_sig, s1_c_sig;
+  logic [SH_W-1:0] s1_align;
+  xexp_t           s1_prod_xexp;
+  logic            s1_clamp;
+  logic            s1_prod_zero;
+  logic            s1_prod_sign, s1_add_sign;
+  logic            s1_nan, s1_invalid, s1_inf, s1_inf_sign;
+  rmode_e          s1_rmode;
+
+  always_ff @(posedge clk_i) begin
+    s1_a_sig     <= a_sig;
+    s1_b_sig     <= b_sig;
+    s1_c_sig     <= add_zero ? '0 : c_sig;
+    s1_align     <= align;
+    s1_prod_xexp <= clamp ? (c_xexp - xexp_t'(CLAMP_D)) : prod_xexp;
+    s1_clamp     <= clamp;
+    s1_prod_zero <= prod_zero;
+    s1_prod_sign <= prod_sign;
+    s1_add_sign  <= add_sign;
+    s1_nan       <= a_nan || b_nan || (!mul_only_i && c_nan_raw) || inf_times_zero || inf_cancel;
+    s1_invalid   <= a_snan || b_snan || (!mul_only_i && c_snan_raw) || inf_times_zero || inf_cancel;
+    s1_inf       <= prod_inf || add_inf;
+    s1_inf_sign  <= prod_inf ? prod_sign : add_sign;
+    s1_rmode     <= rmode_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // E2 PARTIAL PRODUCTS AND ADDEND ALIGNMENT
+  // ---------------------------------------------------------------------------
+  logic [W-1:0]     add_field;
+  logic [2*W-1:0]   add_shifted;
+  logic [W-1:0]     add_aligned;
+
+  assign add_field   = W'(s1_c_sig) << ADD_POS;
+  assign add_shifted = {add_field, {W{1'b0}}} >> s1_align;
+  assign add_aligned = add_shifted[2*W-1:W] | W'(|add_shifted[W-1:0]);
+
+  logic [P+HALF_P-1:0]     s2_pp_lo;
+  logic [2*P-HALF_P-1:0]   s2_pp_hi;
+  logic [W-1:0]            s2_add;
+  xexp_t                   s2_sub_shift;
+  logic                    s2_clamp;
+  logic                    s2_prod_zero;
+  logic                    s2_prod_sign, s2_add_sign;
+  logic                    s2_nan, s2_invalid, s2_inf, s2_inf_sign;
+  rmode_e                  s2_rmode;
+
+  always_ff @(posedge clk_i) begin
+    s2_pp_lo     <= s1_a_sig * s1_b_sig[HALF_P-1:0];
+    s2_pp_hi     <= s1_a_sig * s1_b_sig[P-1:HALF_P];
+    s2_add       <= add_aligned;
+    s2_sub_shift <= s1_prod_xexp - xexp_t'(GUARD) + xexp_t'(W - 2) + xexp_t'(BIAS);
+    s2_clamp     <= s1_clamp;
+    s2_prod_zero <= s1_prod_zero;
+    s2_prod_sign <= s1_prod_sign;
+    s2_add_sign  <= s1_add_sign;
+    s2_nan       <= s1_nan;
+    s2_invalid   <= s1_invalid;
+    s2_inf       <= s1_inf;
+    s2_inf_sign  <= s1_inf_sign;
+    s2_rmode     <= s1_rmode;
+  end
+
+  // ---------------------------------------------------------------------------
+  // E3 PRODUCT
+  // ---------------------------------------------------------------------------
+  logic [2*P-1:0] product;
+
+  assign product = (2*P)'(s2_pp_lo) + ((2*P)'(s2_pp_hi) << HALF_P);
+
+  logic [W-1:0]   s3_prod;
+  logic [W-1:0]   s3_add;
+  xexp_t          s3_sub_shift;
+  logic           s3_prod_sign, s3_add_sign;
+  logic           s3_nan, s3_invalid, s3_inf, s3_inf_sign;
+  rmode_e         s3_rmode;
+
+  always_ff @(posedge clk_i) begin
+    s3_prod      <= s2_clamp ? W'(!s2_prod_zero) : (W'(product) << GUARD);
+    s3_add       <= s2_add;
+    s3_sub_shift <= s2_sub_shift;
+    s3_prod_sign <= s2_prod_sign;
+    s3_add_sign  <= s2_add_sign;
+    s3_nan       <= s2_nan;
+    s3_invalid   <= s2_invalid;
+    s3_inf       <= s2_inf;
+    s3_inf_sign  <= s2_inf_sign;
+    s3_rmode     <= s2_rmode;
+  end
+
+  // ---------------------------------------------------------------------------
+  // E4 SUM AND LEADING ZEROS
+  // ---------------------------------------------------------------------------
+  logic            effective_sub;
+  logic [W-1:0]    sum;
+  logic [W:0]      diff;
+  logic [W-1:0]    diff_rev;
+  logic [W-1:0]    magnitude;
+  logic [SH_W-1:0] lead_zeros;
+
+  assign effective_sub = s3_prod_sign ^ s3_add_sign;
+  assign sum           = s3_prod + s3_add;
+  assign diff          = {1'b0, s3_prod} - {1'b0, s3_add};
+  assign diff_rev      = s3_add - s3_prod;
+  assign magnitude     = !effective_sub ? sum : (diff[W] ? diff_rev : diff[W-1:0]);
+
+  pds_vfma_lzc #(
+    .WIDTH (W),
+    .CNT_W (SH_W)
+  ) u_lzc (
+    .value_i (magnitude),
+    .count_o (lead_zeros)
+  );
+
+  logic [W-1:0]    s4_mag;
+  logic [SH_W-1:0] s4_lead_zeros;
+  logic            s4_mag_zero;
+  xexp_t           s4_sub_shift;
+  logic            s4_sign;
+  logic            s4_zero_sign;
+  logic            s4_nan, s4_invalid, s4_inf, s4_inf_sign;
+  rmode_e          s4_rmode;
+
+  always_ff @(posedge clk_i) begin
+    s4_mag        <= magnitude;
+    s4_lead_zeros <= lead_zeros;
+    s4_mag_zero   <= (magnitude == '0);
+    s4_sub_shift  <= s3_sub_shift;
+    s4_sign       <= (effective_sub && diff[W]) ? s3_add_sign : s3_prod_sign;
+    s4_zero_sign  <= effective_sub ? (s3_rmode == RM_RDN) : s3_prod_sign;
+    s4_nan        <= s3_nan;
+    s4_invalid    <= s3_invalid;
+    s4_inf        <= s3_inf;
+    s4_inf_sign   <= s3_inf_sign;
+    s4_rmode      <= s3_rmode;
+  end
+
+  // ---------------------------------------------------------------------------
+  // E5 NORMALIZE, ROUND AND PACK
+  // ---------------------------------------------------------------------------
+  xexp_t                   lz_signed;
+  logic                    normal;
+  xexp_t                   shift;
+  logic [SH_W-1:0]         shift_left;
+  logic [SH_W-1:0]         shift_right;
+  logic [W-1:0]            left_win;
+  logic [2*W-1:0]          right_win;
+  logic [W-1:0]            window;
+  logic                    right_sticky;
+  logic [P-1:0]            sig;
+  logic                    rnd_bit;
+  logic                    sticky;
+  logic                    inexact;
+  logic                    increment;
+  logic [XEXP_W-1:0]       exp_m1;
+  logic [XEXP_W+FRAC_W-1:0] packed_value;
+  logic                    overflow;
+  logic                    overflow_to_inf;
+  logic                    carry_unbounded;
+  logic                    tiny;
+
+  // A result below the normal range is aligned to the subnormal LSB, which may need a right shift.
+  assign lz_signed    = xexp_t'(s4_lead_zeros);
+  assign normal       = (lz_signed <= s4_sub_shift);
+  assign shift        = normal ? lz_signed : s4_sub_shift;
+  assign shift_left   = (shift >= 0) ? SH_W'(shift) : '0;
+  assign shift_right  = (shift >= 0) ? '0
+                      : (-shift > xexp_t'(W)) ? SH_W'(W)
+                      : SH_W'(-shift);
+  assign left_win     = s4_mag << shift_left;
+  assign right_win    = {left_win, {W{1'b0}}} >> shift_right;
+  assign window       = right_win[2*W-1:W];
+  assign right_sticky = |right_win[W-1:0];
+
+  assign sig       = window[W-1 -: P];
+  assign rnd_bit   = window[W-1-P];
+  assign sticky    = (|window[W-2-P:0]) || right_sticky;
+  assign inexact   = rnd_bit || sticky;
+  assign increment = round_up(s4_rmode, s4_sign, sig[0], rnd_bit, sticky);
+
+  // The significand's hidden bit carries into the exponent field, so a rounding carry
+  // moves a subnormal to the normal range or a normal to the next binade.
+  assign exp_m1       = normal ? XEXP_W'(s4_sub_shift - lz_signed) : '0;
+  assign packed_value = {exp_m1, {FRAC_W{1'b0}}} + (XEXP_W+FRAC_W)'(sig) + (XEXP_W+FRAC_W)'(increment);
+  assign overflow     = (packed_value[XEXP_W+FRAC_W-1:FRAC_W] >= XEXP_W'(EXP_ONES));
+
+  always_comb begin
+    case (s4_rmode)
+      RM_RTZ:  overflow_to_inf = 1'b0;
+      RM_RDN:  overflow_to_inf = s4_sign;
+      RM_RUP:  overflow_to_inf = !s4_sign;
+      default: overflow_to_inf = 1'b1;
+    endcase
+  end
+
+  // Tininess is judged after rounding with an unbounded exponent. Only a result one binade
+  // below the normal range can round up out of it, and its P-bit rounding is read one bit higher.
+  assign carry_unbounded = (&window[W-2 -: P])
+                        && round_up(s4_rmode, s4_sign, window[W-1-P], window[W-2-P],
+                                    (|window[W-3-P:0]) || right_sticky);
+  assign tiny = !normal && !((lz_signed == s4_sub_shift + xexp_t'(1)) && carry_unbounded);
+
+  always_comb begin
+    flags_o = '0;
+    if (s4_nan) begin
+      result_o   = QNAN;
+      flags_o.nv = s4_invalid;
+    end else if (s4_inf) begin
+      result_o = {s4_inf_sign, EXP_ONES, {FRAC_W{1'b0}}};
+    end else if (s4_mag_zero) begin
+      result_o = {s4_zero_sign, {(FMT_W - 1){1'b0}}};
+    end else if (overflow) begin
+      result_o   = overflow_to_inf ? {s4_sign, EXP_ONES, {FRAC_W{1'b0}}}
+                                   : {s4_sign, EXP_ONES - EXP_W'(1), {FRAC_W{1'b1}}};
+      flags_o.of = 1'b1;
+      flags_o.nx = 1'b1;
+    end else begin
+      result_o   = {s4_sign, packed_value[EXP_W+FRAC_W-1:0]};
+      flags_o.nx = inexact;
+      flags_o.uf = tiny && inexact;
+    end
+  end
+
+endmodule
