@@ -1,0 +1,848 @@
+#include "pds_gen.h"
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <functional>
+#include <memory>
+#include <random>
+
+#include "../asm/pds_asm.h"
+
+namespace pds::gen {
+
+using namespace pds::assembler;
+
+namespace {
+
+// KEYS AS IN THE MODEL
+constexpr unsigned kKeyS = 0, kKeyV = 32, kKeyP = 64, kKeyAcc = 72, kKeyCarry = 74, kKeyFlags = 75;
+constexpr unsigned kKeys = 76;
+enum PortClass : int { kNoPort = -1, kVector = 0, kScalar = 1, kPredicate = 2 };
+enum Memory : unsigned { kNone, kFixedLoad, kFixedStore, kSchedLoad, kSchedStore };
+
+// Reserved registers: r1 data base, r2 stride, r3 to r5 loop and branch
+// operands, r30 and r31 DMA results; v30 holds gather indices.
+constexpr unsigned kBaseReg = 1, kStrideReg = 2;
+constexpr uint32_t kBaseAddress = kDataBase + 0x8000;
+constexpr uint32_t kIndexTable = kDataBase + 0xF000;
+
+struct Dest {
+  unsigned key;
+  unsigned latency;
+  int port;
+  bool interlocked;
+};
+
+struct Candidate {
+  Syl syl;
+  unsigned slot = 0;
+  std::vector<unsigned> reads;
+  std::vector<Dest> dests;
+  unsigned vreads = 0;
+  Memory memory = kNone;
+  unsigned fp_latency = 0;
+  int seg_type = -1;               // element type of a segmented op
+  bool clears_carry = false;
+};
+
+class Tracker {
+ public:
+  uint64_t n = 0;
+  std::array<uint64_t, kKeys> ready{};
+  std::array<uint64_t, kKeys> landing{};
+  std::vector<uint64_t> ports[5][3];
+  bool sched_load = false;         // gather or strided load not yet synced
+  bool sched_store = false;        // scatter or strided store not yet synced
+  int carry_type = -1;             // -1: empty or unknown after a clear
+
+  bool readable(unsigned key) const { return ready[key] <= n; }
+
+  bool writable(const Dest& d, unsigned slot) const {
+    uint64_t lands = n + (d.interlocked ? 1 : d.latency);
+    if (landing[d.key] >= lands) return false;
+    if (d.port >= 0 && !d.interlocked) {
+      const auto& list = ports[slot][d.port];
+      if (std::find(list.begin(), list.end(), lands) != list.end()) return false;
+    }
+    return true;
+  }
+
+  void commit(const Candidate& c) {
+    for (const Dest& d : c.dests) {
+      uint64_t lands = n + (d.interlocked ? 1 : d.latency);
+      landing[d.key] = lands;
+      ready[d.key] = lands;
+      if (d.port >= 0 && !d.interlocked) ports[c.slot][d.port].push_back(lands);
+    }
+    if (c.fp_latency) {
+      ready[kKeyFlags] = std::max(ready[kKeyFlags], n + c.fp_latency);
+      landing[kKeyFlags] = std::max(landing[kKeyFlags], n + c.fp_latency);
+    }
+    if (c.memory == kSchedLoad) sched_load = true;
+    if (c.memory == kSchedStore) sched_store = true;
+    if (c.seg_type >= 0) carry_type = c.seg_type;
+    if (c.clears_carry) carry_type = -1;
+  }
+
+  void advance() {
+    ++n;
+    for (auto& slot : ports)
+      for (auto& list : slot)
+        list.erase(std::remove_if(list.begin(), list.end(), [&](uint64_t b) { return b < n; }), list.end());
+  }
+
+  // Every write visible at the current bundle and no port reserved beyond.
+  bool quiet() const {
+    for (unsigned k = 0; k < kKeys; ++k)
+      if (ready[k] > n || landing[k] > n) return false;
+    for (const auto& slot : ports)
+      for (const auto& list : slot)
+        for (uint64_t b : list)
+          if (b > n) return false;
+    return true;
+  }
+};
+
+// FP OPERANDS
+uint16_t special16(std::mt19937_64& rng) {
+  static const uint16_t values[] = {0x0000, 0x8000, 0x7C00, 0xFC00, 0x7E00, 0x7D01, 0xFD55, 0x0001, 0x83FF,
+                                    0x03FF, 0x0400, 0x7BFF, 0xFBFF, 0x7BFE, 0x3C00, 0xBC00, 0x3800, 0x7800};
+  if (rng() % 3 == 0) return values[rng() % (sizeof values / sizeof values[0])];
+  uint16_t e = static_cast<uint16_t>(8 + rng() % 14);
+  return static_cast<uint16_t>((rng() & 0x8000) | e << 10 | (rng() & 0x3FF));
+}
+
+uint32_t special32(std::mt19937_64& rng) {
+  static const uint32_t values[] = {0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x7F800001,
+                                    0x00000001, 0x807FFFFF, 0x00800000, 0x7F7FFFFF, 0xFF7FFFFE, 0x3F800000,
+                                    0x4F000000, 0xCF000001, 0x46FFFE00, 0x477FE000};
+  if (rng() % 3 == 0) return values[rng() % (sizeof values / sizeof values[0])];
+  uint32_t e = static_cast<uint32_t>(110 + rng() % 40);
+  return static_cast<uint32_t>((rng() & 0x80000000u) | e << 23 | (rng() & 0x7FFFFF));
+}
+
+class Generator {
+ public:
+  Generator(uint64_t seed, const Options& options) : rng_(seed), options_(options) { image_.seed = seed; }
+
+  Image run();
+
+ private:
+  unsigned pick(unsigned n) { return static_cast<unsigned>(rng_() % n); }
+  bool chance(unsigned percent) { return pick(100) < percent; }
+
+  unsigned scratch() { return 6 + pick(24); }                  // r6 to r29
+  unsigned any_sreg() { return pick(32); }
+  unsigned vdest() { unsigned v = pick(31); return v == 30 ? 31 : v; }
+  unsigned vsrc() { return pick(32); }
+  unsigned pdest() { return 1 + pick(7); }
+  unsigned psrc() { return pick(8); }
+
+  // CANDIDATES BY SLOT
+  Candidate scalar_op(unsigned slot);
+  Candidate ls_op();
+  Candidate fma_op();
+  Candidate alu_op();
+  void guard(Candidate& c);
+  void vpred(Candidate& c);
+
+  bool fits(const Candidate& c, const std::vector<Candidate>& chosen) const;
+  void emit(std::vector<Candidate>& chosen);
+  void random_bundle();
+  void scalar_bundle(bool allow_s1 = true);
+  void drain();
+  void control(const Syl& s0_syl, int rd = -1, unsigned latency = 1);
+
+  // STRUCTURE
+  void prologue();
+  void block(unsigned bundles, unsigned depth);
+  void loop_block(unsigned depth);
+  void branch_block(unsigned depth);
+  void dma_block();
+  void config_block();
+
+  std::mt19937_64 rng_;
+  Options options_;
+  Image image_;
+  Program program_;
+  Tracker t_;
+  unsigned emitted_ = 0;
+  unsigned active_levels_ = 0;     // loop levels of the enclosing bodies
+  std::vector<std::unique_ptr<Label>> labels_;
+  Label& label() {
+    labels_.push_back(std::make_unique<Label>());
+    return *labels_.back();
+  }
+};
+
+void Generator::guard(Candidate& c) {
+  if (!chance(30)) return;
+  unsigned p = psrc();
+  if (chance(50)) c.syl.when(P{static_cast<uint8_t>(p)});
+  else c.syl.unless(P{static_cast<uint8_t>(p)});
+  c.reads.push_back(kKeyP + p);
+}
+
+void Generator::vpred(Candidate& c) {
+  if (!chance(40)) return;
+  unsigned p = psrc();
+  c.syl.pred(P{static_cast<uint8_t>(p)});
+  c.reads.push_back(kKeyP + p);
+}
+
+Candidate Generator::scalar_op(unsigned slot) {
+  Candidate c;
+  c.slot = slot;
+  R rd{static_cast<uint8_t>(scratch())};
+  R a{static_cast<uint8_t>(any_sreg())}, b{static_cast<uint8_t>(any_sreg())};
+  unsigned latency = 1;
+  int imm = static_cast<int>(pick(128)) - 64;
+  if (chance(10)) imm = static_cast<int>(rng_());
+  switch (pick(30)) {
+    case 0: c.syl = add(rd, a, b); break;
+    case 1: c.syl = sub(rd, a, b); break;
+    case 2: c.syl = and_(rd, a, b); break;
+    case 3: c.syl = or_(rd, a, b); break;
+    case 4: c.syl = xor_(rd, a, b); break;
+    case 5: c.syl = sll(rd, a, b); break;
+    case 6: c.syl = srl(rd, a, b); break;
+    case 7: c.syl = sra(rd, a, b); break;
+    case 8: c.syl = slt(rd, a, b); break;
+    case 9: c.syl = sltu(rd, a, b); break;
+    case 10: c.syl = seq(rd, a, b); break;
+    case 11: c.syl = sne(rd, a, b); break;
+    case 12: {
+      unsigned p = pick(4);
+      c.syl = sel(rd, a, b, P{static_cast<uint8_t>(p)});
+      c.reads.push_back(kKeyP + p);
+      break;
+    }
+    case 13: c.syl = min(rd, a, b); break;
+    case 14: c.syl = max(rd, a, b); break;
+    case 15: c.syl = addi(rd, a, imm); b = a; break;
+    case 16: c.syl = andi(rd, a, imm); b = a; break;
+    case 17: c.syl = ori(rd, a, imm); b = a; break;
+    case 18: c.syl = xori(rd, a, imm); b = a; break;
+    case 19: c.syl = slli(rd, a, imm & 31); b = a; break;
+    case 20: c.syl = srli(rd, a, imm & 31); b = a; break;
+    case 21: c.syl = srai(rd, a, imm & 31); b = a; break;
+    case 22: c.syl = slti(rd, a, imm); b = a; break;
+    case 23: c.syl = sltiu(rd, a, imm); b = a; break;
+    case 24: c.syl = lui(rd, static_cast<uint32_t>(rng_())); a = b = r0; break;
+    case 25: c.syl = mul(rd, a, b); latency = 3; break;
+    case 26: c.syl = mulh(rd, a, b); latency = 3; break;
+    case 27: c.syl = mulhu(rd, a, b); latency = 3; break;
+    case 28: c.syl = mulhsu(rd, a, b); latency = 3; break;
+    default: c.syl = nop(); return c;
+  }
+  if (a.n) c.reads.push_back(kKeyS + a.n);
+  if (b.n) c.reads.push_back(kKeyS + b.n);
+  c.dests.push_back({kKeyS + rd.n, latency, kScalar, false});
+  guard(c);
+  return c;
+}
+
+Candidate Generator::ls_op() {
+  Candidate c;
+  c.slot = LS;
+  V vd{static_cast<uint8_t>(vdest())};
+  V data{static_cast<uint8_t>(vsrc())};
+  R base{kBaseReg};
+  c.reads.push_back(kKeyS + kBaseReg);
+  int imm = static_cast<int>(pick(256)) - 128;
+  int far = static_cast<int>(pick(0xE000)) - 0x7000;
+  switch (pick(16)) {
+    case 0: c.syl = chance(30) ? vld_ext(vd, base, far) : vld(vd, base, imm);
+      c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
+    case 1: c.syl = chance(30) ? vst_ext(data, base, far) : vst(data, base, imm);
+      c.reads.push_back(kKeyV + data.n); c.vreads = 1; c.memory = kFixedStore; break;
+    case 2: c.syl = vld_s(vd, 0); c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
+    case 3: c.syl = vst_s(data, 0); c.reads.push_back(kKeyV + data.n); c.vreads = 1; c.memory = kFixedStore; break;
+    case 4: c.syl = vlds(vd, base, R{kStrideReg}); c.reads.push_back(kKeyS + kStrideReg);
+      c.dests.push_back({kKeyV + vd.n, 0, kVector, true}); c.memory = kSchedLoad; break;
+    case 5: c.syl = vsts(data, base, R{kStrideReg}); c.reads.push_back(kKeyS + kStrideReg);
+      c.reads.push_back(kKeyV + data.n); c.vreads = 1; c.memory = kSchedStore; break;
+    case 6: c.syl = vgather(vd, base, v30); c.reads.push_back(kKeyV + 30); c.vreads = 1;
+      c.dests.push_back({kKeyV + vd.n, 0, kVector, true}); c.memory = kSchedLoad; break;
+    case 7: c.syl = vscatter(data, base, v30); c.reads.push_back(kKeyV + 30); c.reads.push_back(kKeyV + data.n);
+      c.vreads = 2; c.memory = kSchedStore; break;
+    case 8: c.syl = vldc(vd, 1); c.dests.push_back({kKeyV + vd.n, 0, kVector, true}); c.memory = kSchedLoad; break;
+    case 9: c.syl = vld_s(vd, 1); c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
+    case 10: case 11: {
+      R rd{static_cast<uint8_t>(scratch())};
+      int off = static_cast<int>(pick(256)) - 128;
+      switch (pick(5)) {
+        case 0: c.syl = lb(rd, base, off); break;
+        case 1: c.syl = lbu(rd, base, off); break;
+        case 2: c.syl = lh(rd, base, off); break;
+        case 3: c.syl = lhu(rd, base, off); break;
+        default: c.syl = lw(rd, base, off); break;
+      }
+      c.dests.push_back({kKeyS + rd.n, 4, kScalar, false});
+      c.memory = kFixedLoad;
+      break;
+    }
+    case 12: case 13: {
+      R rt{static_cast<uint8_t>(any_sreg())};
+      int off = static_cast<int>(pick(256)) - 128;
+      switch (pick(3)) {
+        case 0: c.syl = sb(rt, base, off); break;
+        case 1: c.syl = sh(rt, base, off); break;
+        default: c.syl = sw(rt, base, off); break;
+      }
+      if (rt.n) c.reads.push_back(kKeyS + rt.n);
+      c.memory = kFixedStore;
+      break;
+    }
+    default: c.syl = vld(vd, base, imm); c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
+  }
+  vpred(c);
+  return c;
+}
+
+Candidate Generator::fma_op() {
+  Candidate c;
+  c.slot = FMA;
+  V vd{static_cast<uint8_t>(vdest())}, va{static_cast<uint8_t>(vsrc())}, vb{static_cast<uint8_t>(vsrc())};
+  unsigned acc = pick(2);
+  unsigned choice = pick(24);
+  auto vread = [&](V v) { c.reads.push_back(kKeyV + v.n); ++c.vreads; };
+  auto vwrite = [&] { c.dests.push_back({kKeyV + vd.n, 6, kVector, false}); };
+  if (choice < 14) {
+    static const uint8_t ops[14] = {0x01, 0x02, 0x03, 0x04, 0x05, 0x06, 0x07, 0x09, 0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F};
+    uint8_t op = ops[choice];
+    c.syl = raw(FMA, op, 0);
+    c.syl.args = (uint32_t(vd.n) << 13) | (uint32_t(va.n) << 8) | (uint32_t(vb.n) << 3);
+    vread(va);
+    vread(vb);
+    if ((op & 7) <= 4 && (op & 7) >= 1) vread(vd);
+    vwrite();
+    c.fp_latency = 6;
+  } else if (choice == 14) {
+    c.syl = fwiden(vd, va, pick(2));
+    vread(va);
+    vwrite();
+    c.fp_latency = 6;
+  } else if (choice <= 19) {
+    R coef{static_cast<uint8_t>(any_sreg())};
+    switch (choice) {
+      case 15: c.syl = imul(acc, va, vb); vread(va); vread(vb); break;
+      case 16: c.syl = imac(acc, va, vb); vread(va); vread(vb); c.reads.push_back(kKeyAcc + acc); break;
+      case 17: c.syl = imsu(acc, va, vb); vread(va); vread(vb); c.reads.push_back(kKeyAcc + acc); break;
+      case 18:
+        c.syl = fir(acc, va, vb, coef);
+        vread(va);
+        vread(vb);
+        c.reads.push_back(kKeyAcc + acc);
+        if (coef.n) c.reads.push_back(kKeyS + coef.n);
+        break;
+      default:
+        c.syl = firseed(acc, va, coef);
+        vread(va);
+        if (coef.n) c.reads.push_back(kKeyS + coef.n);
+        break;
+    }
+    c.dests.push_back({kKeyAcc + acc, 6, kNoPort, false});
+  } else if (choice <= 21) {
+    c.syl = accrd16(vd, acc, pick(32));
+    c.reads.push_back(kKeyAcc + acc);
+    vwrite();
+  } else if (choice == 22) {
+    c.syl = accrd32(vd, acc, pick(2), pick(32));
+    c.reads.push_back(kKeyAcc + acc);
+    vwrite();
+  } else {
+    c.syl = accclr(acc);
+    c.dests.push_back({kKeyAcc + acc, 6, kNoPort, false});
+  }
+  vpred(c);
+  return c;
+}
+
+Candidate Generator::alu_op() {
+  Candidate c;
+  c.slot = ALU;
+  V vd{static_cast<uint8_t>(vdest())}, va{static_cast<uint8_t>(vsrc())}, vb{static_cast<uint8_t>(vsrc())};
+  P pd{static_cast<uint8_t>(pdest())}, pa{static_cast<uint8_t>(psrc())}, pb{static_cast<uint8_t>(psrc())};
+  R rs{static_cast<uint8_t>(any_sreg())}, rd{static_cast<uint8_t>(scratch())};
+  bool wide = chance(50);
+  auto vread = [&](V v) { c.reads.push_back(kKeyV + v.n); ++c.vreads; };
+  auto sread = [&](R r) { if (r.n) c.reads.push_back(kKeyS + r.n); };
+  auto pread = [&](P p) { c.reads.push_back(kKeyP + p.n); };
+  auto vwrite = [&](unsigned lat) { c.dests.push_back({kKeyV + vd.n, lat, kVector, false}); };
+  auto pwrite = [&](unsigned lat) { c.dests.push_back({kKeyP + pd.n, lat, kPredicate, false}); };
+  auto swrite = [&](unsigned lat) { c.dests.push_back({kKeyS + rd.n, lat, kScalar, false}); };
+  V rdv{rd.n};
+  switch (pick(44)) {
+    case 0: c.syl = vand(vd, va, vb, wide); vread(va); vread(vb); vwrite(2); break;
+    case 1: c.syl = vor(vd, va, vb, wide); vread(va); vread(vb); vwrite(2); break;
+    case 2: c.syl = vxor(vd, va, vb, wide); vread(va); vread(vb); vwrite(2); break;
+    case 3: c.syl = vandn(vd, va, vb, wide); vread(va); vread(vb); vwrite(2); break;
+    case 4: c.syl = vadd(vd, va, vb, wide); vread(va); vread(vb); vwrite(2); break;
+    case 5: c.syl = vsub(vd, va, vb, wide); vread(va); vread(vb); vwrite(2); break;
+    case 6: c.syl = vsll(vd, va, rs, wide); vread(va); sread(rs); vwrite(2); break;
+    case 7: c.syl = vsrl(vd, va, rs, wide); vread(va); sread(rs); vwrite(2); break;
+    case 8: c.syl = vsra(vd, va, rs, wide); vread(va); sread(rs); vwrite(2); break;
+    case 9: c.syl = vslli(vd, va, pick(32), wide); vread(va); vwrite(2); break;
+    case 10: c.syl = vsrli(vd, va, pick(32), wide); vread(va); vwrite(2); break;
+    case 11: c.syl = vsrai(vd, va, pick(32), wide); vread(va); vwrite(2); break;
+    case 12: c.syl = vmov(vd, va, wide); vread(va); vwrite(2); break;
+    case 13: c.syl = vbcast(vd, rs, wide); sread(rs); vwrite(2); break;
+    case 14: c.syl = vext(rd, va, pick(32), wide); vread(va); swrite(3); break;
+    case 15: c.syl = pand(pd, pa, pb); pread(pa); pread(pb); pwrite(2); break;
+    case 16: c.syl = por(pd, pa, pb); pread(pa); pread(pb); pwrite(2); break;
+    case 17: c.syl = pxor(pd, pa, pb); pread(pa); pread(pb); pwrite(2); break;
+    case 18: c.syl = pandn(pd, pa, pb); pread(pa); pread(pb); pwrite(2); break;
+    case 19: c.syl = pfroms(pd, rs); sread(rs); pwrite(2); break;
+    case 20: c.syl = ptos(rd, pa); pread(pa); swrite(2); break;
+    case 21: c.syl = vfcmp_h(pd, va, vb, pick(5)); vread(va); vread(vb); pwrite(3); c.fp_latency = 3; break;
+    case 22: c.syl = vfcmp_s(pd, va, vb, pick(5)); vread(va); vread(vb); pwrite(3); c.fp_latency = 3; break;
+    case 23: c.syl = vicmp_h(pd, va, vb, pick(4)); vread(va); vread(vb); pwrite(3); break;
+    case 24: c.syl = vicmp_s(pd, va, vb, pick(4)); vread(va); vread(vb); pwrite(3); break;
+    case 25: c.syl = vfmin(vd, va, vb, wide); vread(va); vread(vb); vwrite(3); c.fp_latency = 3; break;
+    case 26: c.syl = vfmax(vd, va, vb, wide); vread(va); vread(vb); vwrite(3); c.fp_latency = 3; break;
+    case 27: c.syl = vimin(vd, va, vb, wide); vread(va); vread(vb); vwrite(3); break;
+    case 28: c.syl = vimax(vd, va, vb, wide); vread(va); vread(vb); vwrite(3); break;
+    case 29: c.syl = vfabs(vd, va, wide); vread(va); vwrite(3); break;
+    case 30: c.syl = vfneg(vd, va, wide); vread(va); vwrite(3); break;
+    case 31: c.syl = vcvt(vd, va, pick(7)); vread(va); vwrite(4); c.fp_latency = 4; break;
+    case 32: c.syl = vperm(vd, va, vb); vread(va); vread(vb); vwrite(3); break;
+    case 33: c.syl = vblane(vd, va, pick(32)); vread(va); vwrite(3); break;
+    case 34: c.syl = vrot(vd, va, pick(32)); vread(va); vwrite(3); break;
+    case 35: c.syl = vslide(vd, va, pick(32)); vread(va); vread(vd); vwrite(3); break;
+    case 36: c.syl = vziplo(vd, va, vb); vread(va); vread(vb); vwrite(3); break;
+    case 37: c.syl = vziphi(vd, va, vb); vread(va); vread(vb); vwrite(3); break;
+    case 38: c.syl = vunzipe(vd, va, vb); vread(va); vread(vb); vwrite(3); break;
+    case 39: c.syl = vunzipo(vd, va, vb); vread(va); vread(vb); vwrite(3); break;
+    case 40: case 41: case 42: {
+      // one element type while the carry may hold a value
+      int type = t_.carry_type >= 0 ? t_.carry_type : static_cast<int>(pick(4));
+      unsigned lat = type == 2 ? 8 : type == 3 ? 12 : 4;
+      P ends{static_cast<uint8_t>(psrc())};
+      Syl (*fn)(V, V, P, unsigned) = pick(3) == 0 ? vsegsum : pick(2) ? vsegmin : vsegmax;
+      c.syl = fn(vd, va, ends, static_cast<unsigned>(type));
+      vread(va);
+      pread(ends);
+      c.reads.push_back(kKeyCarry);
+      vwrite(lat);
+      c.dests.push_back({kKeyCarry, lat, kNoPort, false});
+      if (type >= 2) c.fp_latency = lat;
+      c.seg_type = type;
+      break;
+    }
+    default:
+      c.syl = vsegclr();
+      c.dests.push_back({kKeyCarry, 2, kNoPort, false});
+      c.clears_carry = true;
+      return c;
+  }
+  (void)rdv;
+  vpred(c);
+  return c;
+}
+
+// LEGALITY OF A CANDIDATE BESIDE THE SLOTS CHOSEN SO FAR
+bool Generator::fits(const Candidate& c, const std::vector<Candidate>& chosen) const {
+  for (unsigned key : c.reads)
+    if (!t_.readable(key)) return false;
+  for (const Dest& d : c.dests) {
+    if (!t_.writable(d, c.slot)) return false;
+    for (const Candidate& other : chosen)
+      for (const Dest& e : other.dests)
+        if (e.key == d.key) return false;
+  }
+  unsigned reads = c.vreads;
+  for (const Candidate& other : chosen) reads += other.vreads;
+  if (reads > 5) return false;
+  if (c.memory != kNone && t_.sched_store) return false;
+  if ((c.memory == kFixedStore || c.memory == kSchedStore) && t_.sched_load) return false;
+  return true;
+}
+
+void Generator::emit(std::vector<Candidate>& chosen) {
+  Bundle b = program_.bundle();
+  if (chosen.empty()) {
+    Candidate c;
+    c.syl = nop();
+    chosen.push_back(c);
+  }
+  for (const Candidate& c : chosen) {
+    switch (c.slot) {
+      case S0: b.s0(c.syl); break;
+      case S1: b.s1(c.syl); break;
+      case LS: b.ls(c.syl); break;
+      case FMA: b.fma(c.syl); break;
+      default: b.alu(c.syl); break;
+    }
+    t_.commit(c);
+  }
+  b.end();
+  t_.advance();
+  ++emitted_;
+}
+
+void Generator::random_bundle() {
+  std::vector<Candidate> chosen;
+  unsigned want = 1 + pick(5);
+  std::vector<unsigned> slots = {S0, S1, LS, FMA, ALU};
+  std::shuffle(slots.begin(), slots.end(), rng_);
+  slots.resize(want);
+  std::sort(slots.begin(), slots.end());
+  for (unsigned slot : slots) {
+    for (int attempt = 0; attempt < 8; ++attempt) {
+      Candidate c = slot <= S1 ? scalar_op(slot) : slot == LS ? ls_op() : slot == FMA ? fma_op() : alu_op();
+      if (slot == LS && c.memory != kNone && (t_.sched_store || ((c.memory == kFixedStore || c.memory == kSchedStore) && t_.sched_load))) {
+        c = Candidate();
+        c.slot = LS;
+        c.syl = vsync();
+        c.memory = kNone;
+        chosen.push_back(c);
+        t_.sched_load = t_.sched_store = false;
+        break;
+      }
+      if (fits(c, chosen)) {
+        chosen.push_back(c);
+        break;
+      }
+    }
+  }
+  emit(chosen);
+}
+
+// S0 and S1 ops of latency one only
+void Generator::scalar_bundle(bool allow_s1) {
+  std::vector<Candidate> chosen;
+  for (unsigned slot = S0; slot <= (allow_s1 ? S1 : S0); ++slot) {
+    for (int attempt = 0; attempt < 8; ++attempt) {
+      Candidate c = scalar_op(slot);
+      if (!c.dests.empty() && c.dests[0].latency != 1) continue;
+      if (fits(c, chosen)) {
+        chosen.push_back(c);
+        break;
+      }
+    }
+  }
+  emit(chosen);
+}
+
+// Brings the tracker to a point where every write is visible, so that a
+// control-flow join sees the same state on every path.
+void Generator::drain() {
+  if (t_.sched_load || t_.sched_store) {
+    std::vector<Candidate> chosen;
+    Candidate c;
+    c.slot = LS;
+    c.syl = vsync();
+    chosen.push_back(c);
+    emit(chosen);
+    t_.sched_load = t_.sched_store = false;
+  }
+  while (!t_.quiet()) scalar_bundle();
+}
+
+// A control or configuration bundle. The caller has drained where its
+// reads need it, and the scalar result, if any, is tracked.
+void Generator::control(const Syl& s0_syl, int rd, unsigned latency) {
+  std::vector<Candidate> chosen;
+  Candidate c;
+  c.slot = S0;
+  c.syl = s0_syl;
+  if (rd > 0) c.dests.push_back({kKeyS + static_cast<unsigned>(rd), latency, kScalar, false});
+  while (!fits(c, {})) scalar_bundle(false);
+  chosen.push_back(c);
+  emit(chosen);
+}
+
+// PROLOGUE
+void Generator::prologue() {
+  // data region with FP specials, gather index table, AXI source
+  for (uint32_t a = kDataBase; a < kDataBase + kDataBytes; a += 4) {
+    uint32_t word = chance(50) ? special32(rng_) : (uint32_t(special16(rng_)) << 16 | special16(rng_));
+    if (chance(20)) word = static_cast<uint32_t>(rng_());
+    for (unsigned k = 0; k < 4; ++k) image_.vmem[a + k] = static_cast<uint8_t>(word >> (8 * k));
+  }
+  for (unsigned i = 0; i < 32; ++i) {
+    uint16_t index = static_cast<uint16_t>(pick(0x3F00));
+    if (i > 0 && chance(15)) index = static_cast<uint16_t>(image_.vmem[kIndexTable + 2 * (i - 1)] |
+                                                          image_.vmem[kIndexTable + 2 * (i - 1) + 1] << 8);
+    image_.vmem[kIndexTable + 2 * i] = static_cast<uint8_t>(index);
+    image_.vmem[kIndexTable + 2 * i + 1] = static_cast<uint8_t>(index >> 8);
+  }
+  for (uint32_t a = 0; a < 0x4000; ++a) image_.axi[kAxiBase + a] = static_cast<uint8_t>(rng_());
+
+  // base, stride and streams
+  int stride = (static_cast<int>(pick(0x200)) - 0x100);
+  control(lui(R{kBaseReg}, kBaseAddress), kBaseReg);
+  control(lui(R{kStrideReg}, static_cast<uint32_t>(stride)), kStrideReg);
+  control(cfgi(1, 0, 0));
+  control(cfgi(1, 1, kDataBase + 0x4000 + 2 * pick(64)));
+  control(cfgi(1, 2, pick(5)));
+  control(cfgi(1, 3, 64 * pick(4)));
+  control(cfgi(1, 4, 1 + pick(3)));
+  control(cfgi(1, 5, static_cast<uint32_t>(static_cast<int>(pick(2048)) - 1024)));
+  control(cfgi(1, 6, pick(3)));
+  control(cfgi(1, 7, static_cast<uint32_t>(-256 * static_cast<int>(pick(3)))));
+  uint32_t length = 1 + pick(200);
+  control(cfgi(2, 0, 1));
+  control(cfgi(2, 1, kDataBase + 0xC000));
+  control(cfgi(2, 8, length));
+  control(cfgi(2, 9, pick(3 * length + 2)));
+  control(cfgi(2, 10, pick(length)));
+  control(cfgi(0, 0, pick(5)));
+
+  // scalars, vectors by loads, predicates from scalars
+  for (unsigned r = 3; r < 32; ++r) {
+    uint32_t value = chance(50) ? static_cast<uint32_t>(rng_()) : pick(64);
+    control(lui(R{static_cast<uint8_t>(r)}, value), static_cast<int>(r));
+  }
+  for (unsigned v = 0; v < 32; ++v) {
+    Candidate c;
+    c.slot = LS;
+    if (v == 30) {
+      c.syl = vld_ext(v30, R{kBaseReg}, static_cast<int32_t>(kIndexTable - kBaseAddress));
+    } else {
+      c.syl = vld_ext(V{static_cast<uint8_t>(v)}, R{kBaseReg}, static_cast<int32_t>(pick(0xF000)) - 0x8000);
+    }
+    c.dests.push_back({kKeyV + v, 4, kVector, false});
+    std::vector<Candidate> chosen{c};
+    emit(chosen);
+  }
+  for (unsigned p = 1; p < 8; ++p) {
+    Candidate c;
+    c.slot = ALU;
+    c.syl = pfroms(P{static_cast<uint8_t>(p)}, R{static_cast<uint8_t>(3 + p)});
+    c.dests.push_back({kKeyP + p, 2, kPredicate, false});
+    while (!fits(c, {})) scalar_bundle();
+    std::vector<Candidate> chosen{c};
+    emit(chosen);
+  }
+  for (unsigned acc = 0; acc < 2; ++acc) {
+    Candidate c;
+    c.slot = FMA;
+    c.syl = accclr(acc);
+    c.dests.push_back({kKeyAcc + acc, 6, kNoPort, false});
+    std::vector<Candidate> chosen{c};
+    emit(chosen);
+  }
+  Candidate clear;
+  clear.slot = ALU;
+  clear.syl = vsegclr();
+  clear.dests.push_back({kKeyCarry, 2, kNoPort, false});
+  clear.clears_carry = true;
+  std::vector<Candidate> chosen{clear};
+  emit(chosen);
+  drain();
+}
+
+// STRUCTURE
+void Generator::block(unsigned bundles, unsigned depth) {
+  for (unsigned i = 0; i < bundles; ++i) {
+    unsigned roll = pick(100);
+    if (depth < 2 && options_.loops && roll < 3) {
+      loop_block(depth);
+    } else if (depth < 2 && options_.branches && roll < 6) {
+      branch_block(depth);
+    } else if (depth == 0 && options_.dma && roll < 7) {
+      dma_block();
+    } else if (roll < 9) {
+      config_block();
+    } else {
+      random_bundle();
+    }
+  }
+}
+
+void Generator::loop_block(unsigned depth) {
+  drain();
+  Label& last = label();
+  unsigned count = pick(10) == 0 ? 0 : pick(4) == 0 ? 1 : 2 + pick(3);
+  bool nested = depth == 0 && chance(40);
+  bool shared_end = nested && chance(50);
+  // a level of an enclosing body is never set up again, and an inner loop
+  // sharing the end takes a lower level than its outer loop
+  unsigned level = 3;
+  for (unsigned k : {2u, 1u, 0u})
+    if (!(active_levels_ >> k & 1) && (!nested || k > 0) && (level == 3 || chance(50))) level = k;
+  if (level == 3) {
+    random_bundle();
+    return;
+  }
+  unsigned inner_level = 3;
+  if (nested) {
+    for (unsigned k = 0; k < level; ++k)
+      if (!(active_levels_ >> k & 1)) inner_level = k;
+    if (inner_level == 3) nested = shared_end = false;
+  }
+  unsigned saved_levels = active_levels_;
+  active_levels_ |= 1u << level;
+  if (chance(30)) {
+    control(lui(R{3}, count), 3);
+    drain();
+    control(loop(level, R{3}, last));
+  } else {
+    control(loopi(level, count, last));
+  }
+  block(1 + pick(6), depth + 1);
+  if (nested) {
+    drain();
+    Label& inner_last = shared_end ? last : label();
+    control(loopi(inner_level, pick(5) == 0 ? 0 : 1 + pick(3), inner_last));
+    active_levels_ |= 1u << inner_level;
+    block(1 + pick(5), depth + 2);
+    drain();
+    if (!shared_end) {
+      program_.bind(inner_last);
+      scalar_bundle();
+      block(pick(3), depth + 1);
+      drain();
+    }
+  } else {
+    drain();
+  }
+  program_.bind(last);
+  scalar_bundle();
+  active_levels_ = saved_levels;
+}
+
+void Generator::branch_block(unsigned depth) {
+  drain();
+  Label& target = label();
+  R a{static_cast<uint8_t>(3 + pick(3))}, b{static_cast<uint8_t>(any_sreg())};
+  static Syl (*const ops[6])(R, R, Label&) = {beq, bne, blt, bge, bltu, bgeu};
+  Syl s = ops[pick(6)](a, b, target);
+  if (chance(20)) s.unless(P{static_cast<uint8_t>(psrc())});
+  // a short skip fits the 7-bit offset, a longer one takes an extension word
+  bool near = chance(50);
+  if (!near) s.far();
+  if (chance(10)) {
+    unsigned link = scratch();
+    control(jal(R{static_cast<uint8_t>(link)}, target), static_cast<int>(link));
+  } else {
+    control(s);
+  }
+  if (near) random_bundle();
+  else block(1 + pick(4), depth + 1);
+  drain();
+  program_.bind(target);
+  scalar_bundle();
+}
+
+void Generator::dma_block() {
+  drain();
+  unsigned channel = pick(4);
+  uint32_t row_len = 16 * (1 + pick(8));
+  uint32_t rows = 1 + pick(4);
+  uint32_t vm_pitch = row_len + 16 * pick(3);
+  uint32_t axi_pitch = row_len + 16 * pick(3);
+  uint32_t vm = kDmaVmBase + 16 * pick(0x400);
+  uint32_t axi = kAxiBase + 16 * pick(0x100);
+  bool to_axi = chance(30);
+  if (chance(10)) vm += 4;      // refused with the alignment code
+  control(cfgi(5, 0, axi));
+  control(cfgi(5, 1, vm));
+  control(cfgi(5, 2, row_len));
+  control(cfgi(5, 3, rows));
+  control(cfgi(5, 4, axi_pitch));
+  control(cfgi(5, 5, vm_pitch));
+  control(cfgi(5, 6, to_axi ? 1 : 0));
+  control(dma_go(R{30}, channel), 30, 4);
+  drain();
+  control(dma_wait(R{31}, channel), 31);
+  drain();
+  Candidate c;
+  c.slot = LS;
+  c.syl = vld_ext(V{static_cast<uint8_t>(vdest())}, R{kBaseReg}, static_cast<int32_t>(vm - kBaseAddress));
+  c.reads.push_back(kKeyS + kBaseReg);
+  c.dests.push_back({kKeyV + ((c.syl.args >> 13) & 31), 4, kVector, false});
+  c.memory = kFixedLoad;
+  std::vector<Candidate> chosen{c};
+  emit(chosen);
+}
+
+void Generator::config_block() {
+  switch (pick(7)) {
+    case 0:
+      control(cfgi(0, 0, pick(8)));
+      break;
+    case 5:
+      drain();
+      control(cfg(0, 0, R{static_cast<uint8_t>(any_sreg())}));
+      break;
+    case 6: {
+      // jr over a few bundles to an address known when it is emitted
+      drain();
+      unsigned skipped = 1 + pick(3);
+      R target{static_cast<uint8_t>(scratch())};
+      uint32_t address = program_.here() + 2 + 1 + skipped;
+      control(lui(target, 0).with_ext(address), target.n);
+      control(jr(target));
+      for (unsigned i = 0; i < skipped; ++i) control(nop());
+      break;
+    }
+    case 1:
+      drain();
+    {
+      unsigned rd = scratch();
+      control(rdcfg(R{static_cast<uint8_t>(rd)}, 0, 1), static_cast<int>(rd));
+    }
+      break;
+    case 2:
+      drain();
+      control(cfgi(0, 1, pick(16)));
+      break;
+    case 3:
+      drain();
+    {
+      unsigned rd = scratch();
+      control(rdcfg(R{static_cast<uint8_t>(rd)}, 1 + pick(2), pick(12)), static_cast<int>(rd));
+    }
+      break;
+    default:
+      drain();
+      control(cfgi(2, 10, pick(64)));
+      break;
+  }
+}
+
+Image Generator::run() {
+  prologue();
+  block(options_.bundles, 0);
+  drain();
+  control(done());
+  program_.finish();
+  image_.words = program_.words();
+  image_.bundles = emitted_;
+  return image_;
+}
+
+}  // namespace
+
+Image generate(uint64_t seed, const Options& options) {
+  Generator g(seed, options);
+  return g.run();
+}
+
+bool write_image(const Image& image, const std::string& name) {
+  FILE* f = std::fopen((name + ".prog.hex").c_str(), "w");
+  if (!f) return false;
+  std::fprintf(f, "// generated by pds_gen, seed %llu\n", static_cast<unsigned long long>(image.seed));
+  for (uint32_t w : image.words) std::fprintf(f, "%08x\n", w);
+  std::fclose(f);
+  for (int which = 0; which < 2; ++which) {
+    const auto& bytes = which ? image.axi : image.vmem;
+    f = std::fopen((name + (which ? ".axi.hex" : ".vmem.hex")).c_str(), "w");
+    if (!f) return false;
+    std::fprintf(f, "// generated by pds_gen, seed %llu\n", static_cast<unsigned long long>(image.seed));
+    uint64_t next = UINT64_MAX;
+    for (const auto& [address, value] : bytes) {
+      if (address != next) std::fprintf(f, "@%08x\n", address);
+      std::fprintf(f, "%02x\n", value);
+      next = uint64_t(address) + 1;
+    }
+    std::fclose(f);
+  }
+  return true;
+}
+
+}  // namespace pds::gen

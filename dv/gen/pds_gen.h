@@ -1,0 +1,37 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace pds::gen {
+
+struct Options {
+  unsigned bundles = 400;          // straight-line bundles before the epilogue
+  bool dma = true;
+  bool loops = true;
+  bool branches = true;
+};
+
+// Data region of the vector memory that loads and stores use.
+constexpr uint32_t kDataBase = 0x10000;
+constexpr uint32_t kDataBytes = 0x10000;
+constexpr uint32_t kDmaVmBase = 0x30000;    // DMA destination window
+constexpr uint32_t kAxiBase = 0x80000000;   // AXI image of the DMA source
+
+struct Image {
+  uint64_t seed = 0;
+  std::vector<uint32_t> words;                 // program bank 0 from word 0
+  std::map<uint32_t, uint8_t> vmem;            // initial vector memory bytes
+  std::map<uint32_t, uint8_t> axi;             // initial AXI memory bytes
+  unsigned bundles = 0;                        // static bundle count
+};
+
+Image generate(uint64_t seed, const Options& options = Options());
+
+// Writes NAME.prog.hex (words), NAME.vmem.hex and NAME.axi.hex (bytes, with
+// @address records) in $readmemh format.
+bool write_image(const Image& image, const std::string& name);
+
+}  // namespace pds::gen

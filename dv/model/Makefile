@@ -1,0 +1,52 @@
+ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+BUILD := $(ROOT)/build/model
+DV    := $(ROOT)/dv
+
+CXX      ?= g++
+CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
+PYTHON   ?= python3
+VECTORS  ?= 1000
+SEEDS    ?= 40
+REPLAYS  ?= 10
+
+LIB_SRC := $(DV)/model/pds_model.cpp $(DV)/model/lockstep.cpp $(DV)/model/softfp.cpp \
+           $(DV)/asm/pds_asm.cpp $(DV)/gen/pds_gen.cpp
+LIB_OBJ := $(patsubst $(DV)/%.cpp,$(BUILD)/%.o,$(LIB_SRC))
+HEADERS := $(wildcard $(DV)/model/*.h $(DV)/asm/*.h $(DV)/gen/*.h $(DV)/model/test/*.h)
+
+.PHONY: all test softfp-test isa-test gen-test clean
+
+all: $(BUILD)/pds_gen $(BUILD)/softfp_test $(BUILD)/isa_test $(BUILD)/gen_test
+
+test: softfp-test isa-test gen-test
+
+$(BUILD)/%.o: $(DV)/%.cpp $(HEADERS)
+	@mkdir -p $(dir $@)
+	$(CXX) $(CXXFLAGS) -c $< -o $@
+
+$(BUILD)/libpdsmodel.a: $(LIB_OBJ)
+	ar rcs $@ $^
+
+$(BUILD)/pds_gen: $(DV)/gen/gen_main.cpp $(BUILD)/libpdsmodel.a
+	$(CXX) $(CXXFLAGS) $< $(BUILD)/libpdsmodel.a -o $@
+
+$(BUILD)/%_test: $(DV)/model/test/%_test.cpp $(BUILD)/libpdsmodel.a $(HEADERS)
+	$(CXX) $(CXXFLAGS) $< $(BUILD)/libpdsmodel.a -o $@
+
+# SoftFloat reference vectors, made on every run from a fixed seed
+$(BUILD)/softfp_vectors.txt: $(DV)/model/test/softfp_vectors.py
+	@mkdir -p $(BUILD)
+	$(PYTHON) -c "import softfloatpy" 2>/dev/null || $(PYTHON) -m pip install --quiet softfloatpy
+	$(PYTHON) $< $@.tmp $(VECTORS) && mv $@.tmp $@
+
+softfp-test: $(BUILD)/softfp_test $(BUILD)/softfp_vectors.txt
+	$(BUILD)/softfp_test $(BUILD)/softfp_vectors.txt
+
+isa-test: $(BUILD)/isa_test
+	$(BUILD)/isa_test
+
+gen-test: $(BUILD)/gen_test
+	$(BUILD)/gen_test $(SEEDS) $(REPLAYS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,261 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+namespace pds {
+
+// CONSTANTS
+constexpr unsigned kNumSregs = 32;
+constexpr unsigned kNumVregs = 32;
+constexpr unsigned kNumPregs = 8;
+constexpr unsigned kLanes = 32;
+constexpr unsigned kVectorBytes = 64;
+constexpr uint32_t kVmBytes = 256 * 1024;
+constexpr uint32_t kBankWords = 8192;
+constexpr unsigned kNumLoops = 3;
+constexpr unsigned kNumStreams = 4;
+constexpr unsigned kDmaChannels = 4;
+
+using VReg = std::array<uint8_t, kVectorBytes>;     // little-endian lanes
+using AccReg = std::array<int64_t, kLanes>;         // 40-bit values, sign-extended
+
+enum class Port : uint8_t { s0, s1, ls, fma, alu };
+
+enum class WriteKind : uint8_t { sreg, vreg, preg, acc, fpstatus, store };
+
+enum class Fault : uint8_t {
+  none = 0,
+  slot_order = 1,
+  bad_slot = 2,
+  bad_opcode = 3,
+  reserved = 4,
+  s1_control = 5,
+  vrf_reads = 6,
+  duplicate_dest = 7,
+  extension = 8,
+  too_long = 9,
+};
+
+// One architectural write of a bundle. Vector data and store data are kept
+// as bytes, lane i in bytes 2i and 2i+1.
+struct Write {
+  WriteKind kind = WriteKind::sreg;
+  Port port = Port::s0;
+  unsigned index = 0;          // register, accumulator or 0
+  uint32_t value = 0;          // sreg, preg, fpstatus
+  VReg data{};                 // vreg, store
+  AccReg acc{};                // acc
+  uint64_t enables = 0;        // lanes (vreg, preg, acc) or bytes (store)
+  uint64_t optional = 0;       // store bytes that may be rewritten unchanged
+  uint32_t address = 0;        // store: byte address of data[0], wrapping
+  uint64_t visible_at = 0;     // bundle index from which the write is seen
+  bool interlocked = false;    // gathers and strided loads
+  bool dma_result = false;     // dma.go result, see allowed_codes
+  uint8_t allowed_codes = 0;   // bit k set: result code k is acceptable
+  std::string op;              // mnemonic of the writing op
+};
+
+// A latency rule broken by the program. It is a program error, never a
+// design mismatch.
+struct ProgramError {
+  unsigned rule;               // 1, 2 or 3 of the latency rules
+  uint64_t bundle;
+  uint32_t pc;
+  std::string text;
+};
+
+struct StepResult {
+  enum class Status : uint8_t { issued, done, fault, stopped };
+  Status status = Status::issued;
+  uint32_t pc = 0;
+  unsigned nwords = 0;
+  uint64_t bundle = 0;         // index of this bundle in issue order
+  uint32_t next_pc = 0;
+  Fault cause = Fault::none;
+  std::vector<Write> writes;
+  std::vector<std::string> ops;   // mnemonics by slot, for reports
+  struct Flags {
+    uint64_t lands;
+    uint32_t value;
+  };
+  std::vector<Flags> flags;       // FP status ORs of the bundle's FP ops
+};
+
+struct LoopLevel {
+  bool active = false;
+  uint32_t start = 0;
+  uint32_t last = 0;
+  uint32_t count = 0;
+};
+
+struct Stream {
+  uint32_t mode = 0;
+  uint32_t base = 0;
+  std::array<uint32_t, 3> count{};
+  std::array<int32_t, 3> stride{};
+  uint32_t length = 0;         // circular B
+  uint32_t step = 0;           // circular L as written
+  uint32_t step_reduced = 0;   // L mod B
+  uint32_t pointer_cfg = 0;     // pointer as written
+  uint32_t pointer = 0;
+  std::array<uint32_t, 3> index{};
+};
+
+struct DmaDescriptor {
+  uint32_t axi_addr = 0;
+  uint32_t vm_addr = 0;
+  uint32_t row_len = 0;
+  uint32_t rows = 0;
+  uint32_t axi_pitch = 0;
+  uint32_t vm_pitch = 0;
+  uint32_t flags = 0;
+};
+
+// AXI memory seen by the DMA. The testbench supplies the same image its AXI
+// slave model serves.
+struct AxiMemory {
+  std::function<uint8_t(uint32_t)> read;
+  std::function<void(uint32_t, uint8_t)> write;
+};
+
+class Model {
+ public:
+  Model();
+
+  // SET-UP
+  void reset();                                  // registers as after rst_ni
+  void load_bank(unsigned bank, uint32_t word_address, const std::vector<uint32_t>& words);
+  void start(unsigned slot, uint32_t entry_pc);  // START of a kernel slot
+  void set_axi(AxiMemory memory) { axi_ = std::move(memory); }
+  uint8_t& vm(uint32_t address) { return vmem_[address % kVmBytes]; }
+  std::vector<uint8_t>& vmem() { return vmem_; }
+
+  // EXECUTION
+  // Runs the bundle at the PC atomically and returns its writes. After done
+  // or a fault every further call returns Status::stopped.
+  StepResult step();
+  bool stopped() const { return stopped_; }
+  Fault fault() const { return fault_; }
+  uint32_t fault_pc() const { return fault_pc_; }
+  uint64_t bundles() const { return bundle_; }
+
+  // dma.go result whose outcome depends on timing, taken from the design.
+  // Must be called before the bundle that reads it is stepped.
+  void resolve_dma(uint64_t bundle, uint32_t code);
+  bool dma_unresolved() const;
+  bool next_needs_dma_result() const;            // next bundle reads or pushes
+
+  // Decodes the bundle at an address without running it (length, fault).
+  StepResult peek(uint32_t pc) const;
+
+  // STATE
+  uint32_t pc() const { return pc_; }
+  uint32_t sreg(unsigned i) const { return i ? sreg_[i] : 0; }
+  void set_sreg(unsigned i, uint32_t value) { if (i) sreg_[i] = value; }
+  const VReg& vreg(unsigned i) const { return vreg_[i]; }
+  void set_vreg(unsigned i, const VReg& value) { vreg_[i] = value; }
+  uint32_t preg(unsigned i) const { return i ? preg_[i] : 0xFFFFFFFFu; }
+  void set_preg(unsigned i, uint32_t value) { if (i) preg_[i] = value; }
+  const AccReg& acc(unsigned i) const { return acc_[i]; }
+  uint32_t fp_status() const { return fp_status_; }
+  uint32_t rounding_mode() const { return rmode_; }
+  const std::array<LoopLevel, kNumLoops>& loops() const { return loops_; }
+  const std::array<Stream, kNumStreams>& streams() const { return streams_; }
+  const DmaDescriptor& dma_staging() const { return staging_; }
+  uint32_t program_word(uint32_t pc) const;
+
+  // Latency rule violations found so far.
+  const std::vector<ProgramError>& program_errors() const { return errors_; }
+
+  // FP status as the design holds it once every flag write landing at or
+  // before the given bundle is done (flags are sticky ORs), and the most it
+  // can hold then: the same base with every later OR before the next
+  // replacing write.
+  uint32_t fp_status_landed(uint64_t bundle) const;
+  uint32_t fp_status_upper(uint64_t bundle) const;
+
+ // Performs every accepted descriptor still held (DMA runs on after done).
+  void complete_dma();
+
+ private:
+  struct Syllable {
+    unsigned slot;
+    unsigned op;
+    uint32_t args;
+    bool has_ext;
+    uint32_t ext;
+  };
+  struct Decoded {
+    uint32_t pc = 0;
+    unsigned nwords = 0;
+    Fault cause = Fault::none;
+    std::vector<Syllable> syllables;
+  };
+  class Bundle;
+  friend class Bundle;
+
+  Decoded decode(uint32_t pc) const;
+  void run_dma(unsigned channel);
+  void note_error(unsigned rule, const std::string& text);
+
+  std::vector<uint32_t> bank_[2];
+  std::vector<uint8_t> vmem_;
+  AxiMemory axi_;
+
+  std::array<uint32_t, kNumSregs> sreg_{};
+  std::array<VReg, kNumVregs> vreg_{};
+  std::array<uint32_t, kNumPregs> preg_{};
+  std::array<AccReg, 2> acc_{};
+  uint32_t fp_status_ = 0;
+  uint32_t rmode_ = 0;
+  std::array<LoopLevel, kNumLoops> loops_{};
+  std::array<Stream, kNumStreams> streams_{};
+  DmaDescriptor staging_;
+
+  // segmented carry: empty, or a value with its element type
+  bool carry_valid_ = false;
+  unsigned carry_type_ = 0;
+  uint32_t carry_value_ = 0;
+
+  struct DmaJob {
+    DmaDescriptor desc;
+    uint64_t bundle;
+    bool resolved;
+    bool accepted;
+    unsigned sreg;
+    uint8_t allowed;
+  };
+  std::array<std::vector<DmaJob>, kDmaChannels> dma_jobs_;
+
+  unsigned slot_ = 0;
+  uint32_t pc_ = 0;
+  uint64_t bundle_ = 0;
+  bool stopped_ = true;
+  Fault fault_ = Fault::none;
+  uint32_t fault_pc_ = 0;
+
+  std::vector<ProgramError> errors_;
+  struct FlagEvent {
+    uint64_t lands;
+    bool replace;
+    uint32_t value;
+  };
+  std::vector<FlagEvent> flag_events_;
+
+  // LATENCY TRACKING
+  // keys: scalar 0-31, vector 32-63, predicate 64-71, accumulators 72-73,
+  // segmented carry 74, FP status 75
+  static constexpr unsigned kKeys = 76;
+  std::array<uint64_t, kKeys> ready_{};
+  std::array<uint64_t, kKeys> landing_{};
+  std::array<bool, kKeys> written_{};
+  std::vector<uint64_t> port_landings_[5][3];
+};
+
+std::string format_vreg(const VReg& value);
+
+}  // namespace pds

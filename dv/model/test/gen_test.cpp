@@ -1,0 +1,94 @@
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+
+#include "../../asm/pds_asm.h"
+#include "../../gen/pds_gen.h"
+#include "../lockstep.h"
+#include "../pds_model.h"
+#include "replay.h"
+
+using namespace pds;
+using namespace pds::test;
+
+namespace {
+
+unsigned passed = 0, failed = 0;
+
+void check(bool ok, const std::string& name, const std::string& detail = "") {
+  if (ok) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL %s %s\n", name.c_str(), detail.c_str());
+  }
+}
+
+void load(Model& m, const gen::Image& image) {
+  for (const auto& [address, value] : image.vmem) m.vm(address) = value;
+  auto axi = std::make_shared<std::map<uint32_t, uint8_t>>(image.axi);
+  m.set_axi({[axi](uint32_t a) { auto it = axi->find(a); return it == axi->end() ? uint8_t(0) : it->second; },
+             [axi](uint32_t a, uint8_t v) { (*axi)[a] = v; }});
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  unsigned seeds = argc > 1 ? static_cast<unsigned>(std::atoi(argv[1])) : 40;
+  unsigned replayed = argc > 2 ? static_cast<unsigned>(std::atoi(argv[2])) : 10;
+  std::map<std::string, unsigned> used;
+  unsigned long bundles = 0;
+
+  for (unsigned seed = 1; seed <= seeds; ++seed) {
+    gen::Image image = gen::generate(seed);
+    std::string name = "seed " + std::to_string(seed);
+    Model m;
+    load(m, image);
+    m.load_bank(0, 0, image.words);
+    m.start(0, 0);
+    StepResult last;
+    unsigned steps = 0;
+    while (!m.stopped() && steps < 500000) {
+      last = m.step();
+      ++steps;
+      if (last.status == StepResult::Status::fault) break;
+      for (unsigned k = 0; k < last.ops.size(); ++k) used[last.ops[k]]++;
+    }
+    bundles += steps;
+    check(last.status == StepResult::Status::done, name + ": reaches done",
+          "status " + std::to_string(static_cast<int>(last.status)) + " cause " +
+              std::to_string(static_cast<int>(last.cause)) + " at pc " + std::to_string(last.pc));
+    check(m.program_errors().empty(), name + ": obeys the latency rules",
+          m.program_errors().empty() ? "" : "rule " + std::to_string(m.program_errors()[0].rule) + " at pc " +
+              std::to_string(m.program_errors()[0].pc) + ": " + m.program_errors()[0].text);
+
+    if (seed <= replayed) {
+      assembler::Program program;
+      for (uint32_t w : image.words) program.word(w);
+      std::string message;
+      auto init = [](Model&) {};
+      auto attach = [&image](Model& model) { load(model, image); };
+      check(play(program, init, 0, message, attach, seed), name + ": lock-step against the model", message);
+      bool caught = !play(program, init, 37 + seed, message, attach, seed);
+      check(caught && !message.empty(), name + ": a corrupted write is reported", message);
+    }
+  }
+
+  // every release-1 op of every slot issued at least once
+  std::set<std::string> missing;
+  for (unsigned slot = 0; slot < 5; ++slot)
+    for (unsigned op = 0; op < 64; ++op) {
+      const char* name = assembler::mnemonic(slot, op);
+      if (!name || std::string(name).find("rsvd") != std::string::npos || std::string(name).find(".csr") != std::string::npos) continue;
+      if (!used.count(name)) missing.insert(name);
+    }
+  std::string list;
+  for (const auto& n : missing) list += " " + n;
+  check(missing.empty(), "generator: every op issued", "missing:" + list);
+  std::printf("gen: %lu bundles run over %u seeds\n", bundles, seeds);
+  std::printf("gen: %u passed, %u failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
