@@ -9,7 +9,7 @@ MACRO_CELLS  := $(basename $(notdir $(MACRO_MODELS)))
 CHECKERS     := rtl/checkers/pds_hs_chk.sv rtl/checkers/pds_fifo_chk.sv rtl/checkers/pds_common_bind.sv
 
 # Unit tests under dv/, appended to by each unit
-TEST_TARGETS := fifo fifo-sim ram ram-sim
+TEST_TARGETS := fifo fifo-sim ram ram-sim ctrl ctrl-sim valu vfma model
 
 # DESIGN TOPS
 # Until the top module is listed, the common blocks are checked as tops of their own.
@@ -30,7 +30,14 @@ DONT_USE      := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_TOP     ?= $(TOP)
 SDC           := syn/pds_top.sdc
 
-.PHONY: lint lint-verilator lint-slang test elab synth clean
+# UNIT SYNTHESIS
+# Each unit is synthesized alone with its interface ports as the top ports.
+SYNTH_UNITS  := vfma valu scalar vrf
+UNIT_SDC     := syn/pds_unit.sdc
+UNIT_SOURCES  = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv)) \
+                $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
+
+.PHONY: lint lint-verilator lint-slang test elab synth synth-units clean
 
 lint: lint-verilator lint-slang
 
@@ -59,8 +66,16 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	@$(call synth_run,$(SYNTH_TOP),$(SHIPPED_LIST),$(SDC),$(BUILD)/synth,$(SLOW_LIBS),$(DONT_USE))
 
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+
+synth-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the flow with the ASAP7 platform" >&2; exit 1; }
+	@mkdir -p $(BUILD)/synth_units/$*
+	@printf '%s\n' $(call UNIT_SOURCES,$*) > $(BUILD)/synth_units/$*/files.f
+	@$(call synth_run,pds_$*,$(BUILD)/synth_units/$*/files.f,$(UNIT_SDC),$(BUILD)/synth_units/$*,$(SLOW_LIBS),$(DONT_USE))
+
 # Only the folders that these targets write, so that other work under build/ survives
-CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth
+CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units
 
 clean:
 	rm -rf $(CLEAN_DIRS)

@@ -2,7 +2,7 @@ ROOT := ..
 include $(ROOT)/tools/tools.mk
 
 BUILD     := build/dv
-VL_FLAGS  := --binary --assert --timing --timescale 1ns/1ps
+VL_FLAGS  := --binary --assert --timing --timescale 1ns/1ps rtl/lint_waivers.vlt
 
 # FIFO widths and depths, as WIDTHxDEPTH
 FIFO_CONFIGS := 8x4 33x2 64x16
@@ -66,3 +66,36 @@ ram-sim:
 	@cd $(ROOT) && for seed in $(RAM_SEEDS); do \
 	  $(call sim_run,$(RAM_LIST),tb_pds_ram,$$seed,,$(BUILD)/ram_sim.seed$$seed) || exit 1; \
 	done
+
+# HOST CONTROL BLOCK
+CTRL_SEEDS := 1 2 3
+CTRL_LIST  := dv/unit/ctrl/files.f
+
+$(ROOT)/$(BUILD)/ctrl/tb: $(call list_sources,$(CTRL_LIST)) $(ROOT)/$(CTRL_LIST)
+	@mkdir -p $(ROOT)/$(BUILD)
+	cd $(ROOT) && verilator $(VL_FLAGS) --top-module tb_pds_ctrl -f $(CTRL_LIST) \
+	  --Mdir $(BUILD)/ctrl -o tb > $(BUILD)/ctrl.build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/ctrl.build.log; exit 1; }
+
+ctrl: $(ROOT)/$(BUILD)/ctrl/tb
+	@cd $(ROOT) && for seed in $(CTRL_SEEDS); do \
+	  log=$(BUILD)/ctrl.seed$$seed.log; \
+	  $(BUILD)/ctrl/tb +seed=$$seed > $$log 2>&1 && grep -q '^PASS$$' $$log \
+	    || { echo "FAIL $$log"; tail -n 20 $$log; exit 1; }; \
+	  grep -i 'checks' $$log | tail -n 1; \
+	done
+
+ctrl-sim:
+	@mkdir -p $(ROOT)/$(BUILD)
+	@cd $(ROOT) && for seed in $(CTRL_SEEDS); do \
+	  $(call sim_run,$(CTRL_LIST),tb_pds_ctrl,$$seed,,$(BUILD)/ctrl_sim.seed$$seed) || exit 1; \
+	done
+
+# UNITS WITH MAKEFILES OF THEIR OWN
+.PHONY: ctrl ctrl-sim valu vfma model
+valu:
+	$(MAKE) -C unit/valu test
+vfma:
+	$(MAKE) -C unit/vfma test
+model:
+	$(MAKE) -C model test

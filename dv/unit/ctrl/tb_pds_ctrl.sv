@@ -244,8 +244,8 @@ module tb_pds_ctrl #(
   function automatic loop_state_t loop_pattern(input int level);
     loop_state_t value;
     value.active = level[0];
-    value.start  = pc_t'(13'h0100 + level);
-    value.last   = pc_t'(13'h0200 + level);
+    value.start  = pc_t'(32'h0100 + level);
+    value.last   = pc_t'(32'h0200 + level);
     value.count  = 32'h0001_0000 + level;
     return value;
   endfunction
@@ -1030,6 +1030,11 @@ module tb_pds_ctrl #(
     test_reset_mid_transfer();
 
     $display("tb_pds_ctrl: %0d passed, %0d failed", passed, failed);
+    if (failed == 0 && passed > 0) begin
+      $display("PASS");
+    end else begin
+      $error("tb_pds_ctrl failed");
+    end
     $finish;
   end
 
