@@ -1,0 +1,869 @@
+// Unit testbench of pds_vlsu against a byte-array model of the vector memory.
+module tb_pds_vlsu;
+  import pds_pkg::*;
+
+  localparam int unsigned MEM_BYTES  = 1 << VM_ADDR_W;
+  localparam int unsigned WAIT_BOUND = 48;
+  localparam int unsigned WATCHDOG   = 2000000;
+
+  // Test regions: fixed path, scheduler, DMA and host window
+  localparam int unsigned REGION_FIXED = 32'h00000;
+  localparam int unsigned REGION_SCHED = 32'h10000;
+  localparam int unsigned REGION_DMA   = 32'h20000;
+  localparam int unsigned REGION_HOST  = 32'h30000;
+  localparam int unsigned REGION_SPAN  = 32'h10000;
+
+  // DUT
+  logic clk;
+  logic rst_n;
+
+  pds_vissue_if                   issue ();
+  pds_vrf_rd_if                   vrf_rd ();
+  pds_preg_rd_if                  mask ();
+  pds_sreg_rd_if                  sreg_rs ();
+  pds_sreg_rd_if                  sreg_rt ();
+  pds_vrf_wr_if                   vrf_wr ();
+  pds_sreg_wr_if                  sreg_wr ();
+  pds_agu_if                      agu ();
+  pds_lsu_status_if               status ();
+  pds_vmport_if #(.DATA_W (128))  vm_dma ();
+  pds_vmport_if #(.DATA_W (32))   vm_host ();
+  pds_trace_if                    trace ();
+
+  pds_vlsu u_dut (
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .issue     (issue),
+    .vrf_rd    (vrf_rd),
+    .mask      (mask),
+    .sreg_rs   (sreg_rs),
+    .sreg_rt   (sreg_rt),
+    .vrf_wr    (vrf_wr),
+    .sreg_wr   (sreg_wr),
+    .agu       (agu),
+    .status    (status),
+    .dma_port  (vm_dma),
+    .host_port (vm_host),
+    .trace     (trace)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned cyc;
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) begin
+      $fatal(1, "watchdog: %0d cycles", cyc);
+    end
+  end
+
+  // RANDOM SOURCE
+  logic [31:0] rng_state = 32'h1234_5678;
+
+  function automatic logic [31:0] draw();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned below(input int unsigned n);
+    return draw() % n;
+  endfunction
+
+  function automatic vreg_t random_vec();
+    vreg_t v;
+    for (int w = 0; w < VLEN / 32; w++) begin
+      v[w*32 +: 32] = draw();
+    end
+    return v;
+  endfunction
+
+  // CHECK COUNTS
+  int unsigned passed;
+  int unsigned failed;
+
+  function automatic void check(input logic ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("ERROR [%0d] %s", cyc, what);
+    end
+  endfunction
+
+  // MEMORY MODEL
+  logic [7:0] model [MEM_BYTES];
+
+  function automatic logic [15:0] model_half(input int unsigned addr);
+    int unsigned a;
+    a = addr & (MEM_BYTES - 2);
+    return {model[a + 1], model[a]};
+  endfunction
+
+  function automatic void model_write_half(input int unsigned addr, input logic [15:0] value);
+    int unsigned a;
+    a = addr & (MEM_BYTES - 2);
+    model[a]     = value[7:0];
+    model[a + 1] = value[15:8];
+  endfunction
+
+  // REGISTER STAND-INS
+  word_t                          sregs [NUM_SREGS];
+  pmask_t                         pregs [NUM_PREGS];
+  vreg_t  [VRF_RD_PORTS-1:0]      port_data;
+  vmaddr_t                        agu_addr;
+  logic   [LANES16-1:0][15:0]     agu_elems;
+
+  assign mask.data         = (mask.addr == '0) ? '1 : pregs[mask.addr];
+  assign sreg_rs.data      = (sreg_rs.addr == '0) ? '0 : sregs[sreg_rs.addr];
+  assign sreg_rt.data      = (sreg_rt.addr == '0) ? '0 : sregs[sreg_rt.addr];
+  assign vrf_rd.data       = port_data;
+  assign vrf_rd.en         = '0;
+  assign vrf_rd.addr       = '0;
+  assign agu.addr          = agu_addr;
+  assign agu.lane_elem     = agu_elems;
+  assign agu.busy          = '0;
+  assign agu.running       = '1;
+  assign issue.rmode       = RM_RNE;
+
+  // EXPECTED RESULTS
+  typedef struct {
+    ridx_t       addr;
+    vreg_t       data;
+    pmask_t      lane_en;
+    int unsigned due;       // 0 for a gather
+  } vexp_t;
+
+  typedef struct {
+    ridx_t       addr;
+    word_t       data;
+    int unsigned due;
+  } sexp_t;
+
+  typedef struct {
+    vmaddr_t                addr;
+    logic [VBYTES-1:0][7:0] data;
+    logic [VBYTES-1:0]      be;
+    int unsigned            due;
+  } texp_t;
+
+  vexp_t       exp_vrf   [tag_t];
+  sexp_t       exp_sreg  [tag_t];
+  texp_t       exp_trace [tag_t];
+  logic [7:0]  exp_sched_bytes [logic [TAG_W+VM_ADDR_W-1:0]];
+  tag_t        gather_order [$];
+  tag_t        next_tag;
+
+  function automatic tag_t new_tag();
+    next_tag++;
+    return next_tag;
+  endfunction
+
+  // DECODE STAND-IN
+  // Holes asked for by age_hold are left two cycles later, the latest a
+  // decode reacting to its registered status would leave them.
+  bit          holes [int unsigned];
+  int unsigned next_free;
+  int unsigned sched_in_flight_hint;
+
+  int unsigned age_hold_cycles;
+  int unsigned partial_writes;
+
+  always @(posedge clk) begin
+    if (rst_n && status.age_hold) begin
+      holes[cyc + 2] = 1'b1;
+      age_hold_cycles++;
+    end
+  end
+
+  function automatic logic is_sched(input opcode_t code);
+    return code >= LS_VLDST && code <= LS_VLDC;
+  endfunction
+
+  task automatic present(input vop_t op);
+    @(negedge clk);
+    while (cyc < next_free || holes.exists(cyc) || (is_sched(op.op) && status.sched_full)) begin
+      @(negedge clk);
+    end
+    issue.op  = op;
+    next_free = (op.op == LS_SB) ? cyc + 2 : cyc + 1;
+  endtask
+
+  always @(posedge clk) begin
+    issue.op <= '0;
+  end
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic vsync();
+    @(negedge clk);
+    while (!status.sched_empty || cyc < next_free) begin
+      @(negedge clk);
+    end
+  endtask
+
+  function automatic vop_t base_op(input opcode_t code, input pidx_t pred, input ridx_t vd);
+    vop_t op;
+    op        = '0;
+    op.valid  = 1'b1;
+    op.op     = code;
+    op.pred   = pred;
+    op.vd     = vd;
+    op.port_a = VPORT_NONE;
+    op.port_b = VPORT_NONE;
+    op.port_c = VPORT_NONE;
+    return op;
+  endfunction
+
+  // Each op takes its lane mask from a predicate register written only once
+  // the op is on the bus, so a mask never changes under an op in flight.
+  function automatic pidx_t pick_pred(input pmask_t lanes);
+    return (lanes == '1 && below(2) == 0) ? 3'd0 : 3'(1 + below(NUM_PREGS - 1));
+  endfunction
+
+  // FIXED-PATH OPS
+  // The address sits in r1 (or in the AGU stand-in for the stream forms).
+  task automatic fixed_vload(input int unsigned addr, input pmask_t lanes, input ridx_t vd,
+                             input logic use_stream);
+    vop_t  op;
+    vexp_t e;
+    tag_t  tag;
+    pidx_t pred;
+    pred    = pick_pred(lanes);
+    op      = base_op(use_stream ? LS_VLDS : LS_VLD, pred, vd);
+    tag     = new_tag();
+    op.tag  = tag;
+    op.va   = use_stream ? 5'b01000 : 5'd1;
+    op.imm  = '0;
+    present(op);
+    pregs[pred] = lanes;
+    if (use_stream) begin
+      agu_addr = vmaddr_t'(addr);
+    end else begin
+      sregs[1] = addr;
+    end
+    e.addr    = vd;
+    e.lane_en = lanes;
+    e.due     = cyc + 3;
+    for (int i = 0; i < LANES16; i++) begin
+      e.data[i*16 +: 16] = model_half(addr + 2 * i);
+    end
+    exp_vrf[tag] = e;
+  endtask
+
+  task automatic fixed_vstore(input int unsigned addr, input pmask_t lanes, input vreg_t data,
+                              input logic use_stream);
+    vop_t   op;
+    texp_t  t;
+    tag_t   tag;
+    pidx_t  pred;
+    pred      = pick_pred(lanes);
+    op        = base_op(use_stream ? LS_VSTS : LS_VST, pred, 5'd3);
+    tag       = new_tag();
+    op.tag    = tag;
+    op.va     = use_stream ? 5'b10000 : 5'd1;
+    op.port_c = 3'd2;
+    present(op);
+    if (use_stream) begin
+      agu_addr = vmaddr_t'(addr);
+    end else begin
+      sregs[1] = addr;
+    end
+    port_data[2] = data;
+    pregs[pred]  = lanes;
+    t.addr = vmaddr_t'(addr & ~1);
+    t.data = data;
+    t.due  = cyc + 1;
+    for (int i = 0; i < LANES16; i++) begin
+      t.be[2*i]   = lanes[i];
+      t.be[2*i+1] = lanes[i];
+      if (lanes[i]) begin
+        model_write_half(addr + 2 * i, data[i*16 +: 16]);
+      end
+    end
+    exp_trace[tag] = t;
+  endtask
+
+  // Scalar loads and stores use rs = r1 with an immediate byte offset.
+  task automatic scalar_op(input opcode_t code, input int unsigned base, input int signed offset,
+                           input pmask_t lanes, input word_t value);
+    vop_t        op;
+    tag_t        tag;
+    int unsigned a;
+    logic        enabled;
+    pidx_t       pred;
+    pred    = pick_pred(lanes);
+    op      = base_op(code, pred, 5'd4);
+    tag     = new_tag();
+    op.tag  = tag;
+    op.va   = 5'd1;
+    op.imm  = word_t'(offset);
+    present(op);
+    sregs[1] = base;
+    sregs[4] = value;
+    pregs[pred] = lanes;
+    a        = (base + offset) & (MEM_BYTES - 1);
+    enabled  = lanes[0];
+
+    if (code >= LS_LB && code <= LS_LW) begin
+      sexp_t e;
+      logic [15:0] half;
+      logic [7:0]  byte_value;
+      half       = model_half(a);
+      byte_value = model[a];
+      e.addr = 5'd4;
+      e.due  = cyc + 3;
+      unique case (code)
+        LS_LB:   e.data = {{24{byte_value[7]}}, byte_value};
+        LS_LBU:  e.data = {24'b0, byte_value};
+        LS_LH:   e.data = {{16{half[15]}}, half};
+        LS_LHU:  e.data = {16'b0, half};
+        default: e.data = {model_half((a & ~3) + 2), model_half(a & ~3)};
+      endcase
+      if (enabled) begin
+        exp_sreg[tag] = e;
+      end
+    end else begin
+      texp_t t;
+      t.due  = cyc + 1;
+      t.data = '0;
+      t.be   = '0;
+      unique case (code)
+        LS_SB: begin
+          t.addr = vmaddr_t'(a & ~1);
+          t.data[0] = value[7:0];
+          t.data[1] = value[7:0];
+          t.be[a & 1] = enabled;
+          if (enabled) model[a] = value[7:0];
+        end
+        LS_SH: begin
+          t.addr = vmaddr_t'(a & ~1);
+          t.data[1:0] = value[15:0];
+          t.be[1:0] = {2{enabled}};
+          if (enabled) model_write_half(a, value[15:0]);
+        end
+        default: begin
+          t.addr = vmaddr_t'(a & ~3);
+          t.data[3:0] = value;
+          t.be[3:0] = {4{enabled}};
+          if (enabled) begin
+            model_write_half(a & ~3, value[15:0]);
+            model_write_half((a & ~3) + 2, value[31:16]);
+          end
+        end
+      endcase
+      exp_trace[tag] = t;
+    end
+  endtask
+
+  // SCHEDULER OPS
+  // Lane addresses are worked out here by the same rules, and the model takes
+  // a scatter whole at issue, lane by lane, so the higher lane wins.
+  typedef enum int {
+    K_STRIDED,
+    K_INDEXED,
+    K_CIRCULAR
+  } sched_kind_e;
+
+  task automatic sched_op(input sched_kind_e kind, input logic is_load, input int unsigned base,
+                          input int unsigned stride, input vreg_t index, input vreg_t data,
+                          input pmask_t lanes, input ridx_t vd);
+    vop_t        op;
+    tag_t        tag;
+    int unsigned addr [LANES16];
+    opcode_t     code;
+    pidx_t       pred;
+
+    unique case (kind)
+      K_STRIDED: code = is_load ? LS_VLDST : LS_VSTST;
+      K_INDEXED: code = is_load ? LS_VGATHER : LS_VSCATTER;
+      default:   code = LS_VLDC;
+    endcase
+
+    pred      = pick_pred(lanes);
+    op        = base_op(code, pred, vd);
+    tag       = new_tag();
+    op.tag    = tag;
+    op.va     = (kind == K_CIRCULAR) ? 5'b11000 : 5'd1;
+    op.vb     = 5'd2;
+    op.port_b = (kind == K_INDEXED) ? 3'd0 : VPORT_NONE;
+    op.port_c = is_load ? VPORT_NONE : 3'd4;
+    present(op);
+    sregs[1]     = base;
+    sregs[2]     = stride;
+    port_data[0] = index;
+    port_data[4] = data;
+    agu_addr     = vmaddr_t'(base);
+    agu_elems    = index;
+    pregs[pred]  = lanes;
+
+    for (int i = 0; i < LANES16; i++) begin
+      if (kind == K_STRIDED) begin
+        addr[i] = (base + i * stride) & (MEM_BYTES - 2);
+      end else begin
+        addr[i] = (base + 2 * index[i*16 +: 16]) & (MEM_BYTES - 2);
+      end
+    end
+
+    if (is_load) begin
+      vexp_t e;
+      e.addr    = vd;
+      e.lane_en = lanes;
+      e.due     = 0;
+      for (int i = 0; i < LANES16; i++) begin
+        e.data[i*16 +: 16] = model_half(addr[i]);
+      end
+      exp_vrf[tag] = e;
+      gather_order.push_back(tag);
+    end else begin
+      for (int i = 0; i < LANES16; i++) begin
+        if (lanes[i]) begin
+          model_write_half(addr[i], data[i*16 +: 16]);
+          exp_sched_bytes[{tag, vmaddr_t'(addr[i])}]     = data[i*16 +: 8];
+          exp_sched_bytes[{tag, vmaddr_t'(addr[i] + 1)}] = data[i*16 + 8 +: 8];
+        end
+      end
+    end
+  endtask
+
+  // RESULT MONITORS
+  always @(posedge clk) begin
+    if (rst_n && vrf_wr.en) begin
+      if (!exp_vrf.exists(vrf_wr.tag)) begin
+        check(1'b0, $sformatf("unexpected VRF write, tag %0d", vrf_wr.tag));
+      end else begin
+        vexp_t e;
+        logic  ok;
+        e  = exp_vrf[vrf_wr.tag];
+        ok = vrf_wr.addr == e.addr && vrf_wr.lane_en == e.lane_en;
+        for (int i = 0; i < LANES16; i++) begin
+          if (e.lane_en[i] && vrf_wr.data[i*16 +: 16] != e.data[i*16 +: 16]) begin
+            if (ok) begin
+              $display("  lane %0d: %h, expected %h", i, vrf_wr.data[i*16 +: 16], e.data[i*16 +: 16]);
+            end
+            ok = 1'b0;
+          end
+        end
+        check(ok, $sformatf("VRF write, tag %0d: v%0d lanes %h, expected v%0d lanes %h", vrf_wr.tag,
+                            vrf_wr.addr, vrf_wr.lane_en, e.addr, e.lane_en));
+        if (e.due != 0) begin
+          check(cyc == e.due, $sformatf("load tag %0d written in %0d, due %0d", vrf_wr.tag, cyc, e.due));
+        end else begin
+          check(gather_order.size() > 0 && gather_order[0] == vrf_wr.tag,
+                $sformatf("gather tag %0d out of issue order", vrf_wr.tag));
+          if (gather_order.size() > 0) begin
+            void'(gather_order.pop_front());
+          end
+        end
+        exp_vrf.delete(vrf_wr.tag);
+      end
+    end
+
+    if (rst_n && sreg_wr.en) begin
+      if (!exp_sreg.exists(sreg_wr.tag)) begin
+        check(1'b0, $sformatf("unexpected scalar write, tag %0d", sreg_wr.tag));
+      end else begin
+        sexp_t e;
+        e = exp_sreg[sreg_wr.tag];
+        check(sreg_wr.addr == e.addr && sreg_wr.data == e.data && cyc == e.due,
+              $sformatf("scalar load tag %0d: %h, expected %h", sreg_wr.tag, sreg_wr.data, e.data));
+        exp_sreg.delete(sreg_wr.tag);
+      end
+    end
+
+    if (rst_n && trace.store) begin
+      if (exp_trace.exists(trace.store_tag)) begin
+        texp_t t;
+        logic  ok;
+        t  = exp_trace[trace.store_tag];
+        ok = trace.store_addr == t.addr && trace.store_be == t.be && cyc == t.due;
+        for (int i = 0; i < VBYTES; i++) begin
+          if (t.be[i] && trace.store_data[i] != t.data[i]) begin
+            ok = 1'b0;
+          end
+        end
+        check(ok, $sformatf("fixed store trace, tag %0d", trace.store_tag));
+        exp_trace.delete(trace.store_tag);
+      end else begin
+        for (int i = 0; i < VBYTES; i++) begin
+          if (trace.store_be[i]) begin
+            logic [TAG_W+VM_ADDR_W-1:0] key;
+            key = {trace.store_tag, trace.store_addr + vmaddr_t'(i)};
+            check(exp_sched_bytes.exists(key) && exp_sched_bytes[key] == trace.store_data[i],
+                  $sformatf("scheduler store byte %h, tag %0d", trace.store_addr + vmaddr_t'(i),
+                            trace.store_tag));
+            exp_sched_bytes.delete(key);
+          end
+        end
+      end
+    end
+  end
+
+  // DMA AND HOST DRIVERS
+  // A write takes effect in the model at its grant, and read data is
+  // expected from the model at the grant.
+  int unsigned max_wait [2];
+
+  task automatic dma_access(input int unsigned addr, input logic we);
+    logic [127:0] wdata;
+    logic [127:0] expected;
+    int unsigned  start;
+    int unsigned  a;
+    a     = addr & (MEM_BYTES - 16);
+    wdata = {draw(), draw(), draw(), draw()};
+    @(negedge clk);
+    vm_dma.req   = 1'b1;
+    vm_dma.we    = we;
+    vm_dma.addr  = vmaddr_t'(a);
+    vm_dma.wdata = wdata;
+    vm_dma.wstrb = '1;
+    start = cyc;
+    #1;
+    while (!vm_dma.gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    if (cyc - start > max_wait[0]) max_wait[0] = cyc - start;
+    for (int i = 0; i < 16; i++) begin
+      expected[8*i +: 8] = model[a + i];
+      if (we) model[a + i] = wdata[8*i +: 8];
+    end
+    @(negedge clk);
+    vm_dma.req = 1'b0;
+    #1;
+    if (!we) begin
+      check(vm_dma.rvalid && vm_dma.rdata == expected,
+            $sformatf("DMA read %h: %h, expected %h", a, vm_dma.rdata, expected));
+    end else begin
+      check(!vm_dma.rvalid, "rvalid after a DMA write");
+    end
+  endtask
+
+  task automatic host_access(input int unsigned addr, input logic we);
+    logic [31:0] wdata;
+    logic [31:0] expected;
+    logic [3:0]  strb;
+    int unsigned start;
+    int unsigned a;
+    a     = addr & (MEM_BYTES - 4);
+    wdata = draw();
+    strb  = (below(3) == 0) ? 4'(draw()) : 4'hF;
+    @(negedge clk);
+    vm_host.req   = 1'b1;
+    vm_host.we    = we;
+    vm_host.addr  = vmaddr_t'(a);
+    vm_host.wdata = wdata;
+    vm_host.wstrb = strb;
+    start = cyc;
+    #1;
+    while (!vm_host.gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    if (cyc - start > max_wait[1]) max_wait[1] = cyc - start;
+    if (we && strb != 4'hF) partial_writes++;
+    for (int i = 0; i < 4; i++) begin
+      expected[8*i +: 8] = model[a + i];
+      if (we && strb[i]) model[a + i] = wdata[8*i +: 8];
+    end
+    @(negedge clk);
+    vm_host.req = 1'b0;
+    #1;
+    if (!we) begin
+      check(vm_host.rvalid && vm_host.rdata == expected,
+            $sformatf("host read %h: %h, expected %h", a, vm_host.rdata, expected));
+    end
+  endtask
+
+  // Client addresses are kept in one bank when bank < 16.
+  function automatic int unsigned client_addr(input int unsigned region, input int unsigned bank);
+    int unsigned a;
+    a = region + below(REGION_SPAN);
+    if (bank < VM_BANKS) begin
+      a = (a & ~32'h78) | (bank << 3);
+    end
+    return a;
+  endfunction
+
+  task automatic dma_traffic(input int unsigned count, input int unsigned bank);
+    repeat (count) begin
+      dma_access(client_addr(REGION_DMA, bank & ~1), below(2) == 0);
+      repeat (below(3)) @(negedge clk);
+    end
+  endtask
+
+  task automatic host_traffic(input int unsigned count, input int unsigned bank);
+    repeat (count) begin
+      host_access(client_addr(REGION_HOST, bank), below(2) == 0);
+      repeat (below(3)) @(negedge clk);
+    end
+  endtask
+
+  // TESTS
+  task automatic test_unit_stride();
+    int unsigned bases [3];
+    bases[0] = REGION_FIXED + 32'h0400;
+    bases[1] = REGION_FIXED + 32'h1FC0;       // crosses rows
+    bases[2] = MEM_BYTES - 64;                // wraps past the top of memory
+    for (int b = 0; b < 3; b++) begin
+      for (int offset = 0; offset < 64; offset += 2) begin
+        int unsigned addr;
+        addr = (bases[b] + offset) & (MEM_BYTES - 1);
+        fixed_vstore(addr, (below(2) == 0) ? '1 : pmask_t'(draw()), random_vec(), below(2) == 0);
+        fixed_vload(addr, '1, 5'(below(16)), below(2) == 0);
+        fixed_vload(addr + 2 * below(8), pmask_t'(draw()), 5'(below(16)), 1'b0);
+      end
+    end
+  endtask
+
+  task automatic test_scalar(input int unsigned count);
+    opcode_t codes [10];
+    codes = '{LS_LB, LS_LBU, LS_LH, LS_LHU, LS_LW, LS_SB, LS_SH, LS_SW, LS_SB, LS_LBU};
+    repeat (count) begin
+      int unsigned base;
+      base = REGION_FIXED + below(32'h800);
+      scalar_op(codes[below(10)], base, int'(below(256)) - 128, (below(3) == 0) ? pmask_t'(draw()) : '1,
+                draw());
+      if (below(4) == 0) begin
+        fixed_vload(base & ~1, '1, 5'(below(16)), 1'b0);
+      end
+    end
+  endtask
+
+  task automatic test_sched(input int unsigned count);
+    logic store_since_sync;
+    store_since_sync = 1'b0;
+    repeat (count) begin
+      sched_kind_e kind;
+      logic        is_load;
+      int unsigned base;
+      int unsigned stride;
+      vreg_t       index;
+      int unsigned pick;
+
+      pick    = below(6);
+      kind    = (pick < 2) ? K_STRIDED : (pick < 5) ? K_INDEXED : K_CIRCULAR;
+      is_load = (kind == K_CIRCULAR) || below(2) == 0;
+      base    = REGION_SCHED + below(32'h8000);
+
+      // Strides: unit, one bank, one address, random and negative
+      unique case (below(5))
+        0: stride = 2;
+        1: stride = 128;
+        2: stride = 0;
+        3: stride = below(512);
+        default: stride = -below(300);
+      endcase
+
+      // Indices: random, one bank, few distinct addresses
+      index = random_vec();
+      for (int i = 0; i < LANES16; i++) begin
+        unique case (pick % 3)
+          0: index[i*16 +: 16] = 16'(below(16384));
+          1: index[i*16 +: 16] = 16'(64 * below(64) + 3);
+          default: index[i*16 +: 16] = 16'(below(4));
+        endcase
+      end
+
+      // A gather after a scatter waits for the scatter, as vsync asks
+      if (is_load && store_since_sync) begin
+        vsync();
+        store_since_sync = 1'b0;
+      end
+      if (!is_load) begin
+        store_since_sync = 1'b1;
+      end
+
+      sched_op(kind, is_load, base, stride, index, random_vec(), (below(3) == 0) ? pmask_t'(draw()) : '1,
+               5'(16 + below(16)));
+
+      // Fixed-path traffic between scheduler ops
+      repeat (below(3)) begin
+        if (below(2) == 0) begin
+          fixed_vload(REGION_FIXED + 2 * below(4096), pmask_t'(draw()), 5'(below(16)), 1'b0);
+        end else begin
+          fixed_vstore(REGION_FIXED + 2 * below(4096), pmask_t'(draw()), random_vec(), 1'b0);
+        end
+      end
+    end
+    vsync();
+  endtask
+
+  // Combining: lanes on one word, or on one address, take one bank access,
+  // so such an op finishes in far fewer than 32 cycles. Lanes on 32 rows of
+  // one bank take one row a cycle.
+  task automatic timed_op(input sched_kind_e kind, input logic is_load, input int unsigned stride,
+                          input vreg_t index, output int unsigned cycles);
+    int unsigned start;
+    vsync();
+    sched_op(kind, is_load, REGION_SCHED + 2 * below(16384), stride, index, random_vec(), '1, 5'd30);
+    start = cyc;
+    vsync();
+    cycles = cyc - start;
+  endtask
+
+  task automatic test_combine();
+    int unsigned cycles;
+    vreg_t       same;
+    for (int i = 0; i < LANES16; i++) same[i*16 +: 16] = 16'd77;
+
+    timed_op(K_STRIDED, 1'b1, 0, '0, cycles);
+    check(cycles < 16, $sformatf("gather of one address took %0d cycles", cycles));
+    timed_op(K_INDEXED, 1'b1, 0, same, cycles);
+    check(cycles < 16, $sformatf("indexed gather of one address took %0d cycles", cycles));
+    timed_op(K_STRIDED, 1'b0, 0, '0, cycles);
+    check(cycles < 16, $sformatf("scatter to one address took %0d cycles", cycles));
+    timed_op(K_STRIDED, 1'b1, 2, '0, cycles);
+    check(cycles < 16, $sformatf("unit-stride gather took %0d cycles", cycles));
+    timed_op(K_STRIDED, 1'b1, 128, '0, cycles);
+    check(cycles >= 32, $sformatf("gather of 32 rows in one bank took only %0d cycles", cycles));
+    $display("  one-bank gather of 32 rows: %0d cycles", cycles);
+  endtask
+
+  // Strided loads hammer one bank while the fixed path, DMA and host use it
+  // too. Two threads share the LS slot, and present() gives each cycle to one.
+  task automatic test_hammer(input int unsigned bank, input int unsigned ops);
+    logic sched_done;
+    sched_done = 1'b0;
+    fork
+      begin
+        for (int n = 0; n < ops; n++) begin
+          sched_op(K_STRIDED, 1'b1, REGION_SCHED + (bank << 3) + 256 * below(64), 128, '0, '0,
+                   '1, 5'(16 + (n % 16)));
+        end
+        vsync();
+        sched_done = 1'b1;
+      end
+      begin
+        while (!sched_done) begin
+          if (below(2) == 0) begin
+            fixed_vload(REGION_FIXED + (bank << 3) + 128 * below(256), '1, 5'(below(16)), 1'b0);
+          end else begin
+            idle(1);
+          end
+        end
+      end
+      dma_traffic(ops * 2, bank);
+      host_traffic(ops * 2, bank);
+    join
+  endtask
+
+  // Reset with gathers and fixed loads still in flight. Only loads are in
+  // flight, so the memory model holds across the reset. The DMA is idle, as
+  // the specification requires for a reset of the core alone.
+  task automatic test_reset();
+    for (int n = 0; n < 4; n++) begin
+      sched_op(K_STRIDED, 1'b1, REGION_SCHED + 8 * n, 128, '0, '0, '1, 5'(20 + n));
+    end
+    fixed_vload(REGION_FIXED + 64, '1, 5'd1, 1'b0);
+    fixed_vload(REGION_FIXED + 128, '1, 5'd2, 1'b0);
+    @(negedge clk);
+    check(!status.sched_empty, "scheduler busy when reset is applied");
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    exp_vrf.delete();
+    exp_sreg.delete();
+    gather_order.delete();
+    holes.delete();
+    rst_n = 1'b1;
+    #1;
+    check(status.sched_empty && !status.sched_full && status.gather_busy == '0 && !status.age_hold,
+          "status after reset");
+    repeat (40) begin
+      @(negedge clk);
+      #1;
+      check(!vrf_wr.en && !sreg_wr.en && !trace.store && !vm_dma.rvalid, "quiet after reset");
+    end
+  endtask
+
+  // Every byte of memory read back through the fixed path.
+  task automatic sweep();
+    for (int unsigned a = 0; a < MEM_BYTES; a += 64) begin
+      fixed_vload(a, '1, 5'(a[9:6]), 1'b0);
+    end
+    idle(8);
+  endtask
+
+  // MAIN
+  initial begin
+    rst_n     = 1'b0;
+    issue.op  = '0;
+    port_data = '0;
+    agu_addr  = '0;
+    agu_elems = '0;
+    next_tag  = '0;
+    next_free = 0;
+    cyc       = 0;
+    vm_dma.req  = 1'b0;
+    vm_dma.we   = 1'b0;
+    vm_dma.addr = '0;
+    vm_dma.wdata = '0;
+    vm_dma.wstrb = '0;
+    vm_host.req  = 1'b0;
+    vm_host.we   = 1'b0;
+    vm_host.addr = '0;
+    vm_host.wdata = '0;
+    vm_host.wstrb = '0;
+    for (int r = 0; r < NUM_SREGS; r++) sregs[r] = '0;
+    for (int p = 0; p < NUM_PREGS; p++) pregs[p] = '1;
+
+    // The memory starts from a known image, written through the DMA port.
+    for (int unsigned a = 0; a < MEM_BYTES; a++) model[a] = 8'(draw());
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int unsigned a = 0; a < MEM_BYTES; a += 16) begin
+      logic [127:0] line;
+      for (int i = 0; i < 16; i++) line[8*i +: 8] = model[a + i];
+      @(negedge clk);
+      vm_dma.req   = 1'b1;
+      vm_dma.we    = 1'b1;
+      vm_dma.addr  = vmaddr_t'(a);
+      vm_dma.wdata = line;
+      vm_dma.wstrb = '1;
+      #1;
+      while (!vm_dma.gnt) begin
+        @(negedge clk);
+        #1;
+      end
+    end
+    @(negedge clk);
+    vm_dma.req = 1'b0;
+
+    $display("unit-stride loads and stores");
+    test_unit_stride();
+    $display("scalar loads and stores");
+    test_scalar(600);
+    $display("gathers and scatters");
+    test_sched(400);
+    test_combine();
+    $display("DMA and host under a one-bank strided loop");
+    max_wait = '{0, 0};
+    test_hammer(5, 60);
+    test_hammer(12, 60);
+    $display("  longest wait: DMA %0d, host %0d cycles (bound %0d), %0d age_hold cycles, %0d partial host writes",
+             max_wait[0], max_wait[1], WAIT_BOUND, age_hold_cycles, partial_writes);
+    check(age_hold_cycles > 0, "no client was aged under the strided loop");
+    check(max_wait[0] <= WAIT_BOUND && max_wait[1] <= WAIT_BOUND, "client wait bound");
+    $display("reset in mid-traffic");
+    test_reset();
+    test_sched(100);
+    $display("read-back sweep");
+    vsync();
+    sweep();
+
+    check(exp_vrf.size() == 0, $sformatf("%0d VRF writes missing", exp_vrf.size()));
+    check(exp_sreg.size() == 0, $sformatf("%0d scalar writes missing", exp_sreg.size()));
+    check(exp_trace.size() == 0, $sformatf("%0d fixed store traces missing", exp_trace.size()));
+    check(exp_sched_bytes.size() == 0, $sformatf("%0d scheduler store bytes missing", exp_sched_bytes.size()));
+    $display("vlsu: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "vlsu unit test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,144 @@
+// Checker for pds_vlsu: bank ownership, scheduler capacity and the bounded wait of DMA and host.
+module pds_vlsu_chk
+  import pds_pkg::*;
+#(
+  parameter int unsigned NCOLS      = VM_BANKS * VM_COLS,
+  parameter int unsigned WAIT_BOUND = 48    // cycles from request to grant, with decode leaving the holes asked for
+) (
+  input logic                            clk_i,
+  input logic                            rst_ni,
+
+  input logic                            dma_req,
+  input logic                            dma_gnt,
+  input logic                            host_req,
+  input logic                            host_gnt,
+  input logic                            age_hold,
+
+  input logic [NCOLS-1:0]                fixed_use,
+  input logic [NCOLS-1:0][VM_ROW_W-1:0]  fixed_row,
+  input logic [NCOLS-1:0]                sched_use,
+  input logic [NCOLS-1:0]                sched_block,
+  input logic [NCOLS-1:0]                ram_ce,
+  input logic [NCOLS-1:0][VM_ROW_W-1:0]  ram_addr,
+  input logic [1:0][NCOLS-1:0]           client_need,
+  input logic [1:0]                      client_grant,
+  input logic [1:0][NCOLS-1:0]           merge_use,
+
+  input logic                            sched_accept,
+  input logic                            sched_full,
+  input logic                            sched_empty,
+  input logic                            fixed_vrf_we,
+  input logic                            sched_vrf_we,
+  input logic                            fixed_trace,
+  input logic                            sched_trace
+);
+
+  // BOUNDED WAIT
+  a_dma_wait_bound: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    dma_req |-> ##[0:WAIT_BOUND] dma_gnt
+  ) else $error("DMA request waited more than %0d cycles", WAIT_BOUND);
+
+  a_host_wait_bound: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    host_req |-> ##[0:WAIT_BOUND] host_gnt
+  ) else $error("host request waited more than %0d cycles", WAIT_BOUND);
+
+  a_gnt_with_req: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (dma_gnt |-> dma_req) and (host_gnt |-> host_req)
+  ) else $error("grant without a request");
+
+  a_age_hold_waiting: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    age_hold |-> (dma_req && !dma_gnt) || (host_req && !host_gnt)
+  ) else $error("age_hold with no client waiting");
+
+  // FIXED PATH NEVER REFUSED
+  logic [NCOLS-1:0] client_cols;
+  logic [NCOLS-1:0] merge_cols;
+  logic             row_ok;
+
+  always_comb begin
+    client_cols = '0;
+    merge_cols  = '0;
+    for (int x = 0; x < 2; x++) begin
+      if (client_grant[x]) begin
+        client_cols |= client_need[x];
+      end
+      merge_cols |= merge_use[x];
+    end
+
+    row_ok = 1'b1;
+    for (int k = 0; k < NCOLS; k++) begin
+      if (fixed_use[k] && ram_addr[k] != fixed_row[k]) begin
+        row_ok = 1'b0;
+      end
+    end
+  end
+
+  a_fixed_served: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (fixed_use & ~ram_ce) == '0 && row_ok
+  ) else $error("fixed-path column access not presented to the bank");
+
+  a_one_owner: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (fixed_use & (sched_use | client_cols | merge_cols)) == '0
+    && (sched_use & (client_cols | merge_cols)) == '0
+    && (client_need[0] & client_need[1] & {NCOLS{&client_grant}}) == '0
+  ) else $error("two clients on one bank column");
+
+  a_sched_respects_block: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (sched_use & sched_block) == '0
+  ) else $error("scheduler used a blocked column");
+
+  // SCHEDULER
+  a_no_fifth_op: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    sched_accept |-> !sched_full
+  ) else $error("scheduler op while four are in flight");
+
+  a_full_empty: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !(sched_full && sched_empty)
+  ) else $error("scheduler full and empty at once");
+
+  a_vrf_port: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !(fixed_vrf_we && sched_vrf_we)
+  ) else $error("gather write in a fixed-path load cycle");
+
+  a_trace_port: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !(fixed_trace && sched_trace)
+  ) else $error("scheduler store in a fixed-path store cycle");
+
+endmodule
+
+bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .dma_req      (dma_port.req),
+  .dma_gnt      (dma_port.gnt),
+  .host_req     (host_port.req),
+  .host_gnt     (host_port.gnt),
+  .age_hold     (status.age_hold),
+  .fixed_use    (fixed_use),
+  .fixed_row    (fixed_row),
+  .sched_use    (sched_use),
+  .sched_block  (sched_block),
+  .ram_ce       (ram_ce),
+  .ram_addr     (ram_addr),
+  .client_need  (client_need),
+  .client_grant (client_grant),
+  .merge_use    (merge_use),
+  .sched_accept (sched_op),
+  .sched_full   (status.sched_full),
+  .sched_empty  (status.sched_empty),
+  .fixed_vrf_we (fixed_vrf_we),
+  .sched_vrf_we (sched_vrf_we),
+  .fixed_trace  (fixed_store),
+  .sched_trace  (sched_store)
+);

@@ -1,0 +1,311 @@
+// Load-store slot with the vector memory, its scheduler and its bank arbiter.
+module pds_vlsu
+  import pds_pkg::*;
+(
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  pds_vissue_if.slot       issue,
+  pds_vrf_rd_if.slot       vrf_rd,
+  pds_preg_rd_if.user      mask,
+  pds_sreg_rd_if.user      sreg_rs,
+  pds_sreg_rd_if.user      sreg_rt,
+  pds_vrf_wr_if.slot       vrf_wr,
+  pds_sreg_wr_if.slot      sreg_wr,
+  pds_agu_if.lsu           agu,
+  pds_lsu_status_if.lsu    status,
+  pds_vmport_if.lsu        dma_port,
+  pds_vmport_if.lsu        host_port,
+  pds_trace_if.lsu         trace
+);
+
+  localparam int unsigned NCOLS     = VM_BANKS * VM_COLS;
+  localparam int unsigned SCHED_OPS = 4;
+  localparam int unsigned DMA_W     = 128;
+  localparam int unsigned HOST_W    = 32;
+  localparam int unsigned AGE_LIMIT = 16;
+  localparam int unsigned WAIT_W    = 7;
+  localparam int unsigned NCLIENTS  = 2;
+
+  // OPERANDS (c+1)
+  vop_t  op;
+  logic  sched_op;
+  logic  sched_load;
+  logic  sched_strided;
+  logic  circular;
+  logic  scalar_store;
+  vreg_t port_b_data;
+  vreg_t port_c_data;
+
+  assign op = issue.op;
+
+  always_comb begin
+    sched_op      = op.valid && op.op >= LS_VLDST && op.op <= LS_VLDC;
+    sched_load    = op.op == LS_VLDST || op.op == LS_VGATHER || op.op == LS_VLDC;
+    sched_strided = op.op == LS_VLDST || op.op == LS_VSTST;
+    circular      = op.op == LS_VLDC;
+    scalar_store  = op.op >= LS_SB && op.op <= LS_SW;
+
+    port_b_data = (op.port_b < vport_t'(VRF_RD_PORTS)) ? vrf_rd.data[op.port_b] : '0;
+    port_c_data = (op.port_c < vport_t'(VRF_RD_PORTS)) ? vrf_rd.data[op.port_c] : '0;
+  end
+
+  assign sreg_rs.addr = op.va;
+  assign sreg_rt.addr = scalar_store ? op.vd : op.vb;
+  assign mask.addr    = op.pred;
+
+  // The stream number sits in bits 12:11 of the syllable, the top of the va field.
+  assign agu.req      = op.valid && (op.op == LS_VLDS || op.op == LS_VSTS || op.op == LS_VLDC);
+  assign agu.stream   = op.va[REG_IDX_W-1 -: 2];
+  assign agu.per_lane = circular;
+
+  // BANKS
+  logic [NCOLS-1:0]                ram_ce;
+  logic [NCOLS-1:0]                ram_we;
+  logic [NCOLS-1:0][VM_ROW_W-1:0]  ram_addr;
+  logic [NCOLS-1:0][VM_COL_W-1:0]  ram_wdata;
+  logic [NCOLS-1:0][VM_COL_W-1:0]  ram_rdata;
+
+  for (genvar b = 0; b < VM_BANKS; b++) begin : g_bank
+    pds_vlsu_bank u_bank (
+      .clk_i   (clk_i),
+      .ce_i    (ram_ce[b*VM_COLS +: VM_COLS]),
+      .we_i    (ram_we[b*VM_COLS +: VM_COLS]),
+      .addr_i  (ram_addr[b*VM_COLS +: VM_COLS]),
+      .wdata_i (ram_wdata[b*VM_COLS +: VM_COLS]),
+      .rdata_o (ram_rdata[b*VM_COLS +: VM_COLS])
+    );
+  end
+
+  // FIXED PATH
+  logic [NCOLS-1:0]                fixed_use;
+  logic [NCOLS-1:0]                fixed_we;
+  logic [NCOLS-1:0][VM_ROW_W-1:0]  fixed_row;
+  logic [NCOLS-1:0][VM_COL_W-1:0]  fixed_wdata;
+  logic                            fixed_next;
+  logic                            fixed_store;
+  tag_t                            fixed_trace_tag;
+  vmaddr_t                         fixed_trace_addr;
+  logic [VBYTES-1:0][7:0]          fixed_trace_data;
+  logic [VBYTES-1:0]               fixed_trace_be;
+  logic                            fixed_vrf_we;
+  ridx_t                           fixed_vrf_addr;
+  vreg_t                           fixed_vrf_data;
+  pmask_t                          fixed_vrf_lane_en;
+  tag_t                            fixed_vrf_tag;
+
+  pds_vlsu_fixed u_fixed (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .op_i          (op),
+    .rs_i          (sreg_rs.data),
+    .rt_i          (sreg_rt.data),
+    .store_vec_i   (port_c_data),
+    .mask_i        (mask.data),
+    .agu_addr_i    (agu.addr),
+    .col_use_o     (fixed_use),
+    .col_we_o      (fixed_we),
+    .col_row_o     (fixed_row),
+    .col_wdata_o   (fixed_wdata),
+    .col_rdata_i   (ram_rdata),
+    .access_next_o (fixed_next),
+    .trace_store_o (fixed_store),
+    .trace_tag_o   (fixed_trace_tag),
+    .trace_addr_o  (fixed_trace_addr),
+    .trace_data_o  (fixed_trace_data),
+    .trace_be_o    (fixed_trace_be),
+    .vrf_we_o      (fixed_vrf_we),
+    .vrf_addr_o    (fixed_vrf_addr),
+    .vrf_data_o    (fixed_vrf_data),
+    .vrf_lane_en_o (fixed_vrf_lane_en),
+    .vrf_tag_o     (fixed_vrf_tag),
+    .sreg_we_o     (sreg_wr.en),
+    .sreg_addr_o   (sreg_wr.addr),
+    .sreg_data_o   (sreg_wr.data),
+    .sreg_tag_o    (sreg_wr.tag)
+  );
+
+  // SCHEDULER
+  logic [NCOLS-1:0]                sched_block;
+  logic [NCOLS-1:0]                sched_use;
+  logic                            sched_we;
+  logic [NCOLS-1:0][VM_ROW_W-1:0]  sched_row;
+  logic [NCOLS-1:0][VM_COL_W-1:0]  sched_wdata;
+  logic                            sched_store;
+  tag_t                            sched_trace_tag;
+  vmaddr_t                         sched_trace_addr;
+  logic [VBYTES-1:0][7:0]          sched_trace_data;
+  logic [VBYTES-1:0]               sched_trace_be;
+  logic                            sched_vrf_we;
+  ridx_t                           sched_vrf_addr;
+  vreg_t                           sched_vrf_data;
+  pmask_t                          sched_vrf_lane_en;
+  tag_t                            sched_vrf_tag;
+
+  pds_vlsu_sched #(
+    .SCHED_OPS (SCHED_OPS)
+  ) u_sched (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .accept_i      (sched_op),
+    .load_i        (sched_load),
+    .strided_i     (sched_strided),
+    .vd_i          (op.vd),
+    .tag_i         (op.tag),
+    .mask_i        (mask.data),
+    .base_i        (circular ? agu.addr : vmaddr_t'(sreg_rs.data)),
+    .stride_i      (vmaddr_t'(sreg_rt.data)),
+    .index_i       (circular ? vreg_t'(agu.lane_elem) : port_b_data),
+    .data_i        (port_c_data),
+    .block_i       (sched_block),
+    .use_o         (sched_use),
+    .we_o          (sched_we),
+    .row_o         (sched_row),
+    .wdata_o       (sched_wdata),
+    .col_rdata_i   (ram_rdata),
+    .trace_busy_i  (fixed_store),
+    .trace_store_o (sched_store),
+    .trace_tag_o   (sched_trace_tag),
+    .trace_addr_o  (sched_trace_addr),
+    .trace_data_o  (sched_trace_data),
+    .trace_be_o    (sched_trace_be),
+    .vrf_busy_i    (fixed_vrf_we),
+    .vrf_we_o      (sched_vrf_we),
+    .vrf_addr_o    (sched_vrf_addr),
+    .vrf_data_o    (sched_vrf_data),
+    .vrf_lane_en_o (sched_vrf_lane_en),
+    .vrf_tag_o     (sched_vrf_tag),
+    .gather_busy_o (status.gather_busy),
+    .gather_vd_o   (status.gather_vd),
+    .full_o        (status.sched_full),
+    .empty_o       (status.sched_empty)
+  );
+
+  // DMA AND HOST PORTS
+  logic [NCLIENTS-1:0]                           client_want;
+  logic [NCLIENTS-1:0]                           client_aged;
+  logic [NCLIENTS-1:0]                           client_rmw;
+  logic [NCLIENTS-1:0][WAIT_W-1:0]               client_wait;
+  logic [NCLIENTS-1:0][NCOLS-1:0]                client_need;
+  logic [NCLIENTS-1:0][NCOLS-1:0]                client_we;
+  logic [NCLIENTS-1:0][VM_ROW_W-1:0]             client_row;
+  logic [NCLIENTS-1:0][NCOLS-1:0][VM_COL_W-1:0]  client_wdata;
+  logic [NCLIENTS-1:0]                           client_grant;
+  logic [NCLIENTS-1:0][NCOLS-1:0]                merge_use;
+  logic [NCLIENTS-1:0][VM_ROW_W-1:0]             merge_row;
+  logic [NCLIENTS-1:0][NCOLS-1:0][VM_COL_W-1:0]  merge_wdata;
+  logic [NCLIENTS-1:0]                           client_age_hold;
+
+  pds_vlsu_port #(
+    .DATA_W    (DMA_W),
+    .AGE_LIMIT (AGE_LIMIT),
+    .WAIT_W    (WAIT_W)
+  ) u_dma_port (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .req_i         (dma_port.req),
+    .we_i          (dma_port.we),
+    .addr_i        (dma_port.addr),
+    .wdata_i       (dma_port.wdata),
+    .wstrb_i       (dma_port.wstrb),
+    .gnt_o         (dma_port.gnt),
+    .rvalid_o      (dma_port.rvalid),
+    .rdata_o       (dma_port.rdata),
+    .want_o        (client_want[0]),
+    .aged_o        (client_aged[0]),
+    .rmw_o         (client_rmw[0]),
+    .wait_o        (client_wait[0]),
+    .need_o        (client_need[0]),
+    .we_o          (client_we[0]),
+    .row_o         (client_row[0]),
+    .wdata_o       (client_wdata[0]),
+    .grant_i       (client_grant[0]),
+    .merge_use_o   (merge_use[0]),
+    .merge_row_o   (merge_row[0]),
+    .merge_wdata_o (merge_wdata[0]),
+    .col_rdata_i   (ram_rdata),
+    .age_hold_o    (client_age_hold[0])
+  );
+
+  pds_vlsu_port #(
+    .DATA_W    (HOST_W),
+    .AGE_LIMIT (AGE_LIMIT),
+    .WAIT_W    (WAIT_W)
+  ) u_host_port (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .req_i         (host_port.req),
+    .we_i          (host_port.we),
+    .addr_i        (host_port.addr),
+    .wdata_i       (host_port.wdata),
+    .wstrb_i       (host_port.wstrb),
+    .gnt_o         (host_port.gnt),
+    .rvalid_o      (host_port.rvalid),
+    .rdata_o       (host_port.rdata),
+    .want_o        (client_want[1]),
+    .aged_o        (client_aged[1]),
+    .rmw_o         (client_rmw[1]),
+    .wait_o        (client_wait[1]),
+    .need_o        (client_need[1]),
+    .we_o          (client_we[1]),
+    .row_o         (client_row[1]),
+    .wdata_o       (client_wdata[1]),
+    .grant_i       (client_grant[1]),
+    .merge_use_o   (merge_use[1]),
+    .merge_row_o   (merge_row[1]),
+    .merge_wdata_o (merge_wdata[1]),
+    .col_rdata_i   (ram_rdata),
+    .age_hold_o    (client_age_hold[1])
+  );
+
+  assign status.age_hold = |client_age_hold;
+
+  // ARBITER
+  pds_vlsu_arb #(
+    .NCLIENTS (NCLIENTS),
+    .WAIT_W   (WAIT_W)
+  ) u_arb (
+    .fixed_use_i   (fixed_use),
+    .fixed_we_i    (fixed_we),
+    .fixed_row_i   (fixed_row),
+    .fixed_wdata_i (fixed_wdata),
+    .fixed_next_i  (fixed_next),
+    .want_i        (client_want),
+    .aged_i        (client_aged),
+    .rmw_i         (client_rmw),
+    .wait_i        (client_wait),
+    .need_i        (client_need),
+    .we_i          (client_we),
+    .row_i         (client_row),
+    .wdata_i       (client_wdata),
+    .merge_use_i   (merge_use),
+    .merge_row_i   (merge_row),
+    .merge_wdata_i (merge_wdata),
+    .grant_o       (client_grant),
+    .sched_block_o (sched_block),
+    .sched_use_i   (sched_use),
+    .sched_we_i    (sched_we),
+    .sched_row_i   (sched_row),
+    .sched_wdata_i (sched_wdata),
+    .ram_ce_o      (ram_ce),
+    .ram_we_o      (ram_we),
+    .ram_addr_o    (ram_addr),
+    .ram_wdata_o   (ram_wdata)
+  );
+
+  // LS WRITE PORT AND STORE TRACE
+  // Gathers take the VRF port only in cycles without a fixed-path load result.
+  always_comb begin
+    vrf_wr.en      = fixed_vrf_we || sched_vrf_we;
+    vrf_wr.addr    = fixed_vrf_we ? fixed_vrf_addr    : sched_vrf_addr;
+    vrf_wr.data    = fixed_vrf_we ? fixed_vrf_data    : sched_vrf_data;
+    vrf_wr.lane_en = fixed_vrf_we ? fixed_vrf_lane_en : sched_vrf_lane_en;
+    vrf_wr.tag     = fixed_vrf_we ? fixed_vrf_tag     : sched_vrf_tag;
+
+    trace.store      = fixed_store || sched_store;
+    trace.store_tag  = fixed_store ? fixed_trace_tag  : sched_trace_tag;
+    trace.store_addr = fixed_store ? fixed_trace_addr : sched_trace_addr;
+    trace.store_data = fixed_store ? fixed_trace_data : sched_trace_data;
+    trace.store_be   = fixed_store ? fixed_trace_be   : sched_trace_be;
+  end
+
+endmodule

@@ -1,0 +1,157 @@
+// Per-column bank arbiter: fixed path, merge writes, aged clients, scheduler, then DMA and host.
+module pds_vlsu_arb
+  import pds_pkg::*;
+#(
+  parameter int unsigned NCLIENTS = 2,          // 0 DMA, 1 host window
+  parameter int unsigned WAIT_W   = 7,
+  parameter int unsigned NCOLS    = VM_BANKS * VM_COLS
+) (
+  // fixed path
+  input  logic [NCOLS-1:0]                              fixed_use_i,
+  input  logic [NCOLS-1:0]                              fixed_we_i,
+  input  logic [NCOLS-1:0][VM_ROW_W-1:0]                fixed_row_i,
+  input  logic [NCOLS-1:0][VM_COL_W-1:0]                fixed_wdata_i,
+  input  logic                                          fixed_next_i,
+
+  // clients
+  input  logic [NCLIENTS-1:0]                           want_i,
+  input  logic [NCLIENTS-1:0]                           aged_i,
+  input  logic [NCLIENTS-1:0]                           rmw_i,
+  input  logic [NCLIENTS-1:0][WAIT_W-1:0]               wait_i,
+  input  logic [NCLIENTS-1:0][NCOLS-1:0]                need_i,
+  input  logic [NCLIENTS-1:0][NCOLS-1:0]                we_i,
+  input  logic [NCLIENTS-1:0][VM_ROW_W-1:0]             row_i,
+  input  logic [NCLIENTS-1:0][NCOLS-1:0][VM_COL_W-1:0]  wdata_i,
+  input  logic [NCLIENTS-1:0][NCOLS-1:0]                merge_use_i,
+  input  logic [NCLIENTS-1:0][VM_ROW_W-1:0]             merge_row_i,
+  input  logic [NCLIENTS-1:0][NCOLS-1:0][VM_COL_W-1:0]  merge_wdata_i,
+  output logic [NCLIENTS-1:0]                           grant_o,
+
+  // scheduler
+  output logic [NCOLS-1:0]                              sched_block_o,
+  input  logic [NCOLS-1:0]                              sched_use_i,
+  input  logic                                          sched_we_i,
+  input  logic [NCOLS-1:0][VM_ROW_W-1:0]                sched_row_i,
+  input  logic [NCOLS-1:0][VM_COL_W-1:0]                sched_wdata_i,
+
+  // bank columns
+  output logic [NCOLS-1:0]                              ram_ce_o,
+  output logic [NCOLS-1:0]                              ram_we_o,
+  output logic [NCOLS-1:0][VM_ROW_W-1:0]                ram_addr_o,
+  output logic [NCOLS-1:0][VM_COL_W-1:0]                ram_wdata_o
+);
+
+  // Client x goes before client y on a shared column when it has waited longer,
+  // with ties to the lower index (DMA).
+  function automatic logic first(input int unsigned x, input int unsigned y,
+                                 input logic [NCLIENTS-1:0][WAIT_W-1:0] waits);
+    return (waits[x] > waits[y]) || (waits[x] == waits[y] && x < y);
+  endfunction
+
+  // FIXED PATH AND MERGE WRITES
+  logic [NCOLS-1:0] taken_fixed;
+  logic [NCLIENTS-1:0] ready;
+
+  always_comb begin
+    taken_fixed = fixed_use_i;
+    for (int x = 0; x < NCLIENTS; x++) begin
+      taken_fixed |= merge_use_i[x];
+    end
+
+    // A partial-column write reads now and writes next cycle, so it waits
+    // until the fixed path is known to leave the banks alone next cycle.
+    for (int x = 0; x < NCLIENTS; x++) begin
+      ready[x] = want_i[x] && (need_i[x] & taken_fixed) == '0 && !(rmw_i[x] && fixed_next_i);
+    end
+  end
+
+  // AGED CLIENTS
+  logic [NCLIENTS-1:0] grant_aged;
+  logic [NCOLS-1:0]    taken_aged;
+
+  always_comb begin
+    grant_aged = '0;
+    taken_aged = taken_fixed;
+    for (int x = 0; x < NCLIENTS; x++) begin
+      logic win;
+      win = ready[x] && aged_i[x];
+      for (int y = 0; y < NCLIENTS; y++) begin
+        if (y != x && ready[y] && aged_i[y] && (need_i[x] & need_i[y]) != '0
+            && first(y, x, wait_i)) begin
+          win = 1'b0;
+        end
+      end
+      grant_aged[x] = win;
+    end
+
+    for (int x = 0; x < NCLIENTS; x++) begin
+      if (grant_aged[x]) begin
+        taken_aged |= need_i[x];
+      end
+    end
+  end
+
+  assign sched_block_o = taken_aged;
+
+  // CLIENTS IN ARRIVAL ORDER
+  logic [NCOLS-1:0] taken_sched;
+
+  assign taken_sched = taken_aged | sched_use_i;
+
+  always_comb begin
+    for (int x = 0; x < NCLIENTS; x++) begin
+      logic win;
+      win = ready[x] && !aged_i[x] && (need_i[x] & taken_sched) == '0;
+      for (int y = 0; y < NCLIENTS; y++) begin
+        if (y != x && ready[y] && !aged_i[y] && (need_i[x] & need_i[y]) != '0
+            && (need_i[y] & taken_sched) == '0 && first(y, x, wait_i)) begin
+          win = 1'b0;
+        end
+      end
+      grant_o[x] = win || grant_aged[x];
+    end
+  end
+
+  // COLUMN MUXES
+  always_comb begin
+    for (int k = 0; k < NCOLS; k++) begin
+      ram_ce_o[k]    = 1'b0;
+      ram_we_o[k]    = 1'b0;
+      ram_addr_o[k]  = '0;
+      ram_wdata_o[k] = '0;
+
+      for (int x = NCLIENTS - 1; x >= 0; x--) begin
+        if (grant_o[x] && need_i[x][k]) begin
+          ram_ce_o[k]    = 1'b1;
+          ram_we_o[k]    = we_i[x][k];
+          ram_addr_o[k]  = row_i[x];
+          ram_wdata_o[k] = wdata_i[x][k];
+        end
+      end
+
+      if (sched_use_i[k]) begin
+        ram_ce_o[k]    = 1'b1;
+        ram_we_o[k]    = sched_we_i;
+        ram_addr_o[k]  = sched_row_i[k];
+        ram_wdata_o[k] = sched_wdata_i[k];
+      end
+
+      for (int x = NCLIENTS - 1; x >= 0; x--) begin
+        if (merge_use_i[x][k]) begin
+          ram_ce_o[k]    = 1'b1;
+          ram_we_o[k]    = 1'b1;
+          ram_addr_o[k]  = merge_row_i[x];
+          ram_wdata_o[k] = merge_wdata_i[x][k];
+        end
+      end
+
+      if (fixed_use_i[k]) begin
+        ram_ce_o[k]    = 1'b1;
+        ram_we_o[k]    = fixed_we_i[k];
+        ram_addr_o[k]  = fixed_row_i[k];
+        ram_wdata_o[k] = fixed_wdata_i[k];
+      end
+    end
+  end
+
+endmodule
