@@ -92,10 +92,12 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma model
+.PHONY: ctrl ctrl-sim valu vfma vlsu model
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
 	$(MAKE) -C unit/vfma test
+vlsu:
+	$(MAKE) -C unit/vlsu test
 model:
 	$(MAKE) -C model test
