@@ -1,0 +1,591 @@
+// Bundle decode and issue: interlocks, loop and PC authority, run control.
+module pds_decode
+  import pds_pkg::*;
+  import pds_decode_pkg::*;
+(
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  pds_bundle_if.decode         bundle,
+  pds_sissue_if.decode         sissue,
+  pds_vissue_if.decode         vissue_ls,
+  pds_vissue_if.decode         vissue_fma,
+  pds_vissue_if.decode         vissue_alu,
+  pds_vrf_rd_if.decode         vrf_rd,
+  pds_lsu_status_if.decode     lsu_status,
+  pds_runctl_if.core           run,
+  pds_trace_if.decode          trace,
+  input  logic [3:0]           dma_busy_i,
+  input  logic [3:0]           agu_busy_i,
+  input  rmode_e               rmode_i,
+  output logic                 fetch_run_o,
+  output logic                 fetch_slot_o,
+  output logic                 loop_set_o,
+  output logic [1:0]           loop_set_level_o,
+  output loop_state_t          loop_set_state_o
+);
+
+  localparam int unsigned NUM_BP    = 4;
+  localparam int unsigned SCHED_OPS = 4;
+  localparam int unsigned RESV_W    = MAX_LAT + 1;
+
+  // ---------------------------------------------------------------------------
+  // DE REGISTER
+  // ---------------------------------------------------------------------------
+  logic                                   de_valid_q;
+  logic [MAX_BUNDLE_WORDS-1:0][SYL_W-1:0] de_words_q;
+  logic [2:0]                             de_nwords_q;
+  logic                                   de_too_long_q;
+  pc_t                                    de_pc_q;
+  logic                                   de_leave;
+  logic                                   redirect_q;
+  logic                                   running_q;
+
+  assign bundle.ready = running_q && !redirect_q && (!de_valid_q || de_leave);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      de_valid_q <= 1'b0;
+    end else if (redirect_q || !running_q) begin
+      de_valid_q <= 1'b0;
+    end else if (bundle.ready) begin
+      de_valid_q <= bundle.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bundle.ready && bundle.valid) begin
+      de_words_q    <= bundle.words;
+      de_nwords_q   <= bundle.nwords;
+      de_too_long_q <= bundle.too_long;
+      de_pc_q       <= bundle.pc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BUNDLE DECODE
+  // ---------------------------------------------------------------------------
+  sop_t                          dec_s0;
+  sop_t                          dec_s1;
+  vop_t                          dec_ls;
+  vop_t                          dec_fma;
+  vop_t                          dec_alu;
+  logic  [VRF_RD_PORTS-1:0]      dec_vrd_en;
+  ridx_t [VRF_RD_PORTS-1:0]      dec_vrd_addr;
+  logic                          dec_illegal;
+  fault_e                        dec_cause;
+  logic  [NUM_VREGS-1:0]         dec_vreg_use;
+  logic                          dec_hold_next;
+  logic                          dec_control;
+  logic                          dec_dma_wait;
+  logic                          dec_dma_go;
+  logic  [1:0]                   dec_dma_chan;
+  logic                          dec_sched_op;
+  logic                          dec_gather;
+  logic                          dec_vsync;
+  logic                          dec_stream_use;
+  logic  [1:0]                   dec_stream;
+  logic                          dec_cfg_stream;
+  logic  [1:0]                   dec_cfg_stream_idx;
+  logic  [NUM_WPORTS-1:0]        dec_wport_en;
+  lat_t  [NUM_WPORTS-1:0]        dec_wport_lat;
+  lat_t                          dec_drain_lat;
+
+  pds_decode_bundle u_bundle (
+    .words_i          (de_words_q),
+    .nwords_i         (de_nwords_q),
+    .too_long_i       (de_too_long_q),
+    .pc_i             (de_pc_q),
+    .s0_o             (dec_s0),
+    .s1_o             (dec_s1),
+    .ls_o             (dec_ls),
+    .fma_o            (dec_fma),
+    .alu_o            (dec_alu),
+    .vrd_en_o         (dec_vrd_en),
+    .vrd_addr_o       (dec_vrd_addr),
+    .illegal_o        (dec_illegal),
+    .cause_o          (dec_cause),
+    .vreg_use_o       (dec_vreg_use),
+    .hold_next_o      (dec_hold_next),
+    .control_o        (dec_control),
+    .dma_wait_o       (dec_dma_wait),
+    .dma_go_o         (dec_dma_go),
+    .dma_chan_o       (dec_dma_chan),
+    .sched_op_o       (dec_sched_op),
+    .gather_o         (dec_gather),
+    .vsync_o          (dec_vsync),
+    .stream_use_o     (dec_stream_use),
+    .stream_o         (dec_stream),
+    .cfg_stream_o     (dec_cfg_stream),
+    .cfg_stream_idx_o (dec_cfg_stream_idx),
+    .wport_en_o       (dec_wport_en),
+    .wport_lat_o      (dec_wport_lat),
+    .drain_lat_o      (dec_drain_lat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // INTERLOCKS
+  // ---------------------------------------------------------------------------
+  // Unit status only covers ops received up to the previous cycle, so ops
+  // issued in the last two cycles are tracked here as well.
+  logic [1:0]        recent_gather_q;
+  ridx_t [1:0]       recent_gather_vd_q;
+  logic [1:0]        recent_sched_q;
+  logic [1:0]        recent_dma_go_q;
+  logic [1:0][1:0]   recent_dma_chan_q;
+  logic [1:0]        recent_cfg_stream_q;
+  logic [1:0][1:0]   recent_stream_q;
+  logic [RESV_W-1:0] resv_q [NUM_WPORTS];
+
+  logic gather_hit;
+  logic sched_hold;
+  logic vsync_hold;
+  logic dma_hold;
+  logic stream_hold;
+  logic port_hold;
+  logic interlock;
+
+  always_comb begin
+    gather_hit = 1'b0;
+    for (int i = 0; i < SCHED_OPS; i++) begin
+      if (lsu_status.gather_busy[i] && dec_vreg_use[lsu_status.gather_vd[i]]) begin
+        gather_hit = 1'b1;
+      end
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (recent_gather_q[i] && dec_vreg_use[recent_gather_vd_q[i]]) begin
+        gather_hit = 1'b1;
+      end
+    end
+
+    // Only the full flag is reported, so a scheduler op waits until two
+    // cycles have passed since the last one decode issued.
+    sched_hold = dec_sched_op && (lsu_status.sched_full || |recent_sched_q);
+    vsync_hold = dec_vsync && (!lsu_status.sched_empty || |recent_sched_q);
+
+    dma_hold = dec_dma_wait && dma_busy_i[dec_dma_chan];
+    stream_hold = dec_stream_use && agu_busy_i[dec_stream];
+    for (int i = 0; i < 2; i++) begin
+      if (dec_dma_wait && recent_dma_go_q[i] && recent_dma_chan_q[i] == dec_dma_chan) begin
+        dma_hold = 1'b1;
+      end
+      if (dec_stream_use && recent_cfg_stream_q[i] && recent_stream_q[i] == dec_stream) begin
+        stream_hold = 1'b1;
+      end
+    end
+
+    // A write that would land on a port-cycle already taken after a stall
+    port_hold = 1'b0;
+    for (int p = 0; p < NUM_WPORTS; p++) begin
+      if (dec_wport_en[p] && resv_q[p][dec_wport_lat[p]]) begin
+        port_hold = 1'b1;
+      end
+    end
+
+    interlock = gather_hit || sched_hold || vsync_hold || dma_hold || stream_hold
+             || port_hold || lsu_status.age_hold;
+  end
+
+  // ---------------------------------------------------------------------------
+  // LOOP STATE
+  // ---------------------------------------------------------------------------
+  loop_state_t [NUM_LOOPS-1:0] loop_q;
+  loop_state_t [NUM_LOOPS-1:0] loop_end_state;
+  logic                        loop_back;
+  pc_t                         loop_target;
+  pc_t                         issue_next_pc;
+
+  always_comb begin
+    loop_end_state = loop_q;
+    loop_back      = 1'b0;
+    loop_target    = '0;
+    for (int k = 0; k < NUM_LOOPS; k++) begin
+      if (!loop_back && loop_q[k].active && loop_q[k].last == de_pc_q) begin
+        if (|loop_q[k].count[XLEN-1:1]) begin
+          loop_back               = 1'b1;
+          loop_target             = loop_q[k].start;
+          loop_end_state[k].count = loop_q[k].count - 1'b1;
+        end else begin
+          loop_end_state[k].active = 1'b0;
+        end
+      end
+    end
+    issue_next_pc = loop_back ? loop_target : de_pc_q + PC_W'(de_nwords_q);
+  end
+
+  // ---------------------------------------------------------------------------
+  // ISSUE DECISION
+  // ---------------------------------------------------------------------------
+  pc_t  expected_pc_q;
+  logic skip_q;            // count-zero loop: drop the bundle at last, go past it
+  logic hold_q;            // cycle after a branch, jump, loop, done or sb
+  logic resolve_q;         // S0 control op issued last cycle, results arrive now
+  logic stopped_q;
+  logic faulted_q;
+  logic done_q;
+  logic step_q;
+  logic bp_skip_q;
+  logic halted;
+
+  logic consider;
+  logic on_path;
+  logic mismatch;
+  logic skip;
+  logic bp_match;
+  logic bp_stop;
+  logic fault;
+  logic issue;
+
+  always_comb begin
+    bp_match = 1'b0;
+    for (int i = 0; i < NUM_BP; i++) begin
+      if (run.bp_en[i] && run.bp_pc[i] == de_pc_q) begin
+        bp_match = 1'b1;
+      end
+    end
+  end
+
+  assign consider  = running_q && de_valid_q && !redirect_q && !hold_q && !stopped_q && !done_q;
+  assign on_path   = de_pc_q == expected_pc_q;
+  assign mismatch  = consider && !on_path;
+  assign skip      = consider && on_path && skip_q;
+  assign bp_stop   = consider && on_path && !skip_q && bp_match && !bp_skip_q;
+  assign fault     = consider && on_path && !skip_q && !bp_stop && !run.halt_req && dec_illegal;
+  assign issue     = consider && on_path && !skip_q && !bp_stop && !run.halt_req && !dec_illegal
+                  && !interlock;
+  assign de_leave  = issue || mismatch || skip;
+
+  // ---------------------------------------------------------------------------
+  // RESOLUTION OF S0 CONTROL OPS
+  // ---------------------------------------------------------------------------
+  loop_state_t [NUM_LOOPS-1:0] pending_loop_q;
+  pc_t                         pending_next_pc_q;
+  loop_state_t [NUM_LOOPS-1:0] resolved_loop;
+  pc_t                         resolved_next_pc;
+  logic                        resolved_skip;
+  logic                        resolve_redirect;
+  loop_state_t                 setup_state;
+
+  always_comb begin
+    setup_state.active = sissue.loop_count != '0;
+    setup_state.start  = sissue.loop_start;
+    setup_state.last   = sissue.loop_end;
+    setup_state.count  = sissue.loop_count;
+
+    // A taken branch wins over the loop end and leaves the levels as they are.
+    resolved_loop    = pending_loop_q;
+    resolved_next_pc = pending_next_pc_q;
+    resolved_skip    = 1'b0;
+    resolve_redirect = 1'b0;
+    if (sissue.br_valid) begin
+      resolved_loop    = loop_q;
+      resolved_next_pc = sissue.br_target;
+      resolve_redirect = 1'b1;
+    end
+    if (sissue.loop_valid) begin
+      resolved_loop[sissue.loop_level] = setup_state;
+      if (!setup_state.active) begin
+        resolved_next_pc = sissue.loop_end;
+        resolved_skip    = 1'b1;
+        resolve_redirect = 1'b1;
+      end
+    end
+  end
+
+  assign loop_set_o       = resolve_q && sissue.loop_valid;
+  assign loop_set_level_o = sissue.loop_level;
+  assign loop_set_state_o = setup_state;
+
+  // ---------------------------------------------------------------------------
+  // PC, LOOPS AND REDIRECT
+  // ---------------------------------------------------------------------------
+  pc_t redirect_pc_q;
+  logic start;
+
+  assign start = !running_q && run.start;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      expected_pc_q     <= '0;
+      skip_q            <= 1'b0;
+      loop_q            <= '0;
+      pending_loop_q    <= '0;
+      pending_next_pc_q <= '0;
+      redirect_q        <= 1'b0;
+      redirect_pc_q     <= '0;
+    end else begin
+      redirect_q <= 1'b0;
+
+      if (start) begin
+        expected_pc_q <= run.start_pc;
+        skip_q        <= 1'b0;
+        loop_q        <= '0;
+        redirect_q    <= 1'b1;
+        redirect_pc_q <= run.start_pc;
+      end else if (resolve_q) begin
+        expected_pc_q <= resolved_next_pc;
+        skip_q        <= resolved_skip;
+        loop_q        <= resolved_loop;
+        redirect_q    <= resolve_redirect;
+        redirect_pc_q <= resolved_next_pc;
+      end else if (mismatch) begin
+        redirect_q    <= 1'b1;
+        redirect_pc_q <= expected_pc_q;
+      end else if (skip) begin
+        expected_pc_q <= de_pc_q + PC_W'(de_nwords_q);
+        skip_q        <= 1'b0;
+      end else if (issue) begin
+        if (dec_control) begin
+          pending_loop_q    <= loop_end_state;
+          pending_next_pc_q <= issue_next_pc;
+        end else begin
+          loop_q        <= loop_end_state;
+          expected_pc_q <= issue_next_pc;
+        end
+      end
+    end
+  end
+
+  assign bundle.redirect    = redirect_q;
+  assign bundle.redirect_pc = redirect_pc_q;
+  assign bundle.loop_state  = loop_q;
+
+  // ---------------------------------------------------------------------------
+  // WRITE-PORT RESERVATIONS AND RECENT OPS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < NUM_WPORTS; p++) begin
+        resv_q[p] <= '0;
+      end
+      recent_gather_q     <= '0;
+      recent_sched_q      <= '0;
+      recent_dma_go_q     <= '0;
+      recent_cfg_stream_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_WPORTS; p++) begin
+        resv_q[p] <= resv_q[p] >> 1;
+        if (issue && dec_wport_en[p]) begin
+          resv_q[p][dec_wport_lat[p] - 1'b1] <= 1'b1;
+        end
+      end
+      recent_gather_q     <= {recent_gather_q[0], issue && dec_gather};
+      recent_sched_q      <= {recent_sched_q[0], issue && dec_sched_op};
+      recent_dma_go_q     <= {recent_dma_go_q[0], issue && dec_dma_go};
+      recent_cfg_stream_q <= {recent_cfg_stream_q[0], issue && dec_cfg_stream};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    recent_gather_vd_q <= {recent_gather_vd_q[0], dec_ls.vd};
+    recent_dma_chan_q  <= {recent_dma_chan_q[0], dec_dma_chan};
+    recent_stream_q    <= {recent_stream_q[0], dec_cfg_stream_idx};
+  end
+
+  // ---------------------------------------------------------------------------
+  // ISSUE REGISTERS
+  // ---------------------------------------------------------------------------
+  tag_t                     tag_q;
+  sop_t                     s0_q;
+  sop_t                     s1_q;
+  vop_t                     ls_q;
+  vop_t                     fma_q;
+  vop_t                     alu_q;
+  logic  [VRF_RD_PORTS-1:0] vrd_en_q;
+  ridx_t [VRF_RD_PORTS-1:0] vrd_addr_q;
+  sop_t                     s0_issue;
+  sop_t                     s1_issue;
+  vop_t                     ls_issue;
+  vop_t                     fma_issue;
+  vop_t                     alu_issue;
+
+  always_comb begin
+    s0_issue        = dec_s0;
+    s1_issue        = dec_s1;
+    ls_issue        = dec_ls;
+    fma_issue       = dec_fma;
+    alu_issue       = dec_alu;
+    s0_issue.tag    = tag_q;
+    s1_issue.tag    = tag_q;
+    ls_issue.tag    = tag_q;
+    fma_issue.tag   = tag_q;
+    alu_issue.tag   = tag_q;
+    s0_issue.valid  = issue && dec_s0.valid;
+    s1_issue.valid  = issue && dec_s1.valid;
+    ls_issue.valid  = issue && dec_ls.valid;
+    fma_issue.valid = issue && dec_fma.valid;
+    alu_issue.valid = issue && dec_alu.valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tag_q     <= '0;
+      s0_q      <= '0;
+      s1_q      <= '0;
+      ls_q      <= '0;
+      fma_q     <= '0;
+      alu_q     <= '0;
+      vrd_en_q  <= '0;
+      hold_q    <= 1'b0;
+      resolve_q <= 1'b0;
+    end else begin
+      hold_q    <= issue && dec_hold_next;
+      resolve_q <= issue && dec_control;
+      s0_q      <= s0_issue;
+      s1_q      <= s1_issue;
+      ls_q      <= ls_issue;
+      fma_q     <= fma_issue;
+      alu_q     <= alu_issue;
+      vrd_en_q  <= issue ? dec_vrd_en : '0;
+      if (issue) begin
+        tag_q <= tag_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    vrd_addr_q <= dec_vrd_addr;
+  end
+
+  assign sissue.s0        = s0_q;
+  assign sissue.s1        = s1_q;
+  assign vissue_ls.op     = ls_q;
+  assign vissue_fma.op    = fma_q;
+  assign vissue_alu.op    = alu_q;
+  assign vissue_ls.rmode  = rmode_i;
+  assign vissue_fma.rmode = rmode_i;
+  assign vissue_alu.rmode = rmode_i;
+  assign vrf_rd.en        = vrd_en_q;
+  assign vrf_rd.addr      = vrd_addr_q;
+
+  assign trace.issue        = issue;
+  assign trace.issue_tag    = tag_q;
+  assign trace.issue_pc     = de_pc_q;
+  assign trace.issue_nwords = de_nwords_q;
+
+  // ---------------------------------------------------------------------------
+  // RUN CONTROL
+  // ---------------------------------------------------------------------------
+  lat_t   drain_q;
+  logic   drained;
+  logic   resume;
+  logic   step;
+  logic   done_pulse_q;
+  logic   fault_pulse_q;
+  logic   bp_hit_q;
+  fault_e fault_cause_q;
+  pc_t    fault_pc_q;
+  logic   slot_q;
+
+  assign drained = drain_q == '0 && !resolve_q && lsu_status.sched_empty && !(|recent_sched_q);
+  assign halted  = running_q && stopped_q && !done_q && drained;
+  assign resume  = halted && !faulted_q && run.resume;
+  assign step    = halted && !faulted_q && run.step && !run.resume;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      running_q     <= 1'b0;
+      slot_q        <= 1'b0;
+      stopped_q     <= 1'b0;
+      faulted_q     <= 1'b0;
+      done_q        <= 1'b0;
+      step_q        <= 1'b0;
+      bp_skip_q     <= 1'b0;
+      drain_q       <= '0;
+      done_pulse_q  <= 1'b0;
+      fault_pulse_q <= 1'b0;
+      bp_hit_q      <= 1'b0;
+      fault_cause_q <= FAULT_NONE;
+      fault_pc_q    <= '0;
+    end else begin
+      done_pulse_q  <= 1'b0;
+      fault_pulse_q <= 1'b0;
+      bp_hit_q      <= 1'b0;
+
+      // DRAIN
+      if (issue && dec_drain_lat > drain_q) begin
+        drain_q <= dec_drain_lat;
+      end else if (drain_q != '0) begin
+        drain_q <= drain_q - 1'b1;
+      end
+
+      if (start) begin
+        running_q <= 1'b1;
+        slot_q    <= run.start_slot;
+        stopped_q <= 1'b0;
+        faulted_q <= 1'b0;
+        done_q    <= 1'b0;
+        step_q    <= 1'b0;
+        bp_skip_q <= 1'b0;
+      end else if (running_q) begin
+        // KERNEL END
+        if (resolve_q && sissue.done) begin
+          done_q <= 1'b1;
+        end
+        if (done_q && drained) begin
+          running_q    <= 1'b0;
+          done_q       <= 1'b0;
+          stopped_q    <= 1'b0;
+          done_pulse_q <= 1'b1;
+        end
+
+        // STOPS BEFORE ISSUE
+        if (bp_stop) begin
+          stopped_q <= 1'b1;
+          bp_hit_q  <= 1'b1;
+        end
+        if (fault) begin
+          stopped_q     <= 1'b1;
+          faulted_q     <= 1'b1;
+          fault_pulse_q <= 1'b1;
+          fault_cause_q <= dec_cause;
+          fault_pc_q    <= de_pc_q;
+        end
+
+        // Issue is gated by the request, so any cycle with it is a boundary.
+        if (run.halt_req && !done_q) begin
+          stopped_q <= 1'b1;
+        end
+
+        if (issue) begin
+          bp_skip_q <= 1'b0;
+          if (step_q) begin
+            stopped_q <= 1'b1;
+            step_q    <= 1'b0;
+          end
+        end
+
+        // HOST CONTROL WHILE HALTED
+        if (resume) begin
+          stopped_q <= 1'b0;
+          bp_skip_q <= 1'b1;
+        end
+        if (step) begin
+          stopped_q <= 1'b0;
+          step_q    <= 1'b1;
+          bp_skip_q <= 1'b1;
+        end
+        if (halted && run.abort) begin
+          running_q <= 1'b0;
+          stopped_q <= 1'b0;
+          faulted_q <= 1'b0;
+          step_q    <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign fetch_run_o  = running_q;
+  assign fetch_slot_o = slot_q;
+
+  assign run.running     = running_q;
+  assign run.halted      = halted;
+  assign run.active_slot = slot_q;
+  assign run.pc          = expected_pc_q;
+  assign run.done        = done_pulse_q;
+  assign run.fault       = fault_pulse_q;
+  assign run.fault_cause = fault_cause_q;
+  assign run.fault_pc    = fault_pc_q;
+  assign run.bp_hit      = bp_hit_q;
+  assign run.loop_state  = loop_q;
+
+endmodule

@@ -1,0 +1,477 @@
+// Instruction fetch: program banks, align buffer, loop buffer and bundle extraction.
+module pds_fetch
+  import pds_pkg::*;
+(
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  pds_bundle_if.fetch          bundle,
+  pds_progwr_if.fetch          progwr,
+  input  logic                 run_i,             // kernel running, fetch may read
+  input  logic                 slot_i,            // bank of the running kernel
+  input  logic                 loop_set_i,        // decode committed a loop set-up
+  input  logic [1:0]           loop_set_level_i,
+  input  loop_state_t          loop_set_state_i
+);
+
+  localparam int unsigned MACROS_PER_BANK = PROG_LINES / PROG_MACRO_DEPTH;
+  localparam int unsigned NUM_MACROS      = NUM_KSLOTS * MACROS_PER_BANK;
+  localparam int unsigned MACRO_SEL_W     = $clog2(MACROS_PER_BANK);
+  localparam int unsigned MACRO_ADDR_W    = $clog2(PROG_MACRO_DEPTH);
+  localparam int unsigned MACRO_IDX_W     = $clog2(NUM_MACROS);
+  localparam int unsigned WORDS_PER_LINE  = PROG_LINE_W / SYL_W;
+  localparam int unsigned OFFSET_W        = $clog2(WORDS_PER_LINE);
+  localparam int unsigned ABUF_DEPTH      = 4;
+  localparam int unsigned ABUF_IDX_W      = $clog2(ABUF_DEPTH);
+  localparam int unsigned ABUF_CNT_W      = $clog2(ABUF_DEPTH + 1);
+  localparam int unsigned LBUF_LINES      = 3;
+
+  typedef logic [PROG_LINE_IDX_W-1:0]          line_idx_t;
+  typedef logic [PROG_LINE_W-1:0]              line_t;
+  typedef logic [MACRO_IDX_W-1:0]              macro_idx_t;
+  typedef logic [2*WORDS_PER_LINE-1:0][SYL_W-1:0] window_t;
+
+  // ---------------------------------------------------------------------------
+  // PROGRAM MACROS
+  // ---------------------------------------------------------------------------
+  logic  [NUM_MACROS-1:0]                    macro_ce;
+  logic  [NUM_MACROS-1:0]                    macro_we;
+  logic  [NUM_MACROS-1:0][MACRO_ADDR_W-1:0]  macro_addr;
+  line_t [NUM_MACROS-1:0]                    macro_rdata;
+  line_t                                     host_line_wdata;
+
+  for (genvar m = 0; m < NUM_MACROS; m++) begin : g_macro
+    pds_ram_prog u_ram (
+      .clk_i   (clk_i),
+      .ce_i    (macro_ce[m]),
+      .we_i    (macro_we[m]),
+      .addr_i  (macro_addr[m]),
+      .wdata_i (host_line_wdata),
+      .rdata_o (macro_rdata[m])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // F1 LINE READ
+  // ---------------------------------------------------------------------------
+  line_idx_t  fetch_line_q;
+  line_idx_t  read_line;
+  macro_idx_t read_macro;
+  logic       read_en;
+  logic       loop_jump;         // AL hands over a predicted loop end
+  logic       lbuf_refill;       // loop buffer moved away from the lines in use
+  logic       lbuf_serving_q;    // extraction relies on the loop buffer since a jump
+  line_idx_t  jump_fetch_line;
+  line_idx_t  refill_line;
+  logic       f2_valid_q;
+  line_idx_t  f2_line_q;
+  macro_idx_t f2_macro_q;
+  logic [ABUF_CNT_W-1:0] abuf_count_q;
+
+  assign read_line  = bundle.redirect ? bundle.redirect_pc[PC_W-1:OFFSET_W] : fetch_line_q;
+  assign read_macro = {slot_i, read_line[PROG_LINE_IDX_W-1 -: MACRO_SEL_W]};
+
+  // The space test uses registered state only and ignores this cycle's pop,
+  // which keeps the bundle handshake off the macro enable path.
+  assign read_en = run_i
+                && (bundle.redirect
+                    || (!loop_jump && !lbuf_refill
+                        && (32'(abuf_count_q) + 32'(f2_valid_q) < ABUF_DEPTH)));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fetch_line_q <= '0;
+      f2_valid_q   <= 1'b0;
+      f2_line_q    <= '0;
+      f2_macro_q   <= '0;
+    end else begin
+      f2_valid_q <= read_en;
+      if (read_en) begin
+        f2_line_q  <= read_line;
+        f2_macro_q <= read_macro;
+      end
+
+      if (bundle.redirect) begin
+        fetch_line_q <= bundle.redirect_pc[PC_W-1:OFFSET_W] + 1'b1;
+      end else if (loop_jump) begin
+        fetch_line_q <= jump_fetch_line;
+      end else if (lbuf_refill) begin
+        fetch_line_q <= refill_line;
+      end else if (read_en) begin
+        fetch_line_q <= fetch_line_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HOST ACCESS
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    HOST_IDLE,
+    HOST_READ,
+    HOST_MERGE,
+    HOST_WRITE
+  } host_state_e;
+
+  host_state_e host_state_q;
+  logic        host_we_q;
+  macro_idx_t  host_macro_q;
+  logic [MACRO_ADDR_W-1:0] host_row_q;
+  logic [OFFSET_W-1:0] host_word_q;
+  word_t       host_wdata_q;
+  line_t       host_merged_q;
+  logic        host_ack_q;
+  word_t       host_rdata_q;
+  logic        host_macro_free;
+  logic        host_access;
+  line_t       host_read_line;
+
+  // Fetch owns a macro in any cycle it reads it, and the host access waits.
+  assign host_macro_free = !(read_en && read_macro == host_macro_q);
+  assign host_access     = (host_state_q == HOST_READ || host_state_q == HOST_WRITE)
+                        && host_macro_free;
+  assign host_read_line  = macro_rdata[host_macro_q];
+  assign host_line_wdata = host_merged_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      host_state_q <= HOST_IDLE;
+      host_ack_q   <= 1'b0;
+    end else begin
+      host_ack_q <= 1'b0;
+      unique case (host_state_q)
+        HOST_IDLE: begin
+          if (progwr.req && !host_ack_q) begin
+            host_state_q <= HOST_READ;
+          end
+        end
+        HOST_READ: begin
+          if (host_access) begin
+            host_state_q <= HOST_MERGE;
+          end
+        end
+        HOST_MERGE: begin
+          if (host_we_q) begin
+            host_state_q <= HOST_WRITE;
+          end else begin
+            host_state_q <= HOST_IDLE;
+            host_ack_q   <= 1'b1;
+          end
+        end
+        HOST_WRITE: begin
+          if (host_access) begin
+            host_state_q <= HOST_IDLE;
+            host_ack_q   <= 1'b1;
+          end
+        end
+        default: host_state_q <= HOST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (host_state_q == HOST_IDLE && progwr.req) begin
+      host_we_q    <= progwr.we;
+      host_macro_q <= {progwr.bank, progwr.addr[PC_W-1 -: MACRO_SEL_W]};
+      host_row_q   <= progwr.addr[OFFSET_W +: MACRO_ADDR_W];
+      host_word_q  <= progwr.addr[OFFSET_W-1:0];
+      host_wdata_q <= progwr.wdata;
+    end
+
+    if (host_state_q == HOST_MERGE) begin
+      host_merged_q <= host_read_line;
+      host_merged_q[host_word_q*SYL_W +: SYL_W] <= host_wdata_q;
+      host_rdata_q  <= host_read_line[host_word_q*SYL_W +: SYL_W];
+    end
+  end
+
+  assign progwr.ack   = host_ack_q;
+  assign progwr.rdata = host_rdata_q;
+
+  // MACRO PORTS
+  always_comb begin
+    for (int m = 0; m < NUM_MACROS; m++) begin
+      macro_ce[m]   = 1'b0;
+      macro_we[m]   = 1'b0;
+      macro_addr[m] = read_line[MACRO_ADDR_W-1:0];
+      if (host_access && macro_idx_t'(m) == host_macro_q) begin
+        macro_ce[m]   = 1'b1;
+        macro_we[m]   = (host_state_q == HOST_WRITE);
+        macro_addr[m] = host_row_q;
+      end
+      if (read_en && macro_idx_t'(m) == read_macro) begin
+        macro_ce[m] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // F2 ALIGN BUFFER AND LOOP BUFFER
+  // ---------------------------------------------------------------------------
+  line_t      f2_data;
+  logic       f2_keep;
+  logic       flush;
+
+  line_t     [ABUF_DEPTH-1:0] abuf_data_q;
+  line_idx_t [ABUF_DEPTH-1:0] abuf_line_q;
+  logic [ABUF_IDX_W-1:0] abuf_rd_q;
+  logic [ABUF_IDX_W-1:0] abuf_wr_q;
+  logic       abuf_pop;
+  logic [ABUF_IDX_W-1:0] abuf_second;
+
+  line_t     [LBUF_LINES-1:0] lbuf_data_q;
+  logic      [LBUF_LINES-1:0] lbuf_valid_q;
+  line_idx_t                  lbuf_base_q;
+  line_idx_t                  f2_lbuf_offset;
+  line_idx_t                  lbuf_base_next;
+  logic                       lbuf_retarget;
+
+  assign f2_data = macro_rdata[f2_macro_q];
+
+  // A redirect or a loop jump discards every line already read.
+  assign flush   = bundle.redirect || loop_jump || lbuf_refill || !run_i;
+  assign f2_keep = f2_valid_q && !flush;
+  assign abuf_second = abuf_rd_q + 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      abuf_rd_q    <= '0;
+      abuf_wr_q    <= '0;
+      abuf_count_q <= '0;
+    end else if (flush) begin
+      abuf_rd_q    <= '0;
+      abuf_wr_q    <= '0;
+      abuf_count_q <= '0;
+    end else begin
+      if (f2_keep) begin
+        abuf_wr_q <= abuf_wr_q + 1'b1;
+      end
+      if (abuf_pop) begin
+        abuf_rd_q <= abuf_rd_q + 1'b1;
+      end
+      abuf_count_q <= abuf_count_q + ABUF_CNT_W'(f2_keep) - ABUF_CNT_W'(abuf_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f2_keep) begin
+      abuf_data_q[abuf_wr_q] <= f2_data;
+      abuf_line_q[abuf_wr_q] <= f2_line_q;
+    end
+  end
+
+  // LOOP BUFFER
+  // The first three lines of one loop body are kept. A loop end that jumps to
+  // that body is served from here while the line after them is read.
+  assign f2_lbuf_offset = f2_line_q - lbuf_base_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lbuf_valid_q <= '0;
+      lbuf_base_q  <= '0;
+    end else if (!run_i) begin
+      lbuf_valid_q <= '0;
+    end else if (lbuf_retarget) begin
+      lbuf_valid_q <= '0;
+      lbuf_base_q  <= lbuf_base_next;
+    end else if (f2_valid_q && f2_lbuf_offset < line_idx_t'(LBUF_LINES)) begin
+      lbuf_valid_q[f2_lbuf_offset[1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f2_valid_q && f2_lbuf_offset < line_idx_t'(LBUF_LINES)) begin
+      lbuf_data_q[f2_lbuf_offset[1:0]] <= f2_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AL BUNDLE EXTRACTION
+  // ---------------------------------------------------------------------------
+  pc_t        al_pc_q;
+  line_idx_t  line_a;
+  line_idx_t  line_b;
+  line_idx_t  lbuf_offset_a;
+  line_idx_t  lbuf_offset_b;
+  line_t      data_a;
+  line_t      data_b;
+  logic       have_a;
+  logic       have_b;
+  window_t    window;
+  logic [MAX_BUNDLE_WORDS-1:0][SYL_W-1:0] words;
+  logic [MAX_BUNDLE_WORDS-1:0] is_ext;
+  logic [3:0] length;
+  logic       too_long;
+  logic [OFFSET_W-1:0] offset;
+  logic       need_b;
+  logic       fire;
+  pc_t        fall_through_pc;
+  pc_t        next_pc;
+
+  assign offset        = al_pc_q[OFFSET_W-1:0];
+  assign line_a        = al_pc_q[PC_W-1:OFFSET_W];
+  assign line_b        = line_a + 1'b1;
+  assign lbuf_offset_a = line_a - lbuf_base_q;
+  assign lbuf_offset_b = line_b - lbuf_base_q;
+
+  // LINE LOOKUP
+  always_comb begin
+    have_a = 1'b0;
+    data_a = abuf_data_q[abuf_rd_q];
+    if (lbuf_offset_a < line_idx_t'(LBUF_LINES) && lbuf_valid_q[lbuf_offset_a[1:0]]) begin
+      have_a = 1'b1;
+      data_a = lbuf_data_q[lbuf_offset_a[1:0]];
+    end else if (abuf_count_q != '0 && abuf_line_q[abuf_rd_q] == line_a) begin
+      have_a = 1'b1;
+    end
+
+    have_b = 1'b0;
+    data_b = abuf_data_q[abuf_rd_q];
+    if (lbuf_offset_b < line_idx_t'(LBUF_LINES) && lbuf_valid_q[lbuf_offset_b[1:0]]) begin
+      have_b = 1'b1;
+      data_b = lbuf_data_q[lbuf_offset_b[1:0]];
+    end else if (abuf_count_q != '0 && abuf_line_q[abuf_rd_q] == line_b) begin
+      have_b = 1'b1;
+    end else if (abuf_count_q > 1 && abuf_line_q[abuf_second] == line_b) begin
+      have_b = 1'b1;
+      data_b = abuf_data_q[abuf_second];
+    end
+  end
+
+  assign window = {data_b, data_a};
+
+  assign is_ext[0] = 1'b0;
+  for (genvar i = 1; i < MAX_BUNDLE_WORDS; i++) begin : g_is_ext
+    assign is_ext[i] = !is_ext[i-1] && words[i-1][SYL_EXT_BIT];
+  end
+
+  // BUNDLE LENGTH
+  // An extension word carries data in bits 31 and 30, so only syllables are
+  // looked at for the end and extension bits.
+  always_comb begin
+    for (int i = 0; i < MAX_BUNDLE_WORDS; i++) begin
+      words[i] = window[32'(offset) + i];
+    end
+
+    length   = 4'(MAX_BUNDLE_WORDS);
+    too_long = 1'b1;
+    for (int i = MAX_BUNDLE_WORDS - 1; i >= 0; i--) begin
+      if (!is_ext[i] && words[i][SYL_END_BIT]) begin
+        length   = 4'(i + 1) + 4'(words[i][SYL_EXT_BIT]);
+        too_long = 1'b0;
+      end
+    end
+
+    // An end syllable in the last word whose extension would be an eighth word
+    if (length > 4'(MAX_BUNDLE_WORDS)) begin
+      length   = 4'(MAX_BUNDLE_WORDS);
+      too_long = 1'b1;
+    end
+  end
+
+  assign need_b = 5'(offset) + 5'(length) > 5'(WORDS_PER_LINE);
+
+  assign bundle.valid    = run_i && !bundle.redirect && have_a && (!need_b || have_b);
+  assign bundle.words    = words;
+  assign bundle.nwords   = length[2:0];
+  assign bundle.too_long = too_long;
+  assign bundle.pc       = al_pc_q;
+
+  assign fire            = bundle.valid && bundle.ready;
+  assign fall_through_pc = al_pc_q + PC_W'(length);
+
+  // ---------------------------------------------------------------------------
+  // LOOP PREDICTION
+  // ---------------------------------------------------------------------------
+  loop_state_t [NUM_LOOPS-1:0] loop_q;
+  loop_state_t [NUM_LOOPS-1:0] loop_end_state;
+  logic       loop_back;
+  pc_t        loop_target;
+  logic       lbuf_hit;
+
+  // Same rule as decode applies at issue: the first matching level with a
+  // count above one loops, and matching levels checked before it retire.
+  always_comb begin
+    loop_end_state = loop_q;
+    loop_back      = 1'b0;
+    loop_target    = '0;
+    for (int k = 0; k < NUM_LOOPS; k++) begin
+      if (!loop_back && loop_q[k].active && loop_q[k].last == al_pc_q) begin
+        if (|loop_q[k].count[XLEN-1:1]) begin
+          loop_back               = 1'b1;
+          loop_target             = loop_q[k].start;
+          loop_end_state[k].count = loop_q[k].count - 1'b1;
+        end else begin
+          loop_end_state[k].active = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign lbuf_hit        = &lbuf_valid_q && loop_target[PC_W-1:OFFSET_W] == lbuf_base_q;
+  assign loop_jump       = fire && loop_back;
+  assign jump_fetch_line = lbuf_hit ? lbuf_base_q + line_idx_t'(LBUF_LINES) : loop_target[PC_W-1:OFFSET_W];
+  assign next_pc         = loop_back ? loop_target : fall_through_pc;
+  assign refill_line     = fire ? next_pc[PC_W-1:OFFSET_W] : line_a;
+
+  // The head line leaves the buffer once the next bundle starts past it.
+  assign abuf_pop = fire && !loop_back && abuf_count_q != '0
+                 && abuf_line_q[abuf_rd_q] == line_a && fall_through_pc[PC_W-1:OFFSET_W] != line_a;
+
+  // LOOP BUFFER TARGET
+  // A redirect points the loop buffer at level 0 when that level is active,
+  // otherwise at the lowest active level; a loop end that misses points it at
+  // the body it jumps to.
+  always_comb begin
+    lbuf_retarget  = 1'b0;
+    lbuf_base_next = lbuf_base_q;
+    if (bundle.redirect) begin
+      for (int k = NUM_LOOPS - 1; k >= 0; k--) begin
+        if (bundle.loop_state[k].active) begin
+          lbuf_base_next = bundle.loop_state[k].start[PC_W-1:OFFSET_W];
+        end
+      end
+      lbuf_retarget = lbuf_base_next != lbuf_base_q;
+    end else if (loop_jump) begin
+      lbuf_base_next = loop_target[PC_W-1:OFFSET_W];
+      lbuf_retarget  = !lbuf_hit;
+    end else if (loop_set_i && loop_set_state_i.active) begin
+      lbuf_base_next = loop_set_state_i.start[PC_W-1:OFFSET_W];
+      lbuf_retarget  = lbuf_base_next != lbuf_base_q;
+    end
+  end
+
+  // After a loop jump the lines of the body start sit in the loop buffer alone,
+  // so a retarget from a loop set-up reads them again from the current line.
+  assign lbuf_refill = lbuf_retarget && !bundle.redirect && !loop_jump && lbuf_serving_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lbuf_serving_q <= 1'b0;
+    end else if (bundle.redirect || !run_i || lbuf_refill) begin
+      lbuf_serving_q <= 1'b0;
+    end else if (loop_jump) begin
+      lbuf_serving_q <= lbuf_hit;
+    end else if (fire && fall_through_pc[PC_W-1:OFFSET_W] - lbuf_base_q >= line_idx_t'(LBUF_LINES)) begin
+      lbuf_serving_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      al_pc_q <= '0;
+      loop_q  <= '0;
+    end else if (bundle.redirect) begin
+      al_pc_q <= bundle.redirect_pc;
+      loop_q  <= bundle.loop_state;
+    end else begin
+      if (fire) begin
+        al_pc_q <= next_pc;
+        loop_q  <= loop_end_state;
+      end
+      if (loop_set_i) begin
+        loop_q[loop_set_level_i] <= loop_set_state_i;
+      end
+    end
+  end
+
+endmodule
