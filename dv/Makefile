@@ -101,3 +101,28 @@ vlsu:
 	$(MAKE) -C unit/vlsu test
 model:
 	$(MAKE) -C model test
+
+# FETCH ALIGN BUFFER
+FETCH_SEEDS := 1 2 3 4
+FETCH_LIST  := dv/unit/fetch/files.f
+
+$(ROOT)/$(BUILD)/fetch/tb: $(call list_sources,$(FETCH_LIST)) $(ROOT)/$(FETCH_LIST)
+	@mkdir -p $(ROOT)/$(BUILD)
+	cd $(ROOT) && verilator $(VL_FLAGS) --top-module tb_pds_fetch -f $(FETCH_LIST) \
+	  --Mdir $(BUILD)/fetch -o tb > $(BUILD)/fetch.build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/fetch.build.log; exit 1; }
+
+fetch: $(ROOT)/$(BUILD)/fetch/tb
+	@cd $(ROOT) && for seed in $(FETCH_SEEDS); do \
+	  log=$(BUILD)/fetch.seed$$seed.log; \
+	  $(BUILD)/fetch/tb +seed=$$seed > $$log 2>&1 && grep -q '^PASS$$' $$log \
+	    || { echo "FAIL $$log"; tail -n 20 $$log; exit 1; }; \
+	  grep '^tb_pds_fetch' $$log; \
+	done
+
+fetch-sim:
+	@mkdir -p $(ROOT)/$(BUILD)
+	@cd $(ROOT) && for seed in 1 2; do \
+	  $(call sim_run,$(FETCH_LIST),tb_pds_fetch,$$seed,,$(BUILD)/fetch_sim.seed$$seed) || exit 1; \
+	done
+.PHONY: fetch fetch-sim
