@@ -516,10 +516,14 @@ address, and ``IRQ_STATUS`` bit 1 is set.
      - 6
    * - two slots write one register
      - 7
-   * - more than two extension words
+   * - more than two extension words, or a ``cfgi`` without one
      - 8
    * - no end bit within seven words
      - 9
+
+When several causes apply, cause 9 is reported first, then 8, then the lowest
+remaining code. A ``cfgi`` without an extension word is cause 8. Opcode 0 is a
+no-op in every slot.
 
 Vector register reads are counted per syllable as listed with each op (a
 predicate or scalar operand does not count). "Two slots write one register"
@@ -653,7 +657,8 @@ inactive. If no level loops, the matching levels become inactive and
 execution falls through. A taken branch in the last bundle of a body wins over
 the loop end, and the loop level keeps its state. A branch out of a loop body
 leaves the level active. Setting up a level that is active replaces it. A loop
-end costs no cycle. Loop state is architectural at the issue boundary.
+end costs no cycle. Loop state is architectural at the issue boundary, and
+every level is inactive when a kernel starts.
 
 Configuration
 ~~~~~~~~~~~~~
