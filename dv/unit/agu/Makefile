@@ -1,0 +1,25 @@
+ROOT  := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/unit/agu
+SEED  ?= 1
+
+FILES := $(addprefix $(ROOT)/,$(shell cat files.f))
+
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                   -O1 -j 0 --x-assign unique --x-initial unique \
+                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+                   --top-module tb_pds_agu -Mdir $(BUILD)/obj
+
+.PHONY: test build clean
+
+test: build
+	cd $(BUILD) && ./obj/Vtb_pds_agu +seed=$(SEED) +verilator+rand+reset+2 +verilator+error+limit+100 | tee run.log
+	grep -q '^1 passed, 0 failed' $(BUILD)/run.log
+
+build: $(BUILD)/obj/Vtb_pds_agu
+
+$(BUILD)/obj/Vtb_pds_agu: $(FILES)
+	mkdir -p $(BUILD)
+	verilator $(VERILATOR_FLAGS) $(FILES) > $(BUILD)/build.log 2>&1 || (cat $(BUILD)/build.log; exit 1)
+
+clean:
+	rm -rf $(BUILD)

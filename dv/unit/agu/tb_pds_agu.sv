@@ -1,0 +1,334 @@
+// Unit testbench for pds_agu, checked against a stream model of its own.
+module tb_pds_agu;
+  import pds_pkg::*;
+
+  localparam int unsigned BUSY_LIMIT = 100;
+  localparam int unsigned RANDOM_CONFIGS = 200;
+
+  logic clk;
+  logic rst_n;
+
+  pds_cfg_if cfg ();
+  pds_agu_if agu ();
+
+  pds_agu u_dut (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .cfg    (cfg),
+    .agu    (agu)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // RANDOM SOURCE
+  logic [31:0] rng_state;
+
+  function automatic logic [31:0] draw();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  // STREAM MODEL
+  typedef struct {
+    bit          circular;
+    int unsigned base;
+    int unsigned count [3];
+    int          stride [3];
+    int unsigned length;
+    int unsigned step;
+    int unsigned ptr;
+    int unsigned index [3];
+    bit          exhausted;
+    bit          configured;
+  } stream_t;
+
+  stream_t     model [NUM_STREAMS];
+  int unsigned errors;
+  int unsigned uses;
+  int unsigned lane_uses;
+  int unsigned wraps;
+
+  function automatic int unsigned dim_count(int unsigned count);
+    return (count == 0) ? 1 : count;
+  endfunction
+
+  function automatic logic [VM_ADDR_W-1:0] model_addr(int k);
+    longint sum;
+    if (model[k].circular) begin
+      return VM_ADDR_W'(model[k].base + 2 * model[k].ptr);
+    end
+    sum = longint'(model[k].base);
+    for (int d = 0; d < 3; d++) begin
+      sum += longint'(model[k].index[d]) * longint'(model[k].stride[d]);
+    end
+    return VM_ADDR_W'(sum);
+  endfunction
+
+  function automatic void model_step(int k);
+    if (model[k].circular) begin
+      model[k].ptr = (model[k].ptr + model[k].step % model[k].length) % model[k].length;
+      return;
+    end
+    for (int d = 0; d < 3; d++) begin
+      if (model[k].index[d] + 1 < dim_count(model[k].count[d])) begin
+        model[k].index[d]++;
+        return;
+      end
+      model[k].index[d] = 0;
+    end
+    model[k].exhausted = 1'b1;
+    wraps++;
+  endfunction
+
+  // DRIVERS
+  task automatic cfg_write(int k, logic [4:0] field, logic [31:0] value);
+    cfg.wr_en    = 1'b1;
+    cfg.wr_group = CFG_GRP_AGU0 + 5'(k);
+    cfg.wr_field = field;
+    cfg.wr_data  = value;
+    @(posedge clk);
+    #1;
+    cfg.wr_en    = 1'b0;
+    model[k].configured = 1'b1;
+    model[k].exhausted  = 1'b0;
+    model[k].index      = '{0, 0, 0};
+    unique case (field)
+      CFG_AGU_MODE:    model[k].circular = value[0];
+      CFG_AGU_BASE:    model[k].base = value;
+      CFG_AGU_COUNT0:  model[k].count[0] = value;
+      CFG_AGU_COUNT1:  model[k].count[1] = value;
+      CFG_AGU_COUNT2:  model[k].count[2] = value;
+      CFG_AGU_STRIDE0: model[k].stride[0] = value;
+      CFG_AGU_STRIDE1: model[k].stride[1] = value;
+      CFG_AGU_STRIDE2: model[k].stride[2] = value;
+      CFG_AGU_CLEN:    model[k].length = value[15:0];
+      CFG_AGU_CSTEP:   model[k].step = value;
+      CFG_AGU_CPTR:    model[k].ptr = value;
+      default: ;
+    endcase
+  endtask
+
+  // A write restarts the pointer from the written value, reduced below B.
+  task automatic restart_pointer(int k, int unsigned written_ptr);
+    model[k].ptr = written_ptr % model[k].length;
+  endtask
+
+  task automatic wait_ready(int k);
+    int unsigned cycles;
+    cycles = 0;
+    while (agu.busy[k]) begin
+      @(posedge clk);
+      #1;
+      cycles++;
+      if (cycles > BUSY_LIMIT) begin
+        errors++;
+        $error("stream %0d busy for more than %0d cycles", k, BUSY_LIMIT);
+        return;
+      end
+    end
+  endtask
+
+  task automatic check_readback(int k);
+    cfg.rd_group = CFG_GRP_AGU0 + 5'(k);
+    cfg.rd_field = CFG_AGU_ADDR;
+    #1;
+    if (cfg.rd_data !== 32'(model_addr(k))) begin
+      errors++;
+      $error("stream %0d next address reads %h, model %h", k, cfg.rd_data, model_addr(k));
+    end
+  endtask
+
+  task automatic use_stream(int k, bit per_lane);
+    logic [VM_ADDR_W-1:0] expected;
+    int unsigned          elem;
+    agu.req      = 1'b1;
+    agu.stream   = 2'(k);
+    agu.per_lane = per_lane;
+    #1;
+    if (per_lane) begin
+      expected = VM_ADDR_W'(model[k].base);
+      for (int i = 0; i < LANES16; i++) begin
+        elem = (model[k].ptr + (i * (model[k].step % model[k].length)) % model[k].length)
+               % model[k].length;
+        if (agu.lane_elem[i] !== 16'(elem)) begin
+          errors++;
+          $error("stream %0d lane %0d element %0d, model %0d", k, i, agu.lane_elem[i], elem);
+        end
+      end
+      lane_uses++;
+    end else begin
+      expected = model_addr(k);
+    end
+    if (agu.addr !== expected) begin
+      errors++;
+      $error("stream %0d address %h, model %h", k, agu.addr, expected);
+    end
+    if (agu.running[k] !== (model[k].configured && (model[k].circular || !model[k].exhausted))) begin
+      errors++;
+      $error("stream %0d running %b", k, agu.running[k]);
+    end
+    @(posedge clk);
+    #1;
+    agu.req = 1'b0;
+    model_step(k);
+    uses++;
+  endtask
+
+  task automatic affine(int k, int unsigned base, int unsigned counts [3], int strides [3]);
+    cfg_write(k, CFG_AGU_MODE, 32'd0);
+    cfg_write(k, CFG_AGU_BASE, base);
+    for (int d = 0; d < 3; d++) begin
+      cfg_write(k, CFG_AGU_COUNT0 + 5'(2 * d), counts[d]);
+      cfg_write(k, CFG_AGU_STRIDE0 + 5'(2 * d), strides[d]);
+    end
+    wait_ready(k);
+  endtask
+
+  task automatic circular(int k, int unsigned base, int unsigned length, int unsigned step,
+                          int unsigned ptr);
+    cfg_write(k, CFG_AGU_MODE, 32'd1);
+    cfg_write(k, CFG_AGU_BASE, base);
+    cfg_write(k, CFG_AGU_CLEN, length);
+    cfg_write(k, CFG_AGU_CSTEP, step);
+    cfg_write(k, CFG_AGU_CPTR, ptr);
+    restart_pointer(k, ptr);
+    if (!agu.busy[k]) begin
+      errors++;
+      $error("stream %0d not busy after a circular configuration", k);
+    end
+    wait_ready(k);
+  endtask
+
+  task automatic run_uses(int k, int unsigned count, bit per_lane);
+    for (int unsigned n = 0; n < count; n++) begin
+      check_readback(k);
+      use_stream(k, per_lane);
+    end
+  endtask
+
+  // SEQUENCE
+  int unsigned counts [3];
+  int          strides [3];
+  int unsigned total;
+
+  initial begin
+    int unsigned seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    rng_state    = 32'h1234_5678 ^ seed;
+    errors       = 0;
+    uses         = 0;
+    lane_uses    = 0;
+    wraps        = 0;
+    cfg.wr_en    = 1'b0;
+    cfg.wr_group = '0;
+    cfg.wr_field = '0;
+    cfg.wr_data  = '0;
+    cfg.wr_tag   = '0;
+    cfg.rd_group = '0;
+    cfg.rd_field = '0;
+    agu.req      = 1'b0;
+    agu.stream   = '0;
+    agu.per_lane = 1'b0;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      model[k] = '{default: 0};
+      model[k].length = 1;
+    end
+
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    #1;
+    if (agu.running !== '0 || agu.busy !== '0) begin
+      errors++;
+      $error("streams not idle after reset");
+    end
+
+    // affine 1D, then past its end
+    counts = '{5, 1, 1};
+    strides = '{2, 0, 0};
+    affine(0, 32'h100, counts, strides);
+    run_uses(0, 12, 1'b0);
+
+    // affine 2D
+    counts = '{4, 3, 0};
+    strides = '{16, 256, 0};
+    affine(1, 32'h2000, counts, strides);
+    run_uses(1, 30, 1'b0);
+
+    // affine 3D with a negative stride, wrapping below 0
+    counts = '{3, 2, 4};
+    strides = '{-6, 100, 1000};
+    affine(2, 32'h8, counts, strides);
+    run_uses(2, 60, 1'b0);
+
+    // circular, L divides B
+    circular(3, 32'h3000, 12, 3, 5);
+    run_uses(3, 10, 1'b0);
+    run_uses(3, 3, 1'b1);
+
+    // circular, L does not divide B
+    circular(0, 32'h400, 10, 3, 0);
+    run_uses(0, 25, 1'b0);
+    run_uses(0, 4, 1'b1);
+
+    // circular, L larger than B, pointer past B
+    circular(1, 32'h1000, 7, 25, 9);
+    run_uses(1, 15, 1'b0);
+    run_uses(1, 4, 1'b1);
+
+    // circular, largest B and L
+    circular(2, 32'h0, 65535, 32'hFFFF_FFFF, 65534);
+    run_uses(2, 6, 1'b0);
+    run_uses(2, 3, 1'b1);
+
+    // circular, B of 1
+    circular(3, 32'h50, 1, 7, 0);
+    run_uses(3, 3, 1'b1);
+
+    // random configurations, interleaved between streams
+    for (int n = 0; n < RANDOM_CONFIGS; n++) begin
+      int k;
+      k = int'(draw() % NUM_STREAMS);
+      if (draw() % 2 == 0) begin
+        for (int d = 0; d < 3; d++) begin
+          counts[d]  = draw() % 6;
+          strides[d] = int'(draw() % 2048) - 1024;
+        end
+        affine(k, draw(), counts, strides);
+        total = dim_count(counts[0]) * dim_count(counts[1]) * dim_count(counts[2]);
+        run_uses(k, total + draw() % 4, 1'b0);
+      end else begin
+        int unsigned length;
+        length = 1 + draw() % ((draw() % 2 == 0) ? 64 : 65535);
+        circular(k, draw(), length, (draw() % 2 == 0) ? draw() % 200 : draw(), draw() % 70000);
+        for (int u = 0; u < 8; u++) begin
+          run_uses(k, 1, draw() % 3 == 0);
+        end
+      end
+    end
+
+    $display("tb_pds_agu: %0d uses, %0d per-lane uses, %0d affine wraps", uses, lane_uses, wraps);
+    if (uses < 1000 || lane_uses < 50 || wraps < 20) begin
+      errors++;
+      $error("too few uses to judge the streams");
+    end
+    if (errors != 0) begin
+      $fatal(1, "FAIL: %0d errors", errors);
+    end
+    $display("1 passed, 0 failed");
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #20ms;
+    $fatal(1, "FAIL: watchdog");
+  end
+
+endmodule
+

@@ -1,0 +1,239 @@
+// Checker for pds_dma, bound into every instance.
+module pds_dma_chk
+  import pds_pkg::*;
+(
+  input logic                           clk_i,
+  input logic                           rst_ni,
+
+  input logic                           awvalid,
+  input logic                           awready,
+  input logic [AXI_ID_W-1:0]            awid,
+  input logic [AXI_ADDR_W-1:0]          awaddr,
+  input logic [7:0]                     awlen,
+  input logic                           wvalid,
+  input logic                           wready,
+  input logic [AXI_DATA_W-1:0]          wdata,
+  input logic                           wlast,
+  input logic                           bvalid,
+  input logic                           bready,
+  input logic [AXI_ID_W-1:0]            bid,
+  input logic                           arvalid,
+  input logic                           arready,
+  input logic [AXI_ID_W-1:0]            arid,
+  input logic [AXI_ADDR_W-1:0]          araddr,
+  input logic [7:0]                     arlen,
+  input logic                           rvalid,
+  input logic                           rready,
+  input logic [AXI_ID_W-1:0]            rid,
+  input logic                           rlast,
+
+  input logic                           vm_req,
+  input logic                           vm_gnt,
+  input logic                           vm_we,
+  input vmaddr_t                        vm_addr,
+
+  input logic                           regs_req,
+  input logic [2*DMA_CHANNELS-1:0]      slot_valid,
+  input vmaddr_t [2*DMA_CHANNELS-1:0]   slot_lo,
+  input logic [2*DMA_CHANNELS-1:0][VM_ADDR_W:0] slot_end,
+  input logic                           quiesce,
+  input logic                           idle
+);
+
+  localparam int unsigned MAX_OUTSTANDING = 4;
+
+  // AXI HANDSHAKES
+  pds_hs_chk #(
+    .WIDTH (AXI_ID_W + AXI_ADDR_W + 8)
+  ) u_aw_hs_chk (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (awvalid),
+    .ready_i (awready),
+    .data_i  ({awid, awaddr, awlen})
+  );
+
+  pds_hs_chk #(
+    .WIDTH (AXI_DATA_W + 1)
+  ) u_w_hs_chk (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (wvalid),
+    .ready_i (wready),
+    .data_i  ({wdata, wlast})
+  );
+
+  pds_hs_chk #(
+    .WIDTH (AXI_ID_W + AXI_ADDR_W + 8)
+  ) u_ar_hs_chk (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (arvalid),
+    .ready_i (arready),
+    .data_i  ({arid, araddr, arlen})
+  );
+
+  pds_hs_chk #(
+    .WIDTH (1 + VM_ADDR_W)
+  ) u_vm_hs_chk (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (vm_req),
+    .ready_i (vm_gnt),
+    .data_i  ({vm_we, vm_addr})
+  );
+
+  a_valid_low_in_reset: assert property (
+    @(posedge clk_i)
+    !rst_ni |-> !awvalid && !wvalid && !arvalid
+  ) else $error("master valid during reset");
+
+  // BURST SHAPE
+  a_ar_no_4k_cross: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    arvalid |-> {1'b0, araddr[11:0]} + {1'b0, arlen, 4'h0} < 13'h1000
+  ) else $error("read burst at %h, len %0d crosses 4 KiB", araddr, arlen);
+
+  a_aw_no_4k_cross: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    awvalid |-> {1'b0, awaddr[11:0]} + {1'b0, awlen, 4'h0} < 13'h1000
+  ) else $error("write burst at %h, len %0d crosses 4 KiB", awaddr, awlen);
+
+  a_burst_len: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (arvalid |-> arlen < 8'd16 && araddr[3:0] == '0 && arid < AXI_ID_W'(DMA_CHANNELS))
+    and (awvalid |-> awlen < 8'd16 && awaddr[3:0] == '0 && awid < AXI_ID_W'(DMA_CHANNELS))
+  ) else $error("burst length, alignment or ID out of range");
+
+  // OUTSTANDING PER CHANNEL
+  // A read is outstanding from AR to its last beat, a write from AW to B.
+  int unsigned reads [DMA_CHANNELS];
+  int unsigned writes [DMA_CHANNELS];
+  int unsigned w_pending;
+  logic        ar_fire;
+  logic        r_done;
+  logic        aw_fire;
+  logic        b_fire;
+
+  assign ar_fire = arvalid && arready;
+  assign r_done  = rvalid && rready && rlast;
+  assign aw_fire = awvalid && awready;
+  assign b_fire  = bvalid && bready;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < DMA_CHANNELS; c++) begin
+        reads[c]  <= 0;
+        writes[c] <= 0;
+      end
+      w_pending <= 0;
+    end else begin
+      for (int c = 0; c < DMA_CHANNELS; c++) begin
+        reads[c] <= reads[c] + ((ar_fire && arid == AXI_ID_W'(c)) ? 1 : 0)
+                    - ((r_done && rid == AXI_ID_W'(c)) ? 1 : 0);
+        writes[c] <= writes[c] + ((aw_fire && awid == AXI_ID_W'(c)) ? 1 : 0)
+                     - ((b_fire && bid == AXI_ID_W'(c)) ? 1 : 0);
+      end
+      w_pending <= w_pending + (aw_fire ? 1 : 0) - ((wvalid && wready && wlast) ? 1 : 0);
+    end
+  end
+
+  for (genvar c = 0; c < DMA_CHANNELS; c++) begin : g_outstanding
+    a_read_limit: assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      reads[c] <= MAX_OUTSTANDING
+    ) else $error("channel %0d has %0d reads outstanding", c, reads[c]);
+
+    a_write_limit: assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      writes[c] <= MAX_OUTSTANDING
+    ) else $error("channel %0d has %0d writes outstanding", c, writes[c]);
+  end
+
+  // W data never runs ahead of its AW.
+  a_w_after_aw: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    wvalid |-> w_pending > 0 || aw_fire
+  ) else $error("W beat with no AW before it");
+
+  // IDLE AND QUIESCE
+  logic any_outstanding;
+
+  always_comb begin
+    any_outstanding = 1'b0;
+    for (int c = 0; c < DMA_CHANNELS; c++) begin
+      if (reads[c] != 0 || writes[c] != 0) begin
+        any_outstanding = 1'b1;
+      end
+    end
+  end
+
+  a_idle_means_idle: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    idle |-> !any_outstanding && !arvalid && !awvalid && !wvalid
+  ) else $error("IDLE with AXI traffic outstanding");
+
+  a_quiesce_no_new_read: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    quiesce && $past(quiesce) && $past(rst_ni) && !$past(arvalid) |-> !arvalid
+  ) else $error("read burst started while quiesced");
+
+  // OWNERSHIP
+  // Accepted windows of different channels never overlap.
+  for (genvar a = 0; a < 2 * DMA_CHANNELS; a++) begin : g_own_a
+    for (genvar b = a + 1; b < 2 * DMA_CHANNELS; b++) begin : g_own_b
+      if ((a >> 1) != (b >> 1)) begin : g_other
+        a_exclusive: assert property (
+          @(posedge clk_i) disable iff (!rst_ni)
+          slot_valid[a] && slot_valid[b]
+          |-> (VM_ADDR_W+1)'(slot_lo[a]) >= slot_end[b] || (VM_ADDR_W+1)'(slot_lo[b]) >= slot_end[a]
+        ) else $error("slots %0d and %0d own overlapping windows", a, b);
+      end
+    end
+  end
+
+  // REGISTER BUS
+  // The host window sizes are recomputed in the cycle after a staging write,
+  // which relies on requests being at least two cycles apart.
+  a_regbus_spacing: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    regs_req |=> !regs_req
+  ) else $error("register requests in back-to-back cycles");
+
+endmodule
+
+bind pds_dma pds_dma_chk u_pds_dma_chk (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .awvalid    (m_axi_awvalid),
+  .awready    (m_axi_awready),
+  .awid       (m_axi_awid),
+  .awaddr     (m_axi_awaddr),
+  .awlen      (m_axi_awlen),
+  .wvalid     (m_axi_wvalid),
+  .wready     (m_axi_wready),
+  .wdata      (m_axi_wdata),
+  .wlast      (m_axi_wlast),
+  .bvalid     (m_axi_bvalid),
+  .bready     (m_axi_bready),
+  .bid        (m_axi_bid),
+  .arvalid    (m_axi_arvalid),
+  .arready    (m_axi_arready),
+  .arid       (m_axi_arid),
+  .araddr     (m_axi_araddr),
+  .arlen      (m_axi_arlen),
+  .rvalid     (m_axi_rvalid),
+  .rready     (m_axi_rready),
+  .rid        (m_axi_rid),
+  .rlast      (m_axi_rlast),
+  .vm_req     (vm.req),
+  .vm_gnt     (vm.gnt),
+  .vm_we      (vm.we),
+  .vm_addr    (vm.addr),
+  .regs_req   (regs.req),
+  .slot_valid (slot_valid),
+  .slot_lo    (slot_lo),
+  .slot_end   (slot_end),
+  .quiesce    (quiesce_q),
+  .idle       (dma_idle)
+);
