@@ -92,13 +92,17 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma vlsu model
+.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu model
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
 	$(MAKE) -C unit/vfma test
 vlsu:
 	$(MAKE) -C unit/vlsu test
+dma:
+	$(MAKE) -C unit/dma test BUILD=$(abspath $(ROOT))/build/dma
+agu:
+	$(MAKE) -C unit/agu test BUILD=$(abspath $(ROOT))/build/agu
 model:
 	$(MAKE) -C model test
 
