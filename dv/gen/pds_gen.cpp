@@ -169,6 +169,7 @@ class Generator {
   Tracker t_;
   unsigned emitted_ = 0;
   unsigned active_levels_ = 0;     // loop levels of the enclosing bodies
+  uint32_t circular_length_ = 1;   // B of stream 1, so a pointer write stays inside it
   std::vector<std::unique_ptr<Label>> labels_;
   Label& label() {
     labels_.push_back(std::make_unique<Label>());
@@ -328,13 +329,12 @@ Candidate Generator::fma_op() {
     R coef{static_cast<uint8_t>(any_sreg())};
     switch (choice) {
       case 15: c.syl = imul(acc, va, vb); vread(va); vread(vb); break;
-      case 16: c.syl = imac(acc, va, vb); vread(va); vread(vb); c.reads.push_back(kKeyAcc + acc); break;
-      case 17: c.syl = imsu(acc, va, vb); vread(va); vread(vb); c.reads.push_back(kKeyAcc + acc); break;
+      case 16: c.syl = imac(acc, va, vb); vread(va); vread(vb); break;
+      case 17: c.syl = imsu(acc, va, vb); vread(va); vread(vb); break;
       case 18:
         c.syl = fir(acc, va, vb, coef);
         vread(va);
         vread(vb);
-        c.reads.push_back(kKeyAcc + acc);
         if (coef.n) c.reads.push_back(kKeyS + coef.n);
         break;
       default:
@@ -584,6 +584,7 @@ void Generator::prologue() {
   control(cfgi(1, 6, pick(3)));
   control(cfgi(1, 7, static_cast<uint32_t>(-256 * static_cast<int>(pick(3)))));
   uint32_t length = 1 + pick(200);
+  circular_length_ = length;
   control(cfgi(2, 0, 1));
   control(cfgi(2, 1, kDataBase + 0xC000));
   control(cfgi(2, 8, length));
@@ -800,7 +801,7 @@ void Generator::config_block() {
       break;
     default:
       drain();
-      control(cfgi(2, 10, pick(64)));
+      control(cfgi(2, 10, pick(circular_length_)));
       break;
   }
 }

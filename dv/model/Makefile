@@ -8,17 +8,18 @@ PYTHON   ?= python3
 VECTORS  ?= 1000
 SEEDS    ?= 40
 REPLAYS  ?= 10
+REF_SCALE ?= 40
 
 LIB_SRC := $(DV)/model/pds_model.cpp $(DV)/model/lockstep.cpp $(DV)/model/softfp.cpp \
            $(DV)/asm/pds_asm.cpp $(DV)/gen/pds_gen.cpp
 LIB_OBJ := $(patsubst $(DV)/%.cpp,$(BUILD)/%.o,$(LIB_SRC))
 HEADERS := $(wildcard $(DV)/model/*.h $(DV)/asm/*.h $(DV)/gen/*.h $(DV)/model/test/*.h)
 
-.PHONY: all test softfp-test isa-test gen-test clean
+.PHONY: all test softfp-test isa-test hand-test ref-test gen-test clean
 
-all: $(BUILD)/pds_gen $(BUILD)/softfp_test $(BUILD)/isa_test $(BUILD)/gen_test
+all: $(BUILD)/pds_gen $(BUILD)/softfp_test $(BUILD)/isa_test $(BUILD)/hand_test $(BUILD)/ref_test $(BUILD)/gen_test
 
-test: softfp-test isa-test gen-test
+test: softfp-test isa-test hand-test ref-test gen-test
 
 $(BUILD)/%.o: $(DV)/%.cpp $(HEADERS)
 	@mkdir -p $(dir $@)
@@ -39,11 +40,23 @@ $(BUILD)/softfp_vectors.txt: $(DV)/model/test/softfp_vectors.py
 	$(PYTHON) -c "import softfloatpy" 2>/dev/null || $(PYTHON) -m pip install --quiet softfloatpy
 	$(PYTHON) $< $@.tmp $(VECTORS) && mv $@.tmp $@
 
+# Independent Python references for the ALU, accumulators and streams
+$(BUILD)/ref_vectors.txt: $(DV)/model/test/ref_vectors.py
+	@mkdir -p $(BUILD)
+	$(PYTHON) -c "import softfloatpy" 2>/dev/null || $(PYTHON) -m pip install --quiet softfloatpy
+	$(PYTHON) $< $@.tmp $(REF_SCALE) && mv $@.tmp $@
+
 softfp-test: $(BUILD)/softfp_test $(BUILD)/softfp_vectors.txt
 	$(BUILD)/softfp_test $(BUILD)/softfp_vectors.txt
 
 isa-test: $(BUILD)/isa_test
 	$(BUILD)/isa_test
+
+hand-test: $(BUILD)/hand_test
+	$(BUILD)/hand_test
+
+ref-test: $(BUILD)/ref_test $(BUILD)/ref_vectors.txt
+	$(BUILD)/ref_test $(BUILD)/ref_vectors.txt
 
 gen-test: $(BUILD)/gen_test
 	$(BUILD)/gen_test $(SEEDS) $(REPLAYS)

@@ -175,6 +175,7 @@ void Model::reset() {
   ready_.fill(0);
   landing_.fill(0);
   written_.fill(false);
+  for (auto& lanes : acc_ready_) lanes.fill(0);
   for (auto& slot : port_landings_)
     for (auto& list : slot) list.clear();
 }
@@ -186,6 +187,7 @@ void Model::load_bank(unsigned bank, uint32_t word_address, const std::vector<ui
 void Model::start(unsigned slot, uint32_t entry_pc) {
   slot_ = slot & 1;
   pc_ = entry_pc % kBankWords;
+  loops_ = {};
   stopped_ = false;
   fault_ = Fault::none;
 }
@@ -199,8 +201,8 @@ void Model::note_error(unsigned rule, const std::string& text) {
 // ---------------------------------------------------------------------------
 // DECODE
 // ---------------------------------------------------------------------------
-// When several causes apply, the first in this order is reported: framing
-// (9, 8), then per syllable 2, 1, 3, 4, 5, then 6 and 7 over the bundle.
+// When several causes apply, 9 is reported first, then 8, then the lowest
+// remaining code.
 Model::Decoded Model::decode(uint32_t pc) const {
   Decoded d;
   d.pc = pc;
@@ -223,49 +225,63 @@ Model::Decoded Model::decode(uint32_t pc) const {
     }
   }
   d.nwords = words;
+
+  // FRAMING
+  // An end bit on the seventh word whose extension would be the eighth is
+  // taken as a bundle too long.
   if (!ended || words > 7) {
-    d.cause = exts > 2 ? Fault::extension : Fault::too_long;
+    d.cause = Fault::too_long;
     return d;
   }
-  if (exts > 2) {
+  bool cfgi_alone = false;
+  for (const Syllable& s : d.syllables)
+    if (s.slot <= kS1 && s.op == 0x35 && !s.has_ext) cfgi_alone = true;
+  if (exts > 2 || cfgi_alone) {
     d.cause = Fault::extension;
     return d;
   }
 
+  // PER SYLLABLE
+  unsigned lowest = 0;
+  auto raise = [&](Fault cause) {
+    unsigned code = static_cast<unsigned>(cause);
+    if (lowest == 0 || code < lowest) lowest = code;
+  };
   int previous = -1;
   unsigned reads = 0;
   for (const Syllable& s : d.syllables) {
-    if (s.slot > 4) return d.cause = Fault::bad_slot, d;
-    if (static_cast<int>(s.slot) <= previous) return d.cause = Fault::slot_order, d;
+    if (static_cast<int>(s.slot) <= previous) raise(Fault::slot_order);
     previous = static_cast<int>(s.slot);
     switch (s.slot) {
       case kS0:
       case kS1:
-        if (s.op >= 0x3D) return d.cause = Fault::reserved, d;
-        if (!scalar_defined(s.op)) return d.cause = Fault::bad_opcode, d;
-        if (s.op == 0x35 && !s.has_ext) return d.cause = Fault::extension, d;
-        if (s.slot == kS1 && scalar_control(s.op)) return d.cause = Fault::s1_control, d;
+        if (s.op >= 0x3D) raise(Fault::reserved);
+        else if (!scalar_defined(s.op)) raise(Fault::bad_opcode);
+        else if (s.slot == kS1 && scalar_control(s.op)) raise(Fault::s1_control);
         break;
       case kLs:
-        if (ls_reserved(s.op)) return d.cause = Fault::reserved, d;
-        if (!ls_defined(s.op)) return d.cause = Fault::bad_opcode, d;
-        reads += ls_reads(s.op);
+        if (ls_reserved(s.op)) raise(Fault::reserved);
+        else if (!ls_defined(s.op)) raise(Fault::bad_opcode);
+        else reads += ls_reads(s.op);
         break;
       case kFma:
-        if (!fma_defined(s.op)) return d.cause = Fault::bad_opcode, d;
-        reads += fma_reads(s.op);
+        if (!fma_defined(s.op)) raise(Fault::bad_opcode);
+        else reads += fma_reads(s.op);
         break;
       case kAlu:
-        if (alu_reserved(s.op)) return d.cause = Fault::reserved, d;
-        if (!alu_defined(s.op)) return d.cause = Fault::bad_opcode, d;
-        reads += alu_reads(s.op);
+        if (alu_reserved(s.op)) raise(Fault::reserved);
+        else if (!alu_defined(s.op)) raise(Fault::bad_opcode);
+        else reads += alu_reads(s.op);
+        break;
+      default:
+        raise(Fault::bad_slot);
         break;
     }
   }
-  if (reads > 5) return d.cause = Fault::vrf_reads, d;
+  if (reads > 5) raise(Fault::vrf_reads);
 
-  // destinations of different slots, per class
-  std::vector<std::pair<unsigned, unsigned>> dests;   // (class, index, slot) folded below
+  // DESTINATIONS OF DIFFERENT SLOTS, PER CLASS
+  std::vector<std::pair<unsigned, unsigned>> dests;
   std::vector<unsigned> owners;
   auto add_dest = [&](unsigned cls, unsigned index, unsigned slot) {
     if (index == 0 && cls != kVector) return false;
@@ -280,6 +296,7 @@ Model::Decoded Model::decode(uint32_t pc) const {
     switch (s.slot) {
       case kS0:
       case kS1:
+        if (!scalar_defined(s.op)) break;
         if (s.op == 0x36) clash = add_dest(kScalar, bits(s.args, 7, 5), s.slot);
         else if (scalar_writes_rd(s.op)) clash = add_dest(kScalar, bits(s.args, 12, 5), s.slot);
         break;
@@ -291,13 +308,17 @@ Model::Decoded Model::decode(uint32_t pc) const {
         if (fma_writes_vreg(s.op)) clash = add_dest(kVector, bits(s.args, 13, 5), s.slot);
         break;
       case kAlu:
+        if (!alu_defined(s.op)) break;
         if (alu_writes_vreg(s.op)) clash = add_dest(kVector, bits(s.args, 13, 5), s.slot);
-        if (alu_writes_sreg(s.op)) clash = add_dest(kScalar, bits(s.args, 13, 5), s.slot);
-        if (alu_writes_pred(s.op)) clash = add_dest(kPredicate, bits(s.args, 15, 3), s.slot);
+        if (alu_writes_sreg(s.op)) clash = clash || add_dest(kScalar, bits(s.args, 13, 5), s.slot);
+        if (alu_writes_pred(s.op)) clash = clash || add_dest(kPredicate, bits(s.args, 15, 3), s.slot);
+        break;
+      default:
         break;
     }
-    if (clash) return d.cause = Fault::duplicate_dest, d;
+    if (clash) raise(Fault::duplicate_dest);
   }
+  if (lowest) d.cause = static_cast<Fault>(lowest);
   return d;
 }
 
@@ -373,6 +394,28 @@ class Model::Bundle {
       list.push_back(lands);
     }
     landings_.push_back({key, lands});
+  }
+
+  // ACCUMULATOR LANES
+  // Only readouts are bound by the latency rule, and only on the lanes they
+  // read.
+  void acc_read(unsigned accno, uint32_t lanes) {
+    for (unsigned l = 0; l < kLanes; ++l) {
+      uint64_t ready = m_.acc_ready_[accno][l];
+      if (!(lanes >> l & 1) || ready <= n_) continue;
+      char text[160];
+      std::snprintf(text, sizeof text, "%s acc%u lane %u read at bundle %llu, changed until bundle %llu", op_,
+                    accno, l, static_cast<unsigned long long>(n_), static_cast<unsigned long long>(ready));
+      m_.note_error(1, text);
+      return;
+    }
+  }
+  void acc_changed(unsigned accno, uint32_t lanes) {
+    uint64_t lands = n_ + kLatFma;
+    commits_.push_back([this, accno, lanes, lands] {
+      for (unsigned l = 0; l < kLanes; ++l)
+        if (lanes >> l & 1) m_.acc_ready_[accno][l] = lands;
+    });
   }
 
   void flag_writer(unsigned latency) { flag_lands_ = std::max(flag_lands_, n_ + latency); }
@@ -1036,8 +1079,10 @@ StepResult Model::step() {
         VReg y{};
         if (op != 0x1C) y = b.v(vb);
         uint32_t coef = (op == 0x1B || op == 0x1C) ? b.s(vd) : 0;
-        if (op == 0x19 || op == 0x1A || op == 0x1B) b.touch(kKeyAcc + accno, "accumulator");
+        // imac, imsu and fir add at their write point, so they never wait
+        // for an earlier FMA op on the accumulator
         b.reserve(kKeyAcc + accno, kLatFma, kFma, -1, "accumulator");
+        b.acc_changed(accno, pred);
         AccReg out = acc_[accno];
         int64_t c = static_cast<int16_t>(coef & 0xFFFF);
         for (unsigned i = 0; i < kLanes; ++i) {
@@ -1055,7 +1100,9 @@ StepResult Model::step() {
         continue;
       }
       if (op == 0x1D || op == 0x1E) {
-        b.touch(kKeyAcc + accno, "accumulator");
+        unsigned half = (sub >> 1) & 1;
+        uint32_t read_lanes = op == 0x1D ? pred : (pred & 0xFFFF) << (16 * half);
+        b.acc_read(accno, read_lanes);
         b.reserve(kKeyV + vd, kLatFma, kFma, kVector, "vd");
         unsigned shift = vb;
         VReg out{};
@@ -1064,7 +1111,6 @@ StepResult Model::step() {
             set16(out, i, static_cast<uint32_t>(readout(acc_[accno][i], shift, 16)));
           b.write_v(Port::fma, vd, out, pred, kLatFma);
         } else {
-          unsigned half = (sub >> 1) & 1;
           for (unsigned j = 0; j < 16; ++j)
             set32(out, j, static_cast<uint32_t>(readout(acc_[accno][j + 16 * half], shift, 32)));
           b.write_v(Port::fma, vd, out, wide_lanes(pred), kLatFma);
@@ -1073,6 +1119,7 @@ StepResult Model::step() {
       }
       if (op == 0x1F) {
         b.reserve(kKeyAcc + accno, kLatFma, kFma, -1, "accumulator");
+        b.acc_changed(accno, pred);
         b.write_acc(accno, AccReg{}, pred);
         continue;
       }

@@ -254,6 +254,7 @@ class Model {
   std::array<uint64_t, kKeys> landing_{};
   std::array<bool, kKeys> written_{};
   std::vector<uint64_t> port_landings_[5][3];
+  std::array<std::array<uint64_t, kLanes>, 2> acc_ready_{};   // per lane, for readouts only
 };
 
 std::string format_vreg(const VReg& value);
