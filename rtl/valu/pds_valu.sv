@@ -74,6 +74,7 @@ module pds_valu
   assign sreg.addr   = (op.op inside {A_SLL, A_SRL, A_SRA}) ? op.vb : op.va;
 
   logic   rd_valid_q;
+  logic   rd_seg_q;       // segmented op, decoded a cycle early for the scan muxes
   opcode_t rd_code_q;
   ridx_t  rd_vd_q;
   ridx_t  rd_vb_q;
@@ -91,8 +92,10 @@ module pds_valu
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
+      rd_seg_q   <= 1'b0;
     end else begin
       rd_valid_q <= op.valid;
+      rd_seg_q   <= op.valid && is_seg(op.op);
     end
   end
 
@@ -296,7 +299,7 @@ module pds_valu
   pds_valu_seg u_seg (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .start_i      (rd_valid_q && is_seg(code)),
+    .start_i      (rd_seg_q),
     .clear_i      (rd_valid_q && code == A_SEGCLR),
     .op_i         (code),
     .type_i       (rd_sub_q[1:0]),

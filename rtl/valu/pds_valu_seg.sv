@@ -398,24 +398,30 @@ module pds_valu_seg
   end
 
   // RESULT
+  // A float op takes no step in its write cycle, so the write port, the flags and the carry
+  // read the scan register there. This keeps the floating-point adders off the write paths.
   scan_t       next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  scan_t       last_scan;    // segment marks are not needed after the last step
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        write;
   logic        carry_out_has;
   logic [31:0] carry_out_val;
   pmask_t      written;
   fflags_t     flags;
 
-  assign next  = float ? fp_next : int_next;
-  assign write = active && (count == last);
+  assign next      = float ? fp_next : int_next;
+  assign last_scan = float ? cur : int_next;
+  assign write     = active && (count == last);
 
   always_comb begin
     written = ends & enable;
     if (wide) begin
-      carry_out_has = !ends[LANES32-1] && next.has[LANES32-1];
-      carry_out_val = next.val[VLEN-1 -: 32];
+      carry_out_has = !ends[LANES32-1] && last_scan.has[LANES32-1];
+      carry_out_val = last_scan.val[VLEN-1 -: 32];
     end else begin
-      carry_out_has = !ends[LANES16-1] && next.has[LANES16-1];
-      carry_out_val = {16'b0, next.val[VLEN-1 -: 16]};
+      carry_out_has = !ends[LANES16-1] && last_scan.has[LANES16-1];
+      carry_out_val = {16'b0, last_scan.val[VLEN-1 -: 16]};
     end
   end
 
@@ -423,11 +429,11 @@ module pds_valu_seg
     flags = '0;
     for (int i = 0; i < LANES16; i++) begin
       if (written[i]) begin
-        flags = flags | next.flg[i];
+        flags = flags | last_scan.flg[i];
       end
     end
     if (carry_out_has) begin
-      flags = flags | next.flg[wide ? LANES32-1 : LANES16-1];
+      flags = flags | last_scan.flg[wide ? LANES32-1 : LANES16-1];
     end
   end
 
@@ -443,7 +449,7 @@ module pds_valu_seg
 
   assign wr_en_o    = write;
   assign wr_addr_o  = vd_q;
-  assign wr_data_o  = next.val;
+  assign wr_data_o  = last_scan.val;
   assign wr_tag_o   = tag_q;
   assign flags_en_o = write && float;
   assign flags_o    = flags;

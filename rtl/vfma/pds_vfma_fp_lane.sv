@@ -211,25 +211,39 @@ module pds_vfma_fp_lane
   end
 
   // ---------------------------------------------------------------------------
-  // E3 PRODUCT
+  // E3 PRODUCT AND SUM
   // ---------------------------------------------------------------------------
-  logic [2*P-1:0] product;
+  // The partial products enter the sum window directly, which lets synthesis build each
+  // result below as one carry-save tree with a single carry chain.
+  logic [W-1:0] prod_lo;
+  logic [W-1:0] prod_hi;
+  logic         effective_sub;
+  logic [W-1:0] sum;
+  logic [W:0]   diff;
+  logic [W-1:0] diff_rev;
+  logic [W-1:0] magnitude;
 
-  assign product = (2*P)'(s2_pp_lo) + ((2*P)'(s2_pp_hi) << HALF_P);
+  assign prod_lo = s2_clamp ? W'(!s2_prod_zero) : (W'(s2_pp_lo) << GUARD);
+  assign prod_hi = s2_clamp ? '0 : (W'(s2_pp_hi) << (HALF_P + GUARD));
 
-  logic [W-1:0]   s3_prod;
-  logic [W-1:0]   s3_add;
+  assign effective_sub = s2_prod_sign ^ s2_add_sign;
+  assign sum           = prod_lo + prod_hi + s2_add;
+  assign diff          = {1'b0, prod_lo} + {1'b0, prod_hi} - {1'b0, s2_add};
+  assign diff_rev      = s2_add - prod_lo - prod_hi;
+  assign magnitude     = !effective_sub ? sum : (diff[W] ? diff_rev : diff[W-1:0]);
+
+  logic [W-1:0]   s3_mag;
   xexp_t          s3_sub_shift;
-  logic           s3_prod_sign, s3_add_sign;
+  logic           s3_sign;
+  logic           s3_zero_sign;
   logic           s3_nan, s3_invalid, s3_inf, s3_inf_sign;
   rmode_e         s3_rmode;
 
   always_ff @(posedge clk_i) begin
-    s3_prod      <= s2_clamp ? W'(!s2_prod_zero) : (W'(product) << GUARD);
-    s3_add       <= s2_add;
+    s3_mag       <= magnitude;
     s3_sub_shift <= s2_sub_shift;
-    s3_prod_sign <= s2_prod_sign;
-    s3_add_sign  <= s2_add_sign;
+    s3_sign      <= (effective_sub && diff[W]) ? s2_add_sign : s2_prod_sign;
+    s3_zero_sign <= effective_sub ? (s2_rmode == RM_RDN) : s2_prod_sign;
     s3_nan       <= s2_nan;
     s3_invalid   <= s2_invalid;
     s3_inf       <= s2_inf;
@@ -238,26 +252,15 @@ module pds_vfma_fp_lane
   end
 
   // ---------------------------------------------------------------------------
-  // E4 SUM AND LEADING ZEROS
+  // E4 LEADING ZEROS
   // ---------------------------------------------------------------------------
-  logic            effective_sub;
-  logic [W-1:0]    sum;
-  logic [W:0]      diff;
-  logic [W-1:0]    diff_rev;
-  logic [W-1:0]    magnitude;
   logic [SH_W-1:0] lead_zeros;
-
-  assign effective_sub = s3_prod_sign ^ s3_add_sign;
-  assign sum           = s3_prod + s3_add;
-  assign diff          = {1'b0, s3_prod} - {1'b0, s3_add};
-  assign diff_rev      = s3_add - s3_prod;
-  assign magnitude     = !effective_sub ? sum : (diff[W] ? diff_rev : diff[W-1:0]);
 
   pds_vfma_lzc #(
     .WIDTH (W),
     .CNT_W (SH_W)
   ) u_lzc (
-    .value_i (magnitude),
+    .value_i (s3_mag),
     .count_o (lead_zeros)
   );
 
@@ -271,12 +274,12 @@ module pds_vfma_fp_lane
   rmode_e          s4_rmode;
 
   always_ff @(posedge clk_i) begin
-    s4_mag        <= magnitude;
+    s4_mag        <= s3_mag;
     s4_lead_zeros <= lead_zeros;
-    s4_mag_zero   <= (magnitude == '0);
+    s4_mag_zero   <= (s3_mag == '0);
     s4_sub_shift  <= s3_sub_shift;
-    s4_sign       <= (effective_sub && diff[W]) ? s3_add_sign : s3_prod_sign;
-    s4_zero_sign  <= effective_sub ? (s3_rmode == RM_RDN) : s3_prod_sign;
+    s4_sign       <= s3_sign;
+    s4_zero_sign  <= s3_zero_sign;
     s4_nan        <= s3_nan;
     s4_invalid    <= s3_invalid;
     s4_inf        <= s3_inf;
