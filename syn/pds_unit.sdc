@@ -1,0 +1,19 @@
+# Times in ps, the unit of the first ASAP7 library that synthesis reads.
+set clock_period 3000.0
+
+# The units meet each other through wide registered buses, so a port gets 20 percent of the
+# period as its maximum delay rather than half. Hold is left to layout, so the minimum is 0.
+set port_max [expr {0.20 * $clock_period}]
+set port_min 0.0
+
+# CLOCK
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# INPUTS
+# rst_ni is synchronous, so it is timed with the data inputs.
+set_input_delay -clock clk_i -max $port_max [all_inputs -no_clocks]
+set_input_delay -clock clk_i -min $port_min [all_inputs -no_clocks]
+
+# OUTPUTS
+set_output_delay -clock clk_i -max $port_max [all_outputs]
+set_output_delay -clock clk_i -min $port_min [all_outputs]
