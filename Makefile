@@ -6,7 +6,7 @@ SHIPPED_LIST := rtl/pds_top.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
 MACRO_MODELS := rtl/macros/fakeram7_2048x39.sv rtl/macros/fakeram7_256x256.sv
 MACRO_CELLS  := $(basename $(notdir $(MACRO_MODELS)))
-CHECKERS     := rtl/checkers/pds_hs_chk.sv rtl/checkers/pds_fifo_chk.sv rtl/checkers/pds_common_bind.sv
+CHECKERS     := $(wildcard rtl/checkers/*.sv)
 
 # Unit tests under dv/, appended to by each unit
 TEST_TARGETS := fifo fifo-sim ram ram-sim ctrl ctrl-sim fetch fetch-sim valu vfma vlsu dma agu model

@@ -1,0 +1,73 @@
+// PACKAGE
+rtl/common/pds_pkg.sv
+
+// INTERFACES
+rtl/common/pds_agu_if.sv
+rtl/common/pds_bundle_if.sv
+rtl/common/pds_cfg_if.sv
+rtl/common/pds_dbg_if.sv
+rtl/common/pds_dmactl_if.sv
+rtl/common/pds_fflags_if.sv
+rtl/common/pds_irq_if.sv
+rtl/common/pds_lsu_status_if.sv
+rtl/common/pds_preg_rd_if.sv
+rtl/common/pds_preg_wr_if.sv
+rtl/common/pds_progwr_if.sv
+rtl/common/pds_regbus_if.sv
+rtl/common/pds_runctl_if.sv
+rtl/common/pds_sissue_if.sv
+rtl/common/pds_sreg_rd_if.sv
+rtl/common/pds_sreg_wr_if.sv
+rtl/common/pds_trace_if.sv
+rtl/common/pds_vissue_if.sv
+rtl/common/pds_vmport_if.sv
+rtl/common/pds_vrf_rd_if.sv
+rtl/common/pds_vrf_wr_if.sv
+
+// COMMON BLOCKS
+rtl/common/pds_fifo.sv
+rtl/common/pds_ram_prog.sv
+rtl/common/pds_ram_vmcol.sv
+
+// UNITS AND TOP
+rtl/decode/pds_decode_pkg.sv
+rtl/valu/pds_valu_pkg.sv
+rtl/fetch/pds_fetch.sv
+rtl/decode/pds_decode_bundle.sv
+rtl/decode/pds_decode.sv
+rtl/scalar/pds_scalar_alu.sv
+rtl/scalar/pds_scalar_mul.sv
+rtl/scalar/pds_scalar.sv
+rtl/ctrl/pds_ctrl.sv
+rtl/vrf/pds_vrf.sv
+rtl/vfma/pds_vfma_lzc.sv
+rtl/vfma/pds_vfma_unpack.sv
+rtl/vfma/pds_vfma_fp_lane.sv
+rtl/vfma/pds_vfma_int_lane.sv
+rtl/vfma/pds_vfma.sv
+rtl/valu/pds_valu_fround.sv
+rtl/valu/pds_valu_fadd.sv
+rtl/valu/pds_valu_int.sv
+rtl/valu/pds_valu_cmp.sv
+rtl/valu/pds_valu_fcmp.sv
+rtl/valu/pds_valu_f2i.sv
+rtl/valu/pds_valu_i2f.sv
+rtl/valu/pds_valu_cvt.sv
+rtl/valu/pds_valu_shuf.sv
+rtl/valu/pds_valu_seg.sv
+rtl/valu/pds_valu.sv
+rtl/agu/pds_agu_stream.sv
+rtl/agu/pds_agu.sv
+rtl/vlsu/pds_vlsu_bank.sv
+rtl/vlsu/pds_vlsu_port.sv
+rtl/vlsu/pds_vlsu_arb.sv
+rtl/vlsu/pds_vlsu_fixed.sv
+rtl/vlsu/pds_vlsu_sched.sv
+rtl/vlsu/pds_vlsu.sv
+rtl/dma/pds_dma_own.sv
+rtl/dma/pds_dma_rd.sv
+rtl/dma/pds_dma_wr.sv
+rtl/dma/pds_dma_vm.sv
+rtl/dma/pds_dma_channel.sv
+rtl/dma/pds_dma.sv
+rtl/pds_top.sv
