@@ -1,0 +1,88 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+class Vpds_top;
+
+namespace tb {
+
+constexpr unsigned kRespOkay = 0;
+constexpr unsigned kRespSlverr = 2;
+
+struct HostAccess {
+  bool write = false;
+  uint32_t address = 0;
+  uint32_t data = 0;               // write data, or read data once complete
+  uint8_t strobe = 0xF;
+  unsigned resp = 0;
+  bool complete = false;
+  bool aborted = false;            // dropped by a reset
+  uint64_t issued_at = 0;
+  uint64_t completed_at = 0;
+};
+
+struct HostConfig {
+  unsigned max_valid_delay = 3;    // cycles before AW, W or AR is raised
+  unsigned ready_percent = 60;     // chance bready or rready is high
+};
+
+// AXI4-Lite master on the slave port of pds_top. Accesses are queued and
+// carried out as cycles are stepped. One write and one read may be in flight
+// together, each queue in its own order.
+class AxilHost {
+ public:
+  explicit AxilHost(uint64_t seed) : rng_(seed) {}
+
+  void configure(const HostConfig& config) { config_ = config; }
+  std::shared_ptr<HostAccess> write(uint32_t address, uint32_t data, uint8_t strobe = 0xF);
+  std::shared_ptr<HostAccess> read(uint32_t address);
+
+  // CYCLE
+  void drive(Vpds_top& top, uint64_t cycle);
+  void sample(const Vpds_top& top, uint64_t cycle);
+  void reset();
+
+  bool idle() const { return writes_.empty() && reads_.empty(); }
+  const std::vector<std::string>& errors() const { return protocol_errors_; }
+
+ private:
+  struct WriteState {
+    std::shared_ptr<HostAccess> access;
+    unsigned aw_delay = 0, w_delay = 0;
+    bool aw_done = false, w_done = false;
+  };
+  struct ReadState {
+    std::shared_ptr<HostAccess> access;
+    unsigned ar_delay = 0;
+    bool ar_done = false;
+  };
+
+  void protocol_error(uint64_t cycle, const std::string& text);
+  unsigned delay() { return std::uniform_int_distribution<unsigned>(0, config_.max_valid_delay)(rng_); }
+  bool chance(unsigned percent) { return std::uniform_int_distribution<unsigned>(0, 99)(rng_) < percent; }
+
+  std::mt19937_64 rng_;
+  HostConfig config_;
+  std::deque<WriteState> writes_;
+  std::deque<ReadState> reads_;
+  bool started_write_ = false, started_read_ = false;
+
+  // driven this cycle
+  bool aw_valid_ = false, w_valid_ = false, ar_valid_ = false;
+  bool b_ready_ = false, r_ready_ = false;
+
+  // response stability
+  bool b_pending_ = false, r_pending_ = false;
+  unsigned last_bresp_ = 0, last_rresp_ = 0;
+  uint32_t last_rdata_ = 0;
+
+  uint64_t cycle_ = 0;
+  std::vector<std::string> protocol_errors_;
+};
+
+}  // namespace tb

@@ -1,0 +1,392 @@
+#include "harness.h"
+
+#include <cstdio>
+
+#include "Vpds_top.h"
+#include "Vpds_top__Dpi.h"
+#include "verilated.h"
+#if VM_TRACE
+#include "verilated_vcd_c.h"
+#endif
+
+namespace tb {
+
+namespace {
+
+Harness* current = nullptr;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+pds::VReg to_vreg(const svBitVecVal* data) {
+  pds::VReg value{};
+  for (unsigned k = 0; k < pds::kVectorBytes; ++k) value[k] = uint8_t(data[k / 4] >> (8 * (k % 4)));
+  return value;
+}
+
+}  // namespace
+
+std::vector<TestEntry>& test_list() {
+  static std::vector<TestEntry> list;
+  return list;
+}
+
+Harness::Harness(const Options& options, VerilatedContext& context)
+    : reference_image(),
+      axi(axi_image, options.seed * 7919 + 1),
+      host(options.seed * 104729 + 2),
+      rng(options.seed),
+      options_(options),
+      top_(std::make_unique<Vpds_top>(&context)) {
+  current = this;
+  new_reference();
+#if VM_TRACE
+  if (!options.vcd.empty()) {
+    context.traceEverOn(true);
+    vcd_ = new VerilatedVcdC;
+    top_->trace(vcd_, 99);
+    vcd_->open(options.vcd.c_str());
+  }
+#endif
+}
+
+Harness::~Harness() {
+  top_->final();
+#if VM_TRACE
+  if (vcd_) {
+    vcd_->close();
+    delete vcd_;
+  }
+#endif
+  current = nullptr;
+}
+
+// CYCLES
+void Harness::step() {
+  Vpds_top& top = *top_;
+  if (in_reset_) {
+    top.s_axil_awvalid = 0;
+    top.s_axil_wvalid = 0;
+    top.s_axil_arvalid = 0;
+    top.s_axil_bready = 0;
+    top.s_axil_rready = 0;
+    top.m_axi_arready = 0;
+    top.m_axi_awready = 0;
+    top.m_axi_wready = 0;
+    top.m_axi_rvalid = 0;
+    top.m_axi_bvalid = 0;
+  } else {
+    axi.drive(top);
+    host.drive(top, cycle_);
+  }
+  top.rst_ni = !in_reset_;
+  top.clk_i = 0;
+  top.eval();
+#if VM_TRACE
+  if (vcd_) vcd_->dump(2 * cycle_);
+#endif
+
+  if (in_reset_) {
+    if (powered_up_ || clocked_in_reset_) check_reset_outputs();
+  } else {
+    axi.sample(top, cycle_);
+    host.sample(top, cycle_);
+    check_bus_models();
+  }
+
+  top.clk_i = 1;
+  top.eval();
+#if VM_TRACE
+  if (vcd_) vcd_->dump(2 * cycle_ + 1);
+#endif
+  if (in_reset_) clocked_in_reset_ = true;
+  ++cycle_;
+  if (top.contextp()->gotError() && !failed()) fail("assertion or $error in the design");
+  if (cycle_ > options_.max_cycles && !failed()) fail("cycle watchdog: test ran past " + std::to_string(options_.max_cycles) + " cycles");
+}
+
+void Harness::run(uint64_t cycles) {
+  for (uint64_t k = 0; k < cycles && !failed(); ++k) step();
+}
+
+bool Harness::run_until(const std::function<bool()>& condition, uint64_t limit, const std::string& what) {
+  for (uint64_t k = 0;; ++k) {
+    if (failed()) return false;
+    if (condition()) return true;
+    if (k >= limit) return fail("time-out after " + std::to_string(limit) + " cycles waiting for " + what);
+    step();
+  }
+}
+
+void Harness::set_reset(bool asserted) {
+  if (asserted && !in_reset_) {
+    in_reset_ = true;
+    clocked_in_reset_ = false;
+    axi.reset();
+    host.reset();
+  } else if (!asserted && in_reset_) {
+    in_reset_ = false;
+    powered_up_ = true;
+    new_reference();
+  }
+}
+
+void Harness::reset(unsigned cycles) {
+  set_reset(true);
+  run(cycles);
+  set_reset(false);
+}
+
+// While rst_ni is low no port may accept or start a transfer. At power-up
+// the check waits for the first clock edge, because a synchronous reset has
+// set nothing before it.
+void Harness::check_reset_outputs() {
+  const Vpds_top& top = *top_;
+  struct Output {
+    const char* name;
+    bool high;
+  };
+  const Output outputs[] = {
+      {"s_axil_awready", top.s_axil_awready != 0}, {"s_axil_wready", top.s_axil_wready != 0},
+      {"s_axil_arready", top.s_axil_arready != 0}, {"s_axil_bvalid", top.s_axil_bvalid != 0},
+      {"s_axil_rvalid", top.s_axil_rvalid != 0},   {"m_axi_awvalid", top.m_axi_awvalid != 0},
+      {"m_axi_wvalid", top.m_axi_wvalid != 0},     {"m_axi_arvalid", top.m_axi_arvalid != 0},
+      {"m_axi_bready", top.m_axi_bready != 0},     {"m_axi_rready", top.m_axi_rready != 0},
+  };
+  for (const Output& output : outputs) {
+    if (output.high) {
+      fail(std::string(output.name) + " high during reset at cycle " + std::to_string(cycle_) +
+           (clocked_in_reset_ ? "" : " (before the first clock edge of the reset)"));
+      return;
+    }
+  }
+}
+
+void Harness::check_bus_models() {
+  if (!axi.errors().empty()) fail(axi.errors().front());
+  if (!host.errors().empty()) fail(host.errors().front());
+}
+
+// HOST ACCESS
+bool Harness::write32(uint32_t address, uint32_t data, unsigned expected_resp, uint8_t strobe) {
+  auto access = host.write(address, data, strobe);
+  if (!run_until([&] { return access->complete; }, 2000, "host write to " + hex(address))) return false;
+  if (access->resp != expected_resp) {
+    return fail("host write to " + hex(address) + ": expected resp " + std::to_string(expected_resp) + ", seen " +
+                std::to_string(access->resp));
+  }
+  return true;
+}
+
+bool Harness::read32(uint32_t address, uint32_t& data, unsigned expected_resp) {
+  auto access = host.read(address);
+  if (!run_until([&] { return access->complete; }, 2000, "host read of " + hex(address))) return false;
+  if (access->resp != expected_resp) {
+    return fail("host read of " + hex(address) + ": expected resp " + std::to_string(expected_resp) + ", seen " +
+                std::to_string(access->resp));
+  }
+  data = access->data;
+  return true;
+}
+
+// REFERENCE MODEL
+void Harness::new_reference() {
+  lockstep_.reset();
+  model_ = std::make_unique<pds::Model>();
+  model_->set_axi({[this](uint32_t address) { return reference_image.read(address); },
+                   [this](uint32_t address, uint8_t value) { reference_image.write(address, value); }});
+  lockstep_ = std::make_unique<pds::Lockstep>(*model_);
+}
+
+bool Harness::load_program(unsigned bank, uint32_t word_address, const std::vector<uint32_t>& words) {
+  uint32_t base = bank ? kBank1Base : kBank0Base;
+  for (size_t k = 0; k < words.size(); ++k)
+    if (!write32(base + 4 * ((word_address + k) % pds::kBankWords), words[k])) return false;
+  model_->load_bank(bank, word_address, words);
+  return true;
+}
+
+bool Harness::write_vm(uint32_t address, const std::vector<uint32_t>& words) {
+  for (size_t k = 0; k < words.size(); ++k) {
+    uint32_t byte_address = (address + 4 * k) % pds::kVmBytes;
+    if (!write32(kVmBase + byte_address, words[k])) return false;
+    for (unsigned b = 0; b < 4; ++b) model_->vm(byte_address + b) = uint8_t(words[k] >> (8 * b));
+  }
+  return true;
+}
+
+bool Harness::start_kernel(unsigned slot, uint32_t entry) {
+  if (!write32(slot ? kRegEntry1 : kRegEntry0, entry)) return false;
+  model_->start(slot, entry);
+  return write32(kRegStart, slot & 1);
+}
+
+bool Harness::wait_irq(uint64_t limit) {
+  return run_until([&] { return top_->irq_o != 0; }, limit, "irq_o");
+}
+
+// The kernel has ended: every issued bundle stepped, every expected write
+// seen, and the DMA the model still holds performed.
+bool Harness::finish_kernel() {
+  if (failed()) return false;
+  if (done_events != 1) return fail("expected one done event from the core, seen " + std::to_string(done_events));
+  if (!lockstep_->finish()) return fail("lock-step: " + lockstep_->mismatch());
+  if (!lockstep_->program_errors().empty()) {
+    const pds::ProgramError& error = lockstep_->program_errors().front();
+    return fail("program error (test or generator bug), rule " + std::to_string(error.rule) + " at pc " +
+                hex(error.pc) + ": " + error.text);
+  }
+  model_->complete_dma();
+  return true;
+}
+
+bool Harness::compare_vm(uint32_t address, uint32_t bytes) {
+  for (uint32_t offset = 0; offset < bytes; offset += 4) {
+    uint32_t byte_address = (address + offset) % pds::kVmBytes;
+    uint32_t seen = 0;
+    if (!read32(kVmBase + byte_address, seen)) return false;
+    uint32_t expected = 0;
+    for (unsigned b = 0; b < 4; ++b) expected |= uint32_t(model_->vm(byte_address + b)) << (8 * b);
+    if (seen != expected) {
+      return fail("vector memory word " + hex(byte_address) + ": expected " + hex(expected) + ", seen " + hex(seen));
+    }
+  }
+  return true;
+}
+
+bool Harness::compare_axi() {
+  std::vector<uint32_t> addresses = axi_image.written();
+  std::vector<uint32_t> more = reference_image.written();
+  addresses.insert(addresses.end(), more.begin(), more.end());
+  for (uint32_t address : addresses) {
+    if (axi_image.read(address) != reference_image.read(address)) {
+      return fail("AXI memory byte " + hex(address) + ": expected " + hex(reference_image.read(address)) +
+                  ", seen " + hex(axi_image.read(address)));
+    }
+  }
+  return true;
+}
+
+bool Harness::top_irq() const { return top_->irq_o != 0; }
+
+// RESULTS
+bool Harness::fail(const std::string& text) {
+  if (failure_.empty()) failure_ = "cycle " + std::to_string(cycle_) + ": " + text;
+  return false;
+}
+
+std::string Harness::describe() {
+  if (in_reset_) return "in reset";
+  const std::pair<const char*, uint32_t> registers[] = {
+      {"STATUS", kRegStatus}, {"IRQ_STATUS", kRegIrqStatus}, {"ERR_STATUS", kRegErrStatus}, {"FAULT_PC", kRegFaultPc}};
+  std::string text;
+  for (const auto& [name, address] : registers) {
+    auto access = host.read(address);
+    for (unsigned k = 0; k < 2000 && !access->complete; ++k) step();
+    text += std::string(text.empty() ? "" : ", ") + name + " " + (access->complete ? hex(access->data) : "no answer");
+  }
+  return text + ", " + std::to_string(issues) + " issues seen";
+}
+
+void Harness::note(const std::string& text) const {
+  if (options_.verbose) std::printf("  %s\n", text.c_str());
+}
+
+// MONITOR EVENTS
+void Harness::lockstep_result(bool ok) {
+  if (!ok && lockstep_->failed()) fail("lock-step: " + lockstep_->mismatch());
+}
+
+void Harness::on_issue(unsigned tag, unsigned pc, unsigned nwords) {
+  ++issues;
+  lockstep_result(lockstep_->issue(uint8_t(tag), pc, nwords));
+}
+
+void Harness::on_sreg(unsigned port, unsigned tag, unsigned index, uint32_t data) {
+  if (sreg_observer) sreg_observer(port, index, data);
+  lockstep_result(lockstep_->sreg_write(static_cast<pds::ScalarPort>(port & 3), uint8_t(tag), index, data));
+}
+
+void Harness::on_vreg(unsigned port, unsigned tag, unsigned index, const pds::VReg& data, uint32_t lanes) {
+  lockstep_result(lockstep_->vreg_write(static_cast<pds::VectorPort>(port), uint8_t(tag), index, data, lanes));
+}
+
+void Harness::on_preg(unsigned tag, unsigned index, uint32_t data, uint32_t lanes) {
+  lockstep_result(lockstep_->preg_write(uint8_t(tag), index, data, lanes));
+}
+
+void Harness::on_acc(unsigned tag, unsigned index, const pds::AccReg& data, uint32_t lanes) {
+  lockstep_result(lockstep_->acc_write(uint8_t(tag), index, data, lanes));
+}
+
+void Harness::on_fpstat(unsigned tag, uint32_t value) { lockstep_result(lockstep_->fpstat(uint8_t(tag), value)); }
+
+void Harness::on_store(unsigned tag, uint32_t address, const pds::VReg& data, uint64_t bytes) {
+  lockstep_result(lockstep_->store(uint8_t(tag), address, data, bytes));
+}
+
+void Harness::on_fault(unsigned cause, unsigned pc) {
+  ++fault_events;
+  last_fault_cause = cause;
+  last_fault_pc = pc;
+  lockstep_result(lockstep_->fault(cause, pc));
+}
+
+void Harness::on_done() {
+  ++done_events;
+  lockstep_result(lockstep_->done());
+}
+
+}  // namespace tb
+
+// DPI-C
+void pds_mon_issue(unsigned int tag, unsigned int pc, unsigned int nwords) {
+  if (tb::current) tb::current->on_issue(tag, pc, nwords);
+}
+
+void pds_mon_sreg(unsigned int port, unsigned int tag, unsigned int index, unsigned int data) {
+  if (tb::current) tb::current->on_sreg(port, tag, index, data);
+}
+
+void pds_mon_vreg(unsigned int port, unsigned int tag, unsigned int index, const svBitVecVal* data,
+                  unsigned int lane_en) {
+  if (tb::current) tb::current->on_vreg(port, tag, index, tb::to_vreg(data), lane_en);
+}
+
+void pds_mon_preg(unsigned int tag, unsigned int index, unsigned int data, unsigned int lane_en) {
+  if (tb::current) tb::current->on_preg(tag, index, data, lane_en);
+}
+
+// Lane i of the accumulator is bits 40i+39 to 40i, sign-extended here.
+void pds_mon_acc(unsigned int tag, unsigned int index, const svBitVecVal* data, unsigned int lane_en) {
+  if (!tb::current) return;
+  pds::AccReg value{};
+  for (unsigned lane = 0; lane < pds::kLanes; ++lane) {
+    uint64_t bits = 0;
+    for (unsigned b = 0; b < 40; ++b) {
+      unsigned position = 40 * lane + b;
+      bits |= uint64_t(data[position / 32] >> (position % 32) & 1) << b;
+    }
+    value[lane] = static_cast<int64_t>(bits << 24) >> 24;
+  }
+  tb::current->on_acc(tag, index, value, lane_en);
+}
+
+void pds_mon_fpstat(unsigned int tag, unsigned int value) {
+  if (tb::current) tb::current->on_fpstat(tag, value);
+}
+
+void pds_mon_store(unsigned int tag, unsigned int address, const svBitVecVal* data, unsigned long long byte_en) {
+  if (tb::current) tb::current->on_store(tag, address, tb::to_vreg(data), byte_en);
+}
+
+void pds_mon_fault(unsigned int cause, unsigned int pc) {
+  if (tb::current) tb::current->on_fault(cause, pc);
+}
+
+void pds_mon_done() {
+  if (tb::current) tb::current->on_done();
+}

@@ -1,0 +1,151 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "axi_memory.h"
+#include "axil_host.h"
+#include "lockstep.h"
+#include "pds_model.h"
+#include "sparse_memory.h"
+
+class Vpds_top;
+class VerilatedContext;
+class VerilatedVcdC;
+
+namespace tb {
+
+// HOST ADDRESS MAP
+constexpr uint32_t kRegId = 0x000;
+constexpr uint32_t kRegVersion = 0x004;
+constexpr uint32_t kRegStart = 0x008;
+constexpr uint32_t kRegStatus = 0x00C;
+constexpr uint32_t kRegEntry0 = 0x010;
+constexpr uint32_t kRegEntry1 = 0x014;
+constexpr uint32_t kRegIrqStatus = 0x020;
+constexpr uint32_t kRegIrqEnable = 0x024;
+constexpr uint32_t kRegErrStatus = 0x028;
+constexpr uint32_t kRegFaultPc = 0x02C;
+constexpr uint32_t kDmaChannelBase = 0x100;
+constexpr uint32_t kDmaCtrl = 0x200;
+constexpr uint32_t kDmaStatus = 0x204;
+constexpr uint32_t kBank0Base = 0x10000;
+constexpr uint32_t kBank1Base = 0x18000;
+constexpr uint32_t kVmBase = 0x40000;
+
+constexpr uint32_t kIrqDone = 1u << 0;
+constexpr uint32_t kIrqFault = 1u << 1;
+constexpr uint32_t kIrqDmaDone = 1u << 4;
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  uint64_t max_cycles = 3000000;
+  bool verbose = false;
+  std::string vcd;                   // waveform file, in a build with tracing
+};
+
+class Harness;
+using TestFunction = bool (*)(Harness&);
+
+struct TestEntry {
+  const char* name;
+  TestFunction run;
+};
+
+std::vector<TestEntry>& test_list();
+
+struct RegisterTest {
+  RegisterTest(const char* name, TestFunction run) { test_list().push_back({name, run}); }
+};
+
+class Harness {
+ public:
+  Harness(const Options& options, VerilatedContext& context);
+  ~Harness();
+
+  // CYCLES
+  void step();
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool()>& condition, uint64_t limit, const std::string& what);
+  // Holds rst_ni low for the given cycles. Both bus models reset with the
+  // core, and a fresh reference model is made.
+  void reset(unsigned cycles);
+  void set_reset(bool asserted);
+  bool in_reset() const { return in_reset_; }
+  uint64_t cycle() const { return cycle_; }
+
+  // HOST ACCESS
+  bool write32(uint32_t address, uint32_t data, unsigned expected_resp = kRespOkay, uint8_t strobe = 0xF);
+  bool read32(uint32_t address, uint32_t& data, unsigned expected_resp = kRespOkay);
+
+  // REFERENCE MODEL
+  void new_reference();
+  pds::Model& model() { return *model_; }
+  pds::Lockstep& lockstep() { return *lockstep_; }
+
+  bool load_program(unsigned bank, uint32_t word_address, const std::vector<uint32_t>& words);
+  bool write_vm(uint32_t address, const std::vector<uint32_t>& words);
+  bool start_kernel(unsigned slot, uint32_t entry);
+  bool wait_irq(uint64_t limit);
+  bool finish_kernel();
+  bool compare_vm(uint32_t address, uint32_t bytes);
+  bool compare_axi();
+
+  // RESULTS
+  bool fail(const std::string& text);
+  // Host view of the core after a failure, for the report.
+  std::string describe();
+  bool failed() const { return !failure_.empty(); }
+  const std::string& failure() const { return failure_; }
+  void note(const std::string& text) const;
+  const Options& options() const { return options_; }
+
+  Vpds_top& top() { return *top_; }
+  bool top_irq() const;
+  SparseMemory axi_image;            // served to the design
+  SparseMemory reference_image;      // seen by the reference model
+  AxiMemory axi;
+  AxilHost host;
+  std::mt19937_64 rng;
+
+  // MONITOR EVENTS
+  void on_issue(unsigned tag, unsigned pc, unsigned nwords);
+  void on_sreg(unsigned port, unsigned tag, unsigned index, uint32_t data);
+  void on_vreg(unsigned port, unsigned tag, unsigned index, const pds::VReg& data, uint32_t lanes);
+  void on_preg(unsigned tag, unsigned index, uint32_t data, uint32_t lanes);
+  void on_acc(unsigned tag, unsigned index, const pds::AccReg& data, uint32_t lanes);
+  void on_fpstat(unsigned tag, uint32_t value);
+  void on_store(unsigned tag, uint32_t address, const pds::VReg& data, uint64_t bytes);
+  void on_fault(unsigned cause, unsigned pc);
+  void on_done();
+
+  uint64_t issues = 0;
+  uint64_t done_events = 0;
+  uint64_t fault_events = 0;
+  unsigned last_fault_cause = 0;
+  uint32_t last_fault_pc = 0;
+  std::function<void(unsigned, unsigned, uint32_t)> sreg_observer;   // port, index, data
+
+ private:
+  void check_reset_outputs();
+  void check_bus_models();
+  void lockstep_result(bool ok);
+
+  Options options_;
+  std::unique_ptr<Vpds_top> top_;
+  VerilatedVcdC* vcd_ = nullptr;
+  std::unique_ptr<pds::Model> model_;
+  std::unique_ptr<pds::Lockstep> lockstep_;
+  uint64_t cycle_ = 0;
+  bool in_reset_ = false;
+  bool clocked_in_reset_ = false;     // a clock edge has been seen in this reset
+  bool powered_up_ = false;
+  std::string failure_;
+};
+
+}  // namespace tb
