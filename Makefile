@@ -77,5 +77,9 @@ synth-unit-%:
 # Only the folders that these targets write, so that other work under build/ survives
 CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units
 
+# FRM filter design, its committed table and the fixed-point model (outside CI, about four minutes)
+frm-check:
+	$(MAKE) -C dv/frm check
+
 clean:
 	rm -rf $(CLEAN_DIRS)
