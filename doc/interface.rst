@@ -866,8 +866,8 @@ FMA op on the same accumulator in the next bundle. ``accrd16`` and ``accrd32``
 read the accumulator under the latency rule: a readout sees the ops of bundles
 up to six before it and must not come sooner after an op that changes the
 lanes it reads. Readout rounds half up
-(adds ``2^(shift-1)`` before the arithmetic shift when shift > 0) and
-saturates. Accumulators wrap modulo ``2^40``. The FMA slot reads VRF ports:
+(adds ``2^(shift-1)`` before the arithmetic shift when shift > 0, exactly
+and without wrapping) and saturates. Accumulators wrap modulo ``2^40``. The FMA slot reads VRF ports:
 ``fma``-family 3, two-operand ops 2, ``fwiden`` 1, ``imul``/``imac``/``imsu``/
 ``fir`` 2, ``firseed`` 1, readout and clear 0.
 
