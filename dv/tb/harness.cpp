@@ -270,6 +270,15 @@ bool Harness::compare_axi() {
   return true;
 }
 
+std::string Harness::dry_run(uint64_t max_bundles) const {
+  pds::Model copy = *model_;
+  copy.set_axi({[this](uint32_t address) { return reference_image.read(address); }, [](uint32_t, uint8_t) {}});
+  for (uint64_t k = 0; k < max_bundles && !copy.stopped() && !copy.next_needs_dma_result(); ++k) copy.step();
+  if (copy.program_errors().empty()) return "";
+  const pds::ProgramError& error = copy.program_errors().front();
+  return "rule " + std::to_string(error.rule) + " at pc " + hex(error.pc) + ": " + error.text;
+}
+
 bool Harness::top_irq() const { return top_->irq_o != 0; }
 
 // RESULTS
@@ -302,42 +311,46 @@ void Harness::lockstep_result(bool ok) {
 
 void Harness::on_issue(unsigned tag, unsigned pc, unsigned nwords) {
   ++issues;
+  if (issue_observer) issue_observer(pc);
+  if (!lockstep_enabled) return;
   lockstep_result(lockstep_->issue(uint8_t(tag), pc, nwords));
 }
 
 void Harness::on_sreg(unsigned port, unsigned tag, unsigned index, uint32_t data) {
   if (sreg_observer) sreg_observer(port, index, data);
-  lockstep_result(lockstep_->sreg_write(static_cast<pds::ScalarPort>(port & 3), uint8_t(tag), index, data));
+  if (lockstep_enabled) lockstep_result(lockstep_->sreg_write(static_cast<pds::ScalarPort>(port & 3), uint8_t(tag), index, data));
 }
 
 void Harness::on_vreg(unsigned port, unsigned tag, unsigned index, const pds::VReg& data, uint32_t lanes) {
-  lockstep_result(lockstep_->vreg_write(static_cast<pds::VectorPort>(port), uint8_t(tag), index, data, lanes));
+  if (lockstep_enabled) lockstep_result(lockstep_->vreg_write(static_cast<pds::VectorPort>(port), uint8_t(tag), index, data, lanes));
 }
 
 void Harness::on_preg(unsigned tag, unsigned index, uint32_t data, uint32_t lanes) {
-  lockstep_result(lockstep_->preg_write(uint8_t(tag), index, data, lanes));
+  if (lockstep_enabled) lockstep_result(lockstep_->preg_write(uint8_t(tag), index, data, lanes));
 }
 
 void Harness::on_acc(unsigned tag, unsigned index, const pds::AccReg& data, uint32_t lanes) {
-  lockstep_result(lockstep_->acc_write(uint8_t(tag), index, data, lanes));
+  if (lockstep_enabled) lockstep_result(lockstep_->acc_write(uint8_t(tag), index, data, lanes));
 }
 
-void Harness::on_fpstat(unsigned tag, uint32_t value) { lockstep_result(lockstep_->fpstat(uint8_t(tag), value)); }
+void Harness::on_fpstat(unsigned tag, uint32_t value) {
+  if (lockstep_enabled) lockstep_result(lockstep_->fpstat(uint8_t(tag), value));
+}
 
 void Harness::on_store(unsigned tag, uint32_t address, const pds::VReg& data, uint64_t bytes) {
-  lockstep_result(lockstep_->store(uint8_t(tag), address, data, bytes));
+  if (lockstep_enabled) lockstep_result(lockstep_->store(uint8_t(tag), address, data, bytes));
 }
 
 void Harness::on_fault(unsigned cause, unsigned pc) {
   ++fault_events;
   last_fault_cause = cause;
   last_fault_pc = pc;
-  lockstep_result(lockstep_->fault(cause, pc));
+  if (lockstep_enabled) lockstep_result(lockstep_->fault(cause, pc));
 }
 
 void Harness::on_done() {
   ++done_events;
-  lockstep_result(lockstep_->done());
+  if (lockstep_enabled) lockstep_result(lockstep_->done());
 }
 
 }  // namespace tb

@@ -130,6 +130,16 @@ class Harness {
   unsigned last_fault_cause = 0;
   uint32_t last_fault_pc = 0;
   std::function<void(unsigned, unsigned, uint32_t)> sreg_observer;   // port, index, data
+  std::function<void(unsigned)> issue_observer;                       // pc
+
+  // With the lock-step engine off, events are only counted and the test
+  // checks the results itself. Used where the model does not cover a case.
+  bool lockstep_enabled = true;
+
+  // Runs a copy of the reference model from its current state, without AXI
+  // writes, and returns the first latency-rule error as text (empty if
+  // none). Stops at done, a fault, an unresolved dma.go result or the limit.
+  std::string dry_run(uint64_t max_bundles) const;
 
  private:
   void check_reset_outputs();

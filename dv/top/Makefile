@@ -10,7 +10,13 @@ RUNS := main_path:1 \
         first_access_after_reset:1 \
         reset_mid_traffic:1 \
         dma_refusals:1 \
-        random_lockstep:1 random_lockstep:2 random_lockstep:3 random_lockstep:4
+        random_lockstep:1 random_lockstep:2 random_lockstep:3 random_lockstep:4 \
+        illegal_bundles:1 \
+        debug_run_control:1 \
+        dma_wait_error:1 \
+        gather_interlock:1 gather_interlock:2 \
+        strided_bank_starvation:1 \
+        port_collision_hold:1 port_collision_hold:2
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
