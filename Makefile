@@ -81,5 +81,12 @@ CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units
 frm-check:
 	$(MAKE) -C dv/frm check
 
+# MUTANTS
+# Units whose own tests pass; their rows of dv/mutants/table.csv run here
+MUTANT_TESTS := fifo ctrl fetch valu vfma vlsu
+
+mutants:
+	python3 dv/mutants/run.py --tests $(MUTANT_TESTS) --parallel 3
+
 clean:
 	rm -rf $(CLEAN_DIRS)

@@ -1,0 +1,196 @@
+Mutation testing
+================
+
+We measure how well each unit test notices a wrong design by planting one-line
+faults in the RTL. Every fault is applied to a copy of the committed RTL, never
+to ``rtl/`` itself, and the copy is built and run against the unit test of the
+row. These are deliberate test bugs. A fault is killed when that test fails,
+which includes a bound checker firing and the testbench's own cycle watchdog.
+
+The faults live in one table, ``dv/mutants/table.csv``, with the id, file,
+line, class, operator, test target, old text and new text of each. The table
+is written only by ``dv/mutants/draw.py`` and is committed before any run. A
+row leaves it only when it does not build or its line is gone, and later draws
+only add rows.
+
+Drawing the lines
+-----------------
+
+A line is eligible when it holds a statement that computes a value: a
+continuous or procedural assignment, an if condition, a function return, or a
+continuation line of one of these. We never draw comments, blank lines,
+declarations, begin/end/else/case lines, loop and generate headers, instance
+connections or the bare reset test ``if (!rst_ni)``. Inverting the reset test
+holds the unit in reset, which every test notices, so it would only spend a
+row.
+
+A line is control when a name it assigns, or a name its if condition reads,
+has a control word as one of its underscore-separated parts and no data word.
+Every other line is datapath.
+
+- Control words: state, step, valid, ready, busy, stall, flush, en, enable,
+  we, ce, cnt, count, ptr, head, tail, full, empty, req, ack, grant, gnt,
+  done, start, push, pop, retire, accept, issue, fire, halt, halted, run,
+  running, pending, irq, kill, hold, finish, rst, use, wait, redirect, keep,
+  and the AXI channel forms such as bvalid and arready.
+- Data words: data, rdata, wdata, addr, value, result.
+
+Each line gets the first operator of this fixed list that applies to it.
+Operators act only on the right-hand side or the condition, and never inside
+an index, a replication count or a cast width, so that the widths stay legal.
+
+============ ============================================================
+Operator     Change
+============ ============================================================
+eq           ``==`` and ``!=`` swapped
+rel          ``<`` and ``>=`` swapped, ``>`` and ``<=`` swapped
+andor        ``&&`` and ``||`` swapped, binary ``&`` and ``|`` swapped
+arith        binary ``+`` and ``-`` swapped
+not          if condition or ternary select inverted
+const        ``1'b0`` and ``1'b1`` swapped, ``'0`` and ``'1`` swapped
+offbyone     first constant plus one (minus one if it would overflow)
+enum         enum constant replaced by the next member of its type
+stuck0       right-hand side replaced by ``'0``
+============ ============================================================
+
+The draw has 30 rows, half control and half datapath. Each half is shared
+among the units by their eligible lines of that class (largest remainder),
+and every unit gets at least one row. Within a unit and class, ``shuf`` orders
+the lines with the fixed random source ``dv/mutants/random_source.bin``, and
+the first lines in that order are kept. The random source holds 64 KiB that
+``draw.py`` makes from a fixed text seed with SHA-256, so it can be rebuilt,
+and the same commit always gives the same table. The first draw was made
+from commit 205f527, and drawing it again from scratch gave the same table.
+
+====== ========================== ====== ============= ============== ====
+Unit   RTL                        Test   Control lines Datapath lines Rows
+====== ========================== ====== ============= ============== ====
+fifo   ``rtl/common/pds_fifo.sv`` fifo   14            6              1 0
+ctrl   ``rtl/ctrl``               ctrl   138           147            5 2
+fetch  ``rtl/fetch``              fetch  67            113            2 2
+valu   ``rtl/valu``               valu   62            507            2 6
+vfma   ``rtl/vfma``               vfma   25            269            1 3
+vlsu   ``rtl/vlsu``               vlsu   107           191            4 2
+====== ========================== ====== ============= ============== ====
+
+The rows column gives the control rows and then the datapath rows. The scalar slots, decode, the VRF, the
+stream address generators and the DMA have no rows yet. They join in a later
+draw (``draw.py --units ...``) once their own tests pass, and that draw skips
+every line already in the table. The RAM wrappers are not part of the draw.
+
+Running
+-------
+
+``make mutants`` runs ``dv/mutants/run.py`` on the rows of every test target
+listed in ``MUTANT_TESTS`` of the top Makefile. A unit is added to that list
+in the change where its own tests first pass. The script copies
+``rtl/``, ``dv/`` and ``tools/`` of one commit (``HEAD`` unless ``--rev`` is
+given) to ``build/mutants/<id>/``, checks that the row's line still holds the
+old text, replaces it with the new text and runs the build goals of the test
+target before the test itself. One unmutated copy of each test target runs
+first, and rows of a target whose baseline fails are not run. The copies are
+deleted after the run, and the make output of each is kept in
+``build/mutants/<id>.log`` with a summary in ``build/mutants/results.csv``.
+
+============== ==============================================================
+Result         Meaning
+============== ==============================================================
+killed         the build passed and the test failed
+survived       the build and the test both passed
+does not build the build failed, so the row leaves the table
+line gone      the line no longer holds the old text, so the row leaves it
+time-out       the copy passed the wall-clock limit (1200 s unless
+               ``--timeout`` is given), which is not a kill
+baseline fails the test fails without the fault, so the row was not run
+============== ==============================================================
+
+A survivor is listed in ``dv/mutants/known.csv`` with its planned action until
+a new test kills it or a proof shows it is equivalent. A listed survivor does
+not fail the run. Every other result except killed does. At most two
+equivalent survivors may be waived, each with a written reason.
+
+Results
+-------
+
+All 30 rows were run with ``python3 dv/mutants/run.py --parallel 3`` on copies
+of commit 205f527, the script and settings that ``make mutants`` uses. Every baseline passed,
+every row built, and 28 rows were killed. The two survivors were run a second
+time with the same result. Row m002 was killed by the testbench's cycle
+watchdog, and the other kills were value or protocol checks of the
+testbenches and bound checkers.
+
+==== ===== ======== ======== ====== ======== ==================================
+Id   Unit  Class    Operator Test   Result   Action
+==== ===== ======== ======== ====== ======== ==================================
+m001 ctrl  control  const    ctrl   killed
+m002 ctrl  control  const    ctrl   killed
+m003 ctrl  control  const    ctrl   killed
+m004 ctrl  control  enum     ctrl   killed
+m005 ctrl  control  andor    ctrl   killed
+m006 ctrl  datapath rel      ctrl   killed
+m007 ctrl  datapath stuck0   ctrl   killed
+m008 fetch control  const    fetch  killed
+m009 fetch control  eq       fetch  killed
+m010 fetch datapath stuck0   fetch  killed
+m011 fetch datapath stuck0   fetch  killed
+m012 fifo  control  andor    fifo   killed
+m013 valu  control  const    valu   killed
+m014 valu  control  const    valu   killed
+m015 valu  datapath stuck0   valu   killed
+m016 valu  datapath arith    valu   killed
+m017 valu  datapath eq       valu   killed
+m018 valu  datapath andor    valu   killed
+m019 valu  datapath const    valu   killed
+m020 valu  datapath not      valu   killed
+m021 vfma  control  stuck0   vfma   killed
+m022 vfma  datapath const    vfma   killed
+m023 vfma  datapath stuck0   vfma   killed
+m024 vfma  datapath const    vfma   survived new test, see below
+m025 vlsu  control  stuck0   vlsu   killed
+m026 vlsu  control  andor    vlsu   killed
+m027 vlsu  control  andor    vlsu   survived new check, see below
+m028 vlsu  control  stuck0   vlsu   killed
+m029 vlsu  datapath andor    vlsu   killed
+m030 vlsu  datapath arith    vlsu   killed
+==== ===== ======== ======== ====== ======== ==================================
+
+By class, 14 of 15 control rows and 14 of 15 datapath rows were killed.
+
+Survivors
+---------
+
+Neither survivor looks equivalent, so neither is a candidate for a waiver. No
+equivalence proof was run.
+
+m024 changes the reset value of the INT16 accumulators in
+``pds_vfma_int_lane`` from zero to all ones. The Pipestone-DSP interface
+specification (section FMA ops) says the accumulators are zero after reset,
+so an ``accrd16`` or ``accrd32``, or an ``imac`` into a lane that was never
+written, would show the fault. The VFMA vectors start both accumulators with
+a full-mask ``imul``, so the reset value never reaches an output. We will add
+a step at the start of the vectors that reads both accumulators in both
+halves and does a partial-mask ``imac`` before any other write, with the model
+starting from zero.
+
+m027 changes the wait counter of ``pds_vlsu_port`` so that it is cleared only
+by a grant, or by reset while no request is raised. After a grant the counter
+keeps counting while the client is idle, so the next request of that client
+is aged at once. It then outranks the scheduler and asks decode for a hole
+before it has waited the 16 cycles that the specification (section Vector
+memory) requires. Memory contents stay right, because there is no order
+between the DMA or host window and the core, and the checker only bounds the
+wait from above. We will add a check to ``pds_vlsu_chk`` that counts the
+cycles of each unbroken DMA and host request and fails when ``age_hold`` is
+raised while neither waiting client has reached 16 cycles.
+
+Limits
+------
+
+- The class comes from signal names, so it can miss. For example ``read_q`` in
+  ``pds_vlsu_port`` acts as a read-valid flag but counts as datapath.
+- A row names a line number. Any later edit that moves the line makes the row
+  ``line gone``, even when the statement itself is unchanged.
+- Rows run only the Verilator targets of their tests. The second simulator's
+  targets were not used for mutants.
+- A fault can stay silent in one test target and show only at the top level.
+  Those rows still count as survivors of their unit.

@@ -1,0 +1,244 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import csv
+import io
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+TABLE = HERE / "table.csv"
+KNOWN = HERE / "known.csv"
+WORK = ROOT / "build" / "mutants"
+TREES = ["rtl", "dv", "tools"]
+
+# Lines of a failing test log worth quoting as the reason for a kill, best first
+REASONS = [re.compile(pattern) for pattern in (
+    r"^(?!.*unit test failed).*(Assertion failed|ERROR|MISMATCH|mismatch|watchdog|[Tt]imeout)",
+    r"%Error|ERROR|FAIL|[1-9][0-9]* failed",
+)]
+
+
+def read_csv(path):
+    text = "".join(line for line in path.read_text().splitlines(keepends=True)
+                   if not line.startswith("#"))
+    return list(csv.DictReader(io.StringIO(text)))
+
+
+# TEST TARGETS
+# Make directory and build goals of each test target. The build runs on its own
+# first, so that a mutant that does not compile is never counted as a kill.
+def fifo_binaries(tree):
+    makefile = (tree / "dv" / "Makefile").read_text()
+    match = re.search(r"^FIFO_CONFIGS\s*:=\s*(\S.*)$", makefile, re.M)
+    if not match:
+        raise RuntimeError("FIFO_CONFIGS not found in dv/Makefile")
+    return [f"../build/dv/fifo_{config}/tb" for config in match.group(1).split()]
+
+
+TARGETS = {
+    "fifo":  ("dv", fifo_binaries),
+    "ctrl":  ("dv", lambda tree: ["../build/dv/ctrl/tb"]),
+    "fetch": ("dv", lambda tree: ["../build/dv/fetch/tb"]),
+    "valu":  ("dv/unit/valu", lambda tree: [f"{tree}/build/valu/obj/Vtb_pds_valu"]),
+    "vfma":  ("dv/unit/vfma", lambda tree: [f"{tree}/build/vfma/obj/tb"]),
+    "vlsu":  ("dv/unit/vlsu", lambda tree: [f"{tree}/build/vlsu/obj_dir/Vtb_pds_vlsu"]),
+}
+
+
+def run_logged(command, cwd, log, deadline):
+    """Run a command into log. Returns the exit code, or None when the deadline passes."""
+    remaining = deadline - time.monotonic()
+    if remaining <= 0:
+        return None
+    with open(log, "a") as out:
+        out.write(f"$ {' '.join(command)}\n")
+        out.flush()
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=remaining)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def export_tree(rev, tree):
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    archive = subprocess.run(["git", "-C", str(ROOT), "archive", rev] + TREES,
+                             check=True, capture_output=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(tree)], input=archive, check=True)
+
+
+def apply_row(tree, row):
+    """Replace the row's line in the copy. False when the line no longer holds the old text."""
+    path = tree / row["file"]
+    if not path.exists():
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    original = lines[index]
+    indent = original[:len(original) - len(original.lstrip())]
+    ending = "\n" if original.endswith("\n") else ""
+    lines[index] = indent + row["new"] + ending
+    path.write_text("".join(lines))
+    return True
+
+
+def reason_of(log, start):
+    with open(log) as text:
+        text.seek(start)
+        lines = [line.strip() for line in text
+                 if not line.startswith("$ ") and not line.startswith("make")]
+    for pattern in REASONS:
+        for line in lines:
+            if pattern.search(line):
+                return line[:120]
+    return "test exited non-zero"
+
+
+def run_one(name, row, target, args):
+    """Build and test one copy. The row is None for the unmutated baseline of a target."""
+    tree = WORK / name
+    log = WORK / f"{name}.log"
+    log.unlink(missing_ok=True)
+    started = time.monotonic()
+    deadline = started + args.timeout
+    result = {"name": name, "target": target, "detail": ""}
+
+    export_tree(args.rev, tree)
+    if row is not None and not apply_row(tree, row):
+        result.update(result="line gone", detail=f"{row['file']}:{row['line']} no longer holds the old text")
+        shutil.rmtree(tree)
+        return finish(result, started)
+
+    directory, goals = TARGETS[target]
+    jobs = f"JOBS={args.build_jobs}"
+    status = run_logged(["make", "-C", str(tree / directory), jobs] + goals(tree), tree, log, deadline)
+    if status is None:
+        result.update(result="time-out", detail="build passed the wall-clock limit")
+    elif status != 0:
+        result.update(result="does not build")
+    else:
+        start = log.stat().st_size
+        status = run_logged(["make", "-C", str(tree / "dv"), jobs, target], tree, log, deadline)
+        if status is None:
+            result.update(result="time-out", detail="test passed the wall-clock limit")
+        elif status != 0:
+            result.update(result="killed", detail=reason_of(log, start))
+        else:
+            result.update(result="survived")
+
+    if not args.keep:
+        shutil.rmtree(tree)
+    return finish(result, started)
+
+
+def finish(result, started):
+    result["seconds"] = round(time.monotonic() - started)
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply rows of table.csv to copies of the committed RTL "
+                                                 "and run the test of each row.")
+    parser.add_argument("ids", nargs="*", help="rows to run, all when none are given")
+    parser.add_argument("--tests", nargs="+", choices=sorted(TARGETS), help="only rows of these tests")
+    parser.add_argument("--rev", default="HEAD", help="commit whose rtl/, dv/ and tools/ are copied")
+    parser.add_argument("--parallel", type=int, default=1, help="copies built and run at once")
+    parser.add_argument("--build-jobs", type=int, default=1, help="compile jobs inside one build")
+    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds for one copy")
+    parser.add_argument("--keep", action="store_true", help="keep the copies after the run")
+    args = parser.parse_args()
+
+    rows = read_csv(TABLE)
+    if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            print(f"not in the table: {' '.join(sorted(unknown))}", file=sys.stderr)
+            return 2
+        rows = [row for row in rows if row["id"] in args.ids]
+    if args.tests:
+        rows = [row for row in rows if row["test"] in args.tests]
+    missing = sorted({row["test"] for row in rows} - set(TARGETS))
+    if missing:
+        print(f"no test target known for: {' '.join(missing)}", file=sys.stderr)
+        return 2
+    known = {row["id"]: row for row in read_csv(KNOWN)} if KNOWN.exists() else {}
+
+    # Every copy comes from one commit, even if the branch moves during the run.
+    args.rev = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--verify", f"{args.rev}^{{commit}}"],
+                              check=True, capture_output=True, text=True).stdout.strip()
+    print(f"copies of {args.rev}", flush=True)
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    targets = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        baseline = {target: pool.submit(run_one, f"base_{target}", None, target, args)
+                    for target in targets}
+        baseline = {target: future.result() for target, future in baseline.items()}
+        for target, result in baseline.items():
+            print(f"baseline {target}: {'passes' if result['result'] == 'survived' else result['result']} "
+                  f"({result['seconds']} s)", flush=True)
+
+        futures = {}
+        for row in rows:
+            if baseline[row["test"]]["result"] == "survived":
+                futures[row["id"]] = pool.submit(run_one, row["id"], row, row["test"], args)
+        results = {}
+        for row in rows:
+            if row["id"] in futures:
+                results[row["id"]] = futures[row["id"]].result()
+            else:
+                results[row["id"]] = {"result": "baseline fails", "detail": f"{row['test']} fails unmutated",
+                                      "seconds": 0}
+            result = results[row["id"]]
+            print(f"{row['id']} {row['test']:5} {result['result']:14} {result['seconds']:4} s  {result['detail']}",
+                  flush=True)
+
+    with open(WORK / "results.csv", "w", newline="") as out:
+        writer = csv.writer(out, lineterminator="\n")
+        writer.writerow(["id", "test", "class", "operator", "result", "seconds", "detail"])
+        for row in rows:
+            result = results[row["id"]]
+            writer.writerow([row["id"], row["test"], row["class"], row["operator"],
+                             result["result"], result["seconds"], result["detail"]])
+
+    # VERDICT
+    # A survivor listed in known.csv is a known issue and does not fail the run.
+    failures = []
+    for row in rows:
+        outcome = results[row["id"]]["result"]
+        if outcome == "killed":
+            if row["id"] in known:
+                print(f"{row['id']} is killed now, so its line in known.csv can go")
+            continue
+        if outcome == "survived" and row["id"] in known:
+            continue
+        failures.append(f"{row['id']} {outcome}")
+
+    counts = {}
+    for result in results.values():
+        counts[result["result"]] = counts.get(result["result"], 0) + 1
+    print("summary: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
+    if failures:
+        print("not accepted: " + ", ".join(failures))
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
