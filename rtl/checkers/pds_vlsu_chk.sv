@@ -1,9 +1,10 @@
-// Checker for pds_vlsu: bank ownership, scheduler capacity and the bounded wait of DMA and host.
+// Checker for pds_vlsu: bank ownership, scheduler capacity and the bounded wait and aging of DMA and host.
 module pds_vlsu_chk
   import pds_pkg::*;
 #(
   parameter int unsigned NCOLS      = VM_BANKS * VM_COLS,
-  parameter int unsigned WAIT_BOUND = 48    // cycles from request to grant, with decode leaving the holes asked for
+  parameter int unsigned WAIT_BOUND = 48,   // cycles from request to grant, with decode leaving the holes asked for
+  parameter int unsigned AGE_LIMIT  = 16    // cycles a client waits before it is aged
 ) (
   input logic                            clk_i,
   input logic                            rst_ni,
@@ -13,6 +14,8 @@ module pds_vlsu_chk
   input logic                            host_req,
   input logic                            host_gnt,
   input logic                            age_hold,
+  input logic [1:0]                      client_aged,
+  input logic [1:0]                      client_hold,   // age_hold of each client
 
   input logic [NCOLS-1:0]                fixed_use,
   input logic [NCOLS-1:0][VM_ROW_W-1:0]  fixed_row,
@@ -53,6 +56,33 @@ module pds_vlsu_chk
     @(posedge clk_i) disable iff (!rst_ni)
     age_hold |-> (dma_req && !dma_gnt) || (host_req && !host_gnt)
   ) else $error("age_hold with no client waiting");
+
+  // AGING
+  // A client counts as waiting in every cycle it requests without a grant, and
+  // a grant or a cycle without a request starts the count again.
+  localparam int unsigned HELD_W = $clog2(AGE_LIMIT + 1);
+
+  logic [1:0]              client_req;
+  logic [1:0][HELD_W-1:0]  held;
+
+  assign client_req = {host_req, dma_req};
+
+  always_ff @(posedge clk_i) begin
+    for (int x = 0; x < 2; x++) begin
+      if (!rst_ni || !client_req[x] || client_grant[x]) begin
+        held[x] <= '0;
+      end else if (held[x] < HELD_W'(AGE_LIMIT)) begin
+        held[x] <= held[x] + HELD_W'(1);
+      end
+    end
+  end
+
+  for (genvar x = 0; x < 2; x++) begin : g_aging
+    a_aged_after_limit: assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      (client_hold[x] || (client_grant[x] && client_aged[x])) |-> held[x] == HELD_W'(AGE_LIMIT)
+    ) else $error("%s client aged after waiting %0d cycles", (x == 0) ? "DMA" : "host", held[x]);
+  end
 
   // FIXED PATH NEVER REFUSED
   logic [NCOLS-1:0] client_cols;
@@ -125,6 +155,8 @@ bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
   .host_req     (host_port.req),
   .host_gnt     (host_port.gnt),
   .age_hold     (status.age_hold),
+  .client_aged  (client_aged),
+  .client_hold  (client_age_hold),
   .fixed_use    (fixed_use),
   .fixed_row    (fixed_row),
   .sched_use    (sched_use),

@@ -437,6 +437,27 @@ class Generator:
             return [self.rng.choice([0x8000, 0x7FFF, 0xFFFF, 0x0001, 0x0000]) for _ in range(LANES16)]
         return [0x8000] * LANES16
 
+    def reset_tests(self):
+        full = (1 << LANES16) - 1
+
+        # Shift 0 only, because a rounding shift of a reset value of all ones
+        # would read as zero too.
+        for acc_idx in (0, 1):
+            self.acc_read(F_ACCRD16, acc_idx, 0, 0, 0, full)
+            for half in (0, 1):
+                self.acc_read(F_ACCRD32, acc_idx, half, 0, 0, full)
+
+        # partial imac into the reset value
+        for acc_idx in (0, 1):
+            mask = 0
+            while mask in (0, full):
+                mask = self.rng.getrandbits(LANES16)
+            self.acc_op(F_IMAC, acc_idx, self.rng.randint(1, 7), mask, self.int_lanes("random"),
+                        self.int_lanes("random"), 0)
+        for acc_idx in (0, 1):
+            for half in (0, 1):
+                self.acc_read(F_ACCRD32, acc_idx, half, 0, 0, full)
+
     def int_tests(self, random_ops):
         full = (1 << LANES16) - 1
         for acc_idx in (0, 1):
@@ -506,6 +527,7 @@ def main():
 
     sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
     gen = Generator(random.Random(args.seed))
+    gen.reset_tests()
     gen.int_tests(args.int_random)
     gen.fp_tests(args.fp_random)
     gen.write(args.out)

@@ -4,6 +4,7 @@ module tb_pds_vlsu;
 
   localparam int unsigned MEM_BYTES  = 1 << VM_ADDR_W;
   localparam int unsigned WAIT_BOUND = 48;
+  localparam int unsigned AGE_LIMIT  = 16;
   localparam int unsigned WATCHDOG   = 2000000;
 
   // Test regions: fixed path, scheduler, DMA and host window
@@ -589,17 +590,20 @@ module tb_pds_vlsu;
     return a;
   endfunction
 
-  task automatic dma_traffic(input int unsigned count, input int unsigned bank);
+  // A rest above zero idles the client for rest to 2*rest-1 cycles after each access.
+  task automatic dma_traffic(input int unsigned count, input int unsigned bank, input int unsigned rest);
     repeat (count) begin
       dma_access(client_addr(REGION_DMA, bank & ~1), below(2) == 0);
       repeat (below(3)) @(negedge clk);
+      if (rest > 0) idle(rest + below(rest));
     end
   endtask
 
-  task automatic host_traffic(input int unsigned count, input int unsigned bank);
+  task automatic host_traffic(input int unsigned count, input int unsigned bank, input int unsigned rest);
     repeat (count) begin
       host_access(client_addr(REGION_HOST, bank), below(2) == 0);
       repeat (below(3)) @(negedge clk);
+      if (rest > 0) idle(rest + below(rest));
     end
   endtask
 
@@ -726,7 +730,7 @@ module tb_pds_vlsu;
 
   // Strided loads hammer one bank while the fixed path, DMA and host use it
   // too. Two threads share the LS slot, and present() gives each cycle to one.
-  task automatic test_hammer(input int unsigned bank, input int unsigned ops);
+  task automatic test_hammer(input int unsigned bank, input int unsigned ops, input int unsigned rest);
     logic sched_done;
     sched_done = 1'b0;
     fork
@@ -747,8 +751,8 @@ module tb_pds_vlsu;
           end
         end
       end
-      dma_traffic(ops * 2, bank);
-      host_traffic(ops * 2, bank);
+      dma_traffic(ops * 2, bank, rest);
+      host_traffic(ops * 2, bank, rest);
     join
   endtask
 
@@ -842,8 +846,19 @@ module tb_pds_vlsu;
     test_combine();
     $display("DMA and host under a one-bank strided loop");
     max_wait = '{0, 0};
-    test_hammer(5, 60);
-    test_hammer(12, 60);
+    test_hammer(5, 60, 0);
+    test_hammer(12, 60, 0);
+
+    // Clients come back after idling past the age limit, so a wait count
+    // left over from the last request would show as early aging.
+    $display("DMA and host returning after idle spells");
+    begin
+      int unsigned holds_before;
+      holds_before = age_hold_cycles;
+      test_hammer(9, 40, AGE_LIMIT + 4);
+      check(age_hold_cycles > holds_before, "no client was aged among the idle spells");
+    end
+
     $display("  longest wait: DMA %0d, host %0d cycles (bound %0d), %0d age_hold cycles, %0d partial host writes",
              max_wait[0], max_wait[1], WAIT_BOUND, age_hold_cycles, partial_writes);
     check(age_hold_cycles > 0, "no client was aged under the strided loop");
