@@ -119,6 +119,12 @@ time with the same result. Row m002 was killed by the testbench's cycle
 watchdog, and the other kills were value or protocol checks of the
 testbenches and bound checkers.
 
+After the new VFMA test step and VLSU check described below, rows m024 and
+m027 were run again with ``python3 dv/mutants/run.py --parallel 2
+--build-jobs 2 m024 m027`` on copies of the change that adds them. Both
+baselines passed and both rows were killed. The other 28 rows were not run
+again.
+
 ==== ===== ======== ======== ====== ======== ==================================
 Id   Unit  Class    Operator Test   Result   Action
 ==== ===== ======== ======== ====== ======== ==================================
@@ -145,43 +151,54 @@ m020 valu  datapath not      valu   killed
 m021 vfma  control  stuck0   vfma   killed
 m022 vfma  datapath const    vfma   killed
 m023 vfma  datapath stuck0   vfma   killed
-m024 vfma  datapath const    vfma   survived new test, see below
+m024 vfma  datapath const    vfma   killed   new test, see below
 m025 vlsu  control  stuck0   vlsu   killed
 m026 vlsu  control  andor    vlsu   killed
-m027 vlsu  control  andor    vlsu   survived new check, see below
+m027 vlsu  control  andor    vlsu   killed   new check, see below
 m028 vlsu  control  stuck0   vlsu   killed
 m029 vlsu  datapath andor    vlsu   killed
 m030 vlsu  datapath arith    vlsu   killed
 ==== ===== ======== ======== ====== ======== ==================================
 
-By class, 14 of 15 control rows and 14 of 15 datapath rows were killed.
+By class, all 15 control rows and all 15 datapath rows are killed now.
 
 Survivors
 ---------
 
-Neither survivor looks equivalent, so neither is a candidate for a waiver. No
-equivalence proof was run.
+The first run left two survivors. Neither looked equivalent, and no
+equivalence proof was run. Both are killed now.
 
 m024 changes the reset value of the INT16 accumulators in
 ``pds_vfma_int_lane`` from zero to all ones. The Pipestone-DSP interface
 specification (section FMA ops) says the accumulators are zero after reset,
-so an ``accrd16`` or ``accrd32``, or an ``imac`` into a lane that was never
-written, would show the fault. The VFMA vectors start both accumulators with
-a full-mask ``imul``, so the reset value never reaches an output. We will add
-a step at the start of the vectors that reads both accumulators in both
-halves and does a partial-mask ``imac`` before any other write, with the model
-starting from zero.
+but the VFMA vectors started both accumulators with a full-mask ``imul``, so
+the reset value never reached an output. The vectors now begin with a reset
+step. It reads both accumulators with ``accrd16`` and with ``accrd32`` in both
+halves, all with a full mask, then does a partial-mask ``imac`` on each
+accumulator and reads both halves again. The expected values come from the
+generator's integer model, which starts from zero. The reads use shift 0,
+because a rounding shift would also read a reset value of all ones as zero.
+The fault is killed by the first ``accrd16``, which returns 0xFFFF instead of
+zero.
 
 m027 changes the wait counter of ``pds_vlsu_port`` so that it is cleared only
-by a grant, or by reset while no request is raised. After a grant the counter
-keeps counting while the client is idle, so the next request of that client
-is aged at once. It then outranks the scheduler and asks decode for a hole
-before it has waited the 16 cycles that the specification (section Vector
-memory) requires. Memory contents stay right, because there is no order
-between the DMA or host window and the core, and the checker only bounds the
-wait from above. We will add a check to ``pds_vlsu_chk`` that counts the
-cycles of each unbroken DMA and host request and fails when ``age_hold`` is
-raised while neither waiting client has reached 16 cycles.
+by a grant, or by reset while no request is raised. The counter keeps
+counting while the client is idle, so the next request of that client is aged
+at once. It then outranks the scheduler and asks decode for a hole before it
+has waited the 16 cycles that the specification (section Vector memory)
+requires. Memory contents stay right, and the earlier checks bounded the wait
+only from above. We added the assertion ``a_aged_after_limit`` to
+``pds_vlsu_chk``. The checker counts the cycles of each unbroken DMA and host
+request without a grant, and the assertion fails when a client raises its
+``age_hold`` or takes an aged grant before that count reaches 16. The VLSU
+testbench also has a new phase under the one-bank strided loop, in which DMA
+and host idle for 20 to 39 cycles after every access.
+
+- The fault is killed by ``a_aged_after_limit`` on a DMA request in the first
+  strided-loop phase, which is the first DMA request after a long idle spell.
+- In a probe copy with the first two strided-loop phases left out and the
+  simulator's error limit raised, the assertion failed 193 times in the new
+  phase, on requests of both DMA and host.
 
 Limits
 ------
