@@ -69,6 +69,14 @@ module pds_fetch_chk
     abuf_count <= 3'd4
   ) else $error("align buffer over its depth");
 
+  // A full align buffer that cannot form a bundle only clears by dropping a
+  // stale head line, so it must not stay that way for two cycles.
+  a_abuf_no_deadlock: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    run_i && !redirect && !valid && abuf_count == 3'd4
+    |=> !run_i || redirect || valid || abuf_count != 3'd4
+  ) else $error("align buffer full and no bundle can be formed");
+
   // HOST PORT
   a_ack_pulse: assert property (
     @(posedge clk_i) disable iff (!rst_ni)

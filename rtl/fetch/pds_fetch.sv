@@ -414,8 +414,19 @@ module pds_fetch
   assign refill_line     = fire ? next_pc[PC_W-1:OFFSET_W] : line_a;
 
   // The head line leaves the buffer once the next bundle starts past it.
-  assign abuf_pop = fire && !loop_back && abuf_count_q != '0
-                 && abuf_line_q[abuf_rd_q] == line_a && fall_through_pc[PC_W-1:OFFSET_W] != line_a;
+  // Extraction can also pass a line while it is served from the loop buffer
+  // and the same line is still in F2, so a head line found behind line_a is
+  // dropped as well. Kept, it would fill the buffer and stop fetch for good.
+  line_idx_t head_distance;
+  logic      head_behind;
+
+  assign head_distance = line_a - abuf_line_q[abuf_rd_q];
+  assign head_behind   = abuf_count_q != '0 && head_distance != '0
+                      && !head_distance[PROG_LINE_IDX_W-1];
+
+  assign abuf_pop = head_behind
+                 || (fire && !loop_back && abuf_count_q != '0
+                     && abuf_line_q[abuf_rd_q] == line_a && fall_through_pc[PC_W-1:OFFSET_W] != line_a);
 
   // LOOP BUFFER TARGET
   // A redirect points the loop buffer at level 0 when that level is active,
