@@ -85,6 +85,7 @@ module pds_decode
   logic                          dec_stream_use;
   logic  [1:0]                   dec_stream;
   logic                          dec_cfg_stream;
+  logic                          dec_rdcfg_stream;
   logic  [1:0]                   dec_cfg_stream_idx;
   logic  [NUM_WPORTS-1:0]        dec_wport_en;
   lat_t  [NUM_WPORTS-1:0]        dec_wport_lat;
@@ -116,6 +117,7 @@ module pds_decode
     .stream_use_o     (dec_stream_use),
     .stream_o         (dec_stream),
     .cfg_stream_o     (dec_cfg_stream),
+    .rdcfg_stream_o   (dec_rdcfg_stream),
     .cfg_stream_idx_o (dec_cfg_stream_idx),
     .wport_en_o       (dec_wport_en),
     .wport_lat_o      (dec_wport_lat),
@@ -163,12 +165,19 @@ module pds_decode
     vsync_hold = dec_vsync && (!lsu_status.sched_empty || |recent_sched_q);
 
     dma_hold = dec_dma_wait && dma_busy_i[dec_dma_chan];
-    stream_hold = dec_stream_use && agu_busy_i[dec_stream];
+
+    // An rdcfg of a circular stream also waits for the set-up engine, which
+    // reduces a written pointer below B only when it finishes.
+    stream_hold = (dec_stream_use && agu_busy_i[dec_stream])
+               || (dec_rdcfg_stream && agu_busy_i[dec_cfg_stream_idx]);
     for (int i = 0; i < 2; i++) begin
       if (dec_dma_wait && recent_dma_go_q[i] && recent_dma_chan_q[i] == dec_dma_chan) begin
         dma_hold = 1'b1;
       end
       if (dec_stream_use && recent_cfg_stream_q[i] && recent_stream_q[i] == dec_stream) begin
+        stream_hold = 1'b1;
+      end
+      if (dec_rdcfg_stream && recent_cfg_stream_q[i] && recent_stream_q[i] == dec_cfg_stream_idx) begin
         stream_hold = 1'b1;
       end
     end

@@ -31,6 +31,7 @@ module pds_decode_bundle
   output logic                  stream_use_o,
   output logic [1:0]            stream_o,
   output logic                  cfg_stream_o,      // cfg or cfgi to a stream group
+  output logic                  rdcfg_stream_o,    // rdcfg of a stream group
   output logic [1:0]            cfg_stream_idx_o,
   output logic [NUM_WPORTS-1:0] wport_en_o,
   output lat_t [NUM_WPORTS-1:0] wport_lat_o,
@@ -320,6 +321,9 @@ module pds_decode_bundle
     cfg_stream_o = present[SLOT_S0] && (s0_op == S_CFG || s0_op == S_CFGI)
                 && syl[SLOT_S0][16:12] >= CFG_GRP_AGU0
                 && syl[SLOT_S0][16:12] <  CFG_GRP_AGU0 + 5'(NUM_STREAMS);
+    rdcfg_stream_o = present[SLOT_S0] && s0_op == S_RDCFG
+                  && syl[SLOT_S0][16:12] >= CFG_GRP_AGU0
+                  && syl[SLOT_S0][16:12] <  CFG_GRP_AGU0 + 5'(NUM_STREAMS);
     cfg_stream_idx_o = 2'(syl[SLOT_S0][16:12] - CFG_GRP_AGU0);
 
     sched_op_o   = present[SLOT_LS] && ls_info.sched;
