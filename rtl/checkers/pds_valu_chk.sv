@@ -10,7 +10,8 @@ module pds_valu_chk
   input opcode_t b_code,
   input logic    c_valid,        // conversion in its write cycle
   input logic    seg_write,
-  input logic    seg_busy
+  input logic    seg_busy,
+  input logic    fflags_en
 );
 
   logic a_vrf;
@@ -49,10 +50,10 @@ module pds_valu_chk
     $onehot0({a_sreg, b_sreg})
   ) else $error("two ALU results on the scalar write port");
 
-  a_one_flags_source: assert property (
+  a_flags_reported: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    $onehot0({b_valid && b_code inside {A_FCMP_H, A_FCMP_S, A_FMIN, A_FMAX}, c_valid, seg_write})
-  ) else $error("two ALU flag reports in one cycle");
+    (b_valid && b_code inside {A_FCMP_H, A_FCMP_S, A_FMIN, A_FMAX}) || c_valid |-> fflags_en
+  ) else $error("an ALU flag source landed without a flag report");
 
   // CARRY REGISTER
   // Every segmented op reads the carry, so the latency rules keep them apart.
@@ -77,5 +78,6 @@ bind pds_valu pds_valu_chk u_pds_valu_chk (
   .b_code    (b_code_q),
   .c_valid   (c_valid_q[1]),
   .seg_write (u_seg.write),
-  .seg_busy  (u_seg.busy_q)
+  .seg_busy  (u_seg.busy_q),
+  .fflags_en (fflags.en)
 );

@@ -384,21 +384,33 @@ module pds_valu
   end
 
   // FLAGS
+  // Ops of different register classes can land in one cycle, so their flags
+  // are ORed and the report takes the tag of the youngest op (the shortest latency).
+  fflags_t b_flags;
+
+  always_comb begin
+    b_flags    = '0;
+    b_flags.nv = b_invalid_q;
+  end
+
   always_comb begin
     fflags.en    = 1'b0;
     fflags.flags = '0;
     fflags.tag   = b_tag_q;
-    if (b_valid_q && raises_flags(b_code_q)) begin
-      fflags.en       = 1'b1;
-      fflags.flags.nv = b_invalid_q;
-    end else if (c_valid_q[1]) begin
-      fflags.en    = 1'b1;
-      fflags.flags = cvt_flags;
-      fflags.tag   = c_tag_q[1];
-    end else if (seg_flags_en) begin
+    if (seg_flags_en) begin
       fflags.en    = 1'b1;
       fflags.flags = seg_flags;
       fflags.tag   = seg_wr_tag;
+    end
+    if (c_valid_q[1]) begin
+      fflags.en    = 1'b1;
+      fflags.flags = fflags.flags | cvt_flags;
+      fflags.tag   = c_tag_q[1];
+    end
+    if (b_valid_q && raises_flags(b_code_q)) begin
+      fflags.en    = 1'b1;
+      fflags.flags = fflags.flags | b_flags;
+      fflags.tag   = b_tag_q;
     end
   end
 
