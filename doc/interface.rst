@@ -663,7 +663,9 @@ every level is inactive when a kernel starts.
 Configuration
 ~~~~~~~~~~~~~
 
-Kernel ``cfg`` ops write the active configuration in program order.
+Kernel ``cfg`` ops write the active configuration in program order. After
+reset every field is zero, except the circular length B of each stream, which
+is 1. A written B of 0 gives undefined addresses.
 
 .. list-table::
    :header-rows: 1
@@ -693,7 +695,7 @@ Kernel ``cfg`` ops write the active configuration in program order.
      - byte stride of dimension 0, 1, 2 (signed)
    * -
      - 8
-     - circular length B in 16-bit elements (1 to 65535)
+     - circular length B in 16-bit elements (1 to 65535, 1 after reset)
    * -
      - 9
      - circular step L in 16-bit elements
@@ -954,7 +956,9 @@ ALU ops
      - 0x18, 0x19
      - 2
      - B
-     - pd = va cond vb, cond in sub: 0 eq, 1 ne, 2 lt, 3 le, 4 unordered
+     - pd = va cond vb, cond in sub: 0 eq, 1 ne, 2 lt, 3 le, 4 unordered;
+       eq, ne and unordered raise invalid only for a signalling NaN, lt and
+       le for any NaN
    * - ``vicmp.h vicmp.s``
      - 0x1A, 0x1B
      - 2

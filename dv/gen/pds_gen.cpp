@@ -1,3 +1,4 @@
+#include <stdexcept>
 #include "pds_gen.h"
 
 #include <algorithm>
@@ -806,6 +807,8 @@ void Generator::config_block() {
   }
 }
 
+constexpr size_t kBankWords = 8192;
+
 Image Generator::run() {
   prologue();
   block(options_.bundles, 0);
@@ -814,6 +817,12 @@ Image Generator::run() {
   program_.finish();
   image_.words = program_.words();
   image_.bundles = emitted_;
+
+  // A program must fit one 32 KiB bank, or its tail would overwrite its start.
+  if (image_.words.size() > kBankWords) {
+    throw std::runtime_error("generated program of " + std::to_string(image_.words.size()) +
+                             " words does not fit a bank of " + std::to_string(kBankWords));
+  }
   return image_;
 }
 

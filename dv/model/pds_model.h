@@ -97,7 +97,7 @@ struct Stream {
   uint32_t base = 0;
   std::array<uint32_t, 3> count{};
   std::array<int32_t, 3> stride{};
-  uint32_t length = 0;         // circular B
+  uint32_t length = 1;         // circular B, 1 after reset
   uint32_t step = 0;           // circular L as written
   uint32_t step_reduced = 0;   // L mod B
   uint32_t pointer_cfg = 0;     // pointer as written

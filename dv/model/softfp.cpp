@@ -314,8 +314,9 @@ uint32_t from_int(const Format& f, int32_t value, Round rm, uint32_t& flags) {
 
 bool compare(const Format& f, uint32_t a, uint32_t b, uint32_t cond, uint32_t& flags) {
   Unpacked x = unpack(f, a), y = unpack(f, b);
-  if (x.snan || y.snan) flags |= invalid;
   bool unord = x.nan || y.nan;
+  bool ordering = cond == lt || cond == le;
+  if (x.snan || y.snan || (ordering && unord)) flags |= invalid;
   if (cond == unordered) return unord;
   if (unord) return cond == ne;
   bool equal, less;

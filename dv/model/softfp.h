@@ -37,7 +37,7 @@ uint32_t narrow(uint32_t single, Round rm, uint32_t& flags);
 int32_t to_int(const Format& f, uint32_t a, int bits, Round rm, uint32_t& flags);
 uint32_t from_int(const Format& f, int32_t value, Round rm, uint32_t& flags);
 
-// COMPARES (invalid only for a signalling NaN)
+// COMPARES (eq, ne and unordered raise invalid for a signalling NaN, lt and le for any NaN)
 enum Cond : uint32_t { eq = 0, ne = 1, lt = 2, le = 3, unordered = 4 };
 bool compare(const Format& f, uint32_t a, uint32_t b, uint32_t cond, uint32_t& flags);
 uint32_t minimum_number(const Format& f, uint32_t a, uint32_t b, uint32_t& flags);

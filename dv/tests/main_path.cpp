@@ -80,6 +80,8 @@ std::vector<uint32_t> build_main_path(const MainPath& path) {
   p.s0(cfgi(0, 0, 1)).end();
   p.fma(fma_h(v5, v3, v4)).end();
   p.fma(fma_s(v6, v1, v2).pred(p1)).end();
+  p.alu(vmov(v13, v1)).end();
+  pad(p, 1);
   p.bundle().s0(lui(r20, path.vm_out)).alu(vadd(v13, v1, v2, true).pred(p1)).end();
   p.s0(lui(r21, path.vm_out + 256)).end();
   pad(p, 3);

@@ -12,7 +12,8 @@ namespace {
 // copy in AXI memory, because host-window writes of 64 KiB take too many
 // cycles. A DMA fault then shows as a load mismatch.
 constexpr uint32_t kStaging = 0xA0000000;
-constexpr unsigned kBundles = 1500;
+// about 6,400 to 7,500 words, inside one 8,192-word bank
+constexpr unsigned kBundles = 1200;
 
 bool load_vm_image(Harness& h, const std::map<uint32_t, uint8_t>& image) {
   if (image.empty()) return true;

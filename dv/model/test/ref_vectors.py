@@ -75,8 +75,9 @@ def min_max_number(fmt, a, b, maximum):
 
 
 def compare(fmt, a, b, cond):
-    flags = INVALID if is_snan(fmt, a) or is_snan(fmt, b) else 0
     unordered = is_nan(fmt, a) or is_nan(fmt, b)
+    signalling = is_snan(fmt, a) or is_snan(fmt, b) or (cond in (2, 3) and unordered)
+    flags = INVALID if signalling else 0
     if cond == 4:
         return unordered, flags
     if unordered:

@@ -94,7 +94,7 @@ def main():
                     sf.set_exception_flags(0)
                     r = getattr(sf, f"{prefix}_{op}")(make(fmt, a), make(fmt, b))
                     lines.append(f"{op}.{tag} {rm} {a:x} {b:x} 0 {canonical(fmt, r, value(r)):x} {status():x}")
-                for op, fn in (("eq", "_eq"), ("lt", "_lt_quiet"), ("le", "_le_quiet")):
+                for op, fn in (("eq", "_eq"), ("lt", "_lt"), ("le", "_le")):
                     sf.set_exception_flags(0)
                     r = getattr(sf, prefix + fn)(make(fmt, a), make(fmt, b))
                     lines.append(f"{op}.{tag} {rm} {a:x} {b:x} 0 {int(bool(r)):x} {status():x}")
