@@ -11,6 +11,7 @@ RUNS := main_path:1 \
         reset_mid_traffic:1 \
         dma_refusals:1 \
         random_lockstep:1 random_lockstep:2 random_lockstep:3 random_lockstep:4 \
+        random_lockstep:5 random_lockstep:6 random_lockstep:7 random_lockstep:8 \
         illegal_bundles:1 \
         debug_run_control:1 \
         dma_wait_error:1 \
@@ -20,7 +21,7 @@ RUNS := main_path:1 \
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
-KNOWN_ISSUES := main_path reset_mid_traffic dma_refusals random_lockstep
+KNOWN_ISSUES :=
 
 # SOURCES
 # Until the shipped list names the top, the units are taken from their folders.
