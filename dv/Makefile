@@ -92,7 +92,7 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu model
+.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu model top top-sim
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
@@ -105,6 +105,10 @@ agu:
 	$(MAKE) -C unit/agu test BUILD=$(abspath $(ROOT))/build/agu
 model:
 	$(MAKE) -C model test
+top:
+	$(MAKE) -C top test
+top-sim:
+	$(MAKE) -C top test-sim
 
 # FETCH ALIGN BUFFER
 FETCH_SEEDS := 1 2 3 4

@@ -23,6 +23,9 @@ RUNS := main_path:1 \
 # without failing the run. Each one is in the known-issues list of the README.
 KNOWN_ISSUES :=
 
+# The same list for the second simulator's build, where it differs.
+KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
+
 # SOURCES
 # Until the shipped list names the top, the units are taken from their folders.
 SHIPPED     := $(shell sed -e 's|//.*||' $(RTL_DIR)/pds_top.f)
@@ -56,7 +59,7 @@ test: build
 	@cd $(ROOT) && dv/tb/run_tests.sh $(BUILD)/vl/$(TB_BIN) $(BUILD)/logs "$(KNOWN_ISSUES)" $(RUNS)
 
 test-sim: build-sim
-	@cd $(ROOT) && dv/tb/run_tests.sh $(BUILD)/sim/$(TB_BIN) $(BUILD)/logs_sim "$(KNOWN_ISSUES)" $(RUNS)
+	@cd $(ROOT) && dv/tb/run_tests.sh $(BUILD)/sim/$(TB_BIN) $(BUILD)/logs_sim "$(KNOWN_ISSUES_SIM)" $(RUNS)
 
 HEADERS := $(wildcard $(addsuffix /*.h,$(addprefix $(ROOT)/dv/,tb tests model asm gen)))
 
