@@ -29,8 +29,10 @@ feature belongs to a later release.
      - The port rule is stated in issued bundles and checked by the model.
        A collision that appears only after a stall is a one-cycle structural
        hold in decode, never a fault.
-     - Planned: random lock-step with injected holds (DMA and host-window
-       traffic to hot banks).
+     - Top-level test ``port_collision_hold``: 150 legal ALU-port and S1
+       pairs that collide after a branch, loop, ``sb``, ``vsync`` or
+       ``dma.wait`` hold, in lock-step with no fault. Random lock-step with
+       injected DMA and host-window traffic is not written yet.
    * - DR2
      - One saved CSR position cannot restore three queues popped at
        different times by a software-pipelined SpMV, so a preemption stores
@@ -53,16 +55,19 @@ feature belongs to a later release.
        ``dma.wait`` then returned with the buffer unfilled.
      - medium
      - ``dma.go`` writes accepted or refused into a scalar register.
-     - Planned: directed ``dma.go`` on a full queue and on an overlapping
-       window, checking the result and that nothing moves.
+     - Top-level test ``dma_refusals``: ``dma.go`` on a full queue and on an
+       overlapping window, checking the result codes and that nothing
+       moves.
    * - DR5
      - Aging freed only the fixed path, so a one-bank strided loop starved a
        DMA write or a host-window read and the AXI4-Lite read hung.
      - medium
      - An aged client outranks the scheduler for one grant on its bank and
        asks decode for an issue hole.
-     - Planned: one-bank strided loop with DMA and host-window traffic to the
-       same bank, with the aging bound as a concurrent assertion.
+     - Top-level test ``strided_bank_starvation`` (stride-128 loop on one
+       bank with host-window and DMA traffic to it, bounded waits checked)
+       and the VLSU checker's wait-bound and aging-start assertions, run in
+       the VLSU unit test.
    * - DR6
      - In JACC mode an empty CSR row closed no block, so readouts were placed
        one block early and the last ``jacc.rd`` hung. A failed walk hung the
@@ -92,8 +97,9 @@ feature belongs to a later release.
        each tree level is a rounded add.
      - medium
      - Segmented fp16 and fp32 reductions have latencies 8 and 12.
-     - Planned: VALU synthesis timing and lock-step tests using those
-       latencies exactly.
+     - ``make synth-units``: the ALU slot misses 3.0 ns by 44 ps by the
+       synthesis estimate (listed in the README's known issues). Random
+       lock-step programs use the segmented latencies exactly.
    * - DR10
      - The 2048x39 macro's spare bits cannot serve SECDED, since each macro
        holds one 16-bit column, and the array area is 2.4 times the data.
@@ -131,7 +137,8 @@ feature belongs to a later release.
      - A descriptor owns its window from acceptance until it finishes, and a
        push is checked against queued and running descriptors of the other
        channels.
-     - DMA unit test, directed overlap case against a queued descriptor.
+     - DMA unit test, directed case (a): a push overlapping a queued
+       descriptor of another channel is refused with code 2.
    * - R2-4
      - After an AXI error, ``dma.wait`` either hung or released the kernel
        onto a partly filled buffer, and the fate of a queued second
@@ -140,8 +147,9 @@ feature belongs to a later release.
      - The failing descriptor and those queued behind it finish with error
        for waits and fences, and ``dma.wait`` returns the channel's error
        state in a scalar register.
-     - DMA unit test, directed error case with a queued descriptor and a
-       fence on another channel.
+     - DMA unit test, directed case (b), and the top-level test
+       ``dma_wait_error``: ``dma.wait`` returns 1, the queued descriptor
+       finishes with error, a fence on another channel proceeds.
    * - R2-5
      - A host update of an armed shadow page could be applied half written,
        pairing a new base with an old count.
@@ -157,4 +165,6 @@ feature belongs to a later release.
      - A DMA quiesce control with an idle status. ``rst_ni`` may be asserted
        alone only when the DMA is idle, and a reset during traffic must also
        reset the attached AXI path.
-     - DMA unit test, quiesce then reset with reads outstanding.
+     - DMA unit test, directed case (c): quiesce, idle, then reset with no
+       stale response. The top-level ``reset_mid_traffic`` test resets the
+       AXI models with the core.
