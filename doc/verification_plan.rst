@@ -96,3 +96,23 @@ branches of the RTL.
 - AXI4-Lite SLVERR for an unmapped address and for a refused bank write.
 - Halt, single step, each breakpoint, and resume from a breakpoint inside a
   loop and while an interlock waits.
+
+Cases planned for later releases
+--------------------------------
+
+These cases come from the design review and wait for their units. Each will
+run under the cycle watchdog, so a hang fails the test.
+
+- CSR queues: SpMV with one-element rows and with 16-element rows, where the
+  kernel gathers six chunks ahead of its first scatter. The walk must finish,
+  and y must equal the uninterrupted result (review R2-1).
+- Kernel switch: kernel A with round-toward-zero and five rows in an open
+  JACC bank is preempted, B starts fresh with a page that writes only stream
+  groups and selects round-to-nearest, then A resumes. Both results must
+  equal uninterrupted runs (review R2-2).
+- Shadow pages: the host arms a page, then writes a newer base into it before
+  the kernel's commit. The write must be refused with its status bit, and a
+  disarm must report whether the page was withdrawn or applied (review R2-5).
+- Preemption at every bundle of a pipelined SpMV loop (review DR2), commits
+  against live streams (DR3), JACC batches with empty and trailing empty
+  blocks (DR6), and the three performance targets (DR7, DR8).
