@@ -82,12 +82,14 @@ module pds_decode_bundle
       ext_count = ext_count + 1'b1;
     end
 
-    for (int i = 0; i < MAX_BUNDLE_WORDS; i++) begin
+    // Keep the word index unsigned. A size cast keeps the sign of i + 1, and
+    // from word 4 up a signed 3-bit index is negative and reads out of range.
+    for (int unsigned i = 0; i < MAX_BUNDLE_WORDS; i++) begin
       if (is_syl[i]) begin
         if (words_i[i][SYL_SLOT_LSB +: SYL_SLOT_W] >= 3'(NUM_SLOTS)) begin
           slot_bad = 1'b1;
         end
-        for (int j = 0; j < i; j++) begin
+        for (int unsigned j = 0; j < i; j++) begin
           if (is_syl[j] && words_i[j][SYL_SLOT_LSB +: SYL_SLOT_W]
                            >= words_i[i][SYL_SLOT_LSB +: SYL_SLOT_W]) begin
             order_bad = 1'b1;
