@@ -28,6 +28,7 @@ rtl/common/pds_vrf_wr_if.sv
 rtl/common/pds_fifo.sv
 rtl/common/pds_ram_prog.sv
 rtl/common/pds_ram_vmcol.sv
+rtl/common/pds_loop_end.sv
 
 // UNITS AND TOP
 rtl/decode/pds_decode_pkg.sv

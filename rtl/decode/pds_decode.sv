@@ -203,23 +203,15 @@ module pds_decode
   pc_t                         loop_target;
   pc_t                         issue_next_pc;
 
-  always_comb begin
-    loop_end_state = loop_q;
-    loop_back      = 1'b0;
-    loop_target    = '0;
-    for (int k = 0; k < NUM_LOOPS; k++) begin
-      if (!loop_back && loop_q[k].active && loop_q[k].last == de_pc_q) begin
-        if (|loop_q[k].count[XLEN-1:1]) begin
-          loop_back               = 1'b1;
-          loop_target             = loop_q[k].start;
-          loop_end_state[k].count = loop_q[k].count - 1'b1;
-        end else begin
-          loop_end_state[k].active = 1'b0;
-        end
-      end
-    end
-    issue_next_pc = loop_back ? loop_target : de_pc_q + PC_W'(de_nwords_q);
-  end
+  pds_loop_end u_loop_end (
+    .loops_i  (loop_q),
+    .pc_i     (de_pc_q),
+    .loops_o  (loop_end_state),
+    .back_o   (loop_back),
+    .target_o (loop_target)
+  );
+
+  assign issue_next_pc = loop_back ? loop_target : de_pc_q + PC_W'(de_nwords_q);
 
   // ---------------------------------------------------------------------------
   // ISSUE DECISION

@@ -388,24 +388,14 @@ module pds_fetch
   pc_t        loop_target;
   logic       lbuf_hit;
 
-  // Same rule as decode applies at issue: the first matching level with a
-  // count above one loops, and matching levels checked before it retire.
-  always_comb begin
-    loop_end_state = loop_q;
-    loop_back      = 1'b0;
-    loop_target    = '0;
-    for (int k = 0; k < NUM_LOOPS; k++) begin
-      if (!loop_back && loop_q[k].active && loop_q[k].last == al_pc_q) begin
-        if (|loop_q[k].count[XLEN-1:1]) begin
-          loop_back               = 1'b1;
-          loop_target             = loop_q[k].start;
-          loop_end_state[k].count = loop_q[k].count - 1'b1;
-        end else begin
-          loop_end_state[k].active = 1'b0;
-        end
-      end
-    end
-  end
+  // Same rule as decode applies at issue
+  pds_loop_end u_loop_end (
+    .loops_i  (loop_q),
+    .pc_i     (al_pc_q),
+    .loops_o  (loop_end_state),
+    .back_o   (loop_back),
+    .target_o (loop_target)
+  );
 
   assign lbuf_hit        = &lbuf_valid_q && loop_target[PC_W-1:OFFSET_W] == lbuf_base_q;
   assign loop_jump       = fire && loop_back;
