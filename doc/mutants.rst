@@ -141,7 +141,7 @@ m010 fetch datapath stuck0   fetch  killed
 m011 fetch datapath stuck0   fetch  killed
 m012 fifo  control  andor    fifo   killed
 m013 valu  control  const    valu   killed
-m014 valu  control  const    valu   killed
+m014 valu  control  const    valu   line gone removed from the table
 m015 valu  datapath stuck0   valu   killed
 m016 valu  datapath arith    valu   killed
 m017 valu  datapath eq       valu   killed
@@ -158,9 +158,15 @@ m027 vlsu  control  andor    vlsu   killed   new check, see below
 m028 vlsu  control  stuck0   vlsu   killed
 m029 vlsu  datapath andor    vlsu   killed
 m030 vlsu  datapath arith    vlsu   killed
+m031 valu  datapath stuck0   valu   killed   drawn to replace m014
 ==== ===== ======== ======== ====== ======== ==================================
 
-By class, all 15 control rows and all 15 datapath rows are killed now.
+Row m014 left the table when the ALU slot's flag report was rewritten to OR
+the flags of ops that land in one cycle, because its line no longer holds the
+old text. A later draw from the ALU slot added m031, which was run with
+``python3 dv/mutants/run.py m031`` and killed. The table now holds 30 rows,
+14 control and 16 datapath, all killed. The next draw, for the units whose
+tests arrived after the first one, will restore the balance.
 
 Survivors
 ---------
