@@ -40,7 +40,7 @@ Logic depth is the number of cells on a path, counted in the full report of the 
 Results
 -------
 
-All figures below were measured by ``make synth-units`` on the RTL as it now stands.
+All figures below were measured by ``make synth-units``, before the ALU slot's flag report was changed to OR the flags of ops that land in one cycle. They have not been measured again since.
 
 ========== ======= ========= ========== ======== ========= =========== ======
 Unit       Cells   Registers Area (um2) Estimate Report    Report TNS  Target
