@@ -899,33 +899,19 @@ StepResult Model::step() {
       int32_t imm8 = sext(a, 8);
       switch (op) {
         case 0x01:
-        case 0x02: {
-          uint32_t base = b.s(rs);
-          uint32_t addr = (base + (s.has_ext ? s.ext : static_cast<uint32_t>(2 * imm8))) & ~1u;
-          if (op == 0x01) {
-            b.reserve(kKeyV + vd, kLatLoad, kLs, kVector, "vd");
-            VReg x{};
-            for (unsigned i = 0; i < kLanes; ++i) set16(x, i, b.mem16(addr + 2 * i));
-            b.write_v(Port::ls, vd, x, pred, kLatLoad);
-          } else {
-            const VReg& x = b.v(vd);
-            std::vector<std::pair<uint32_t, uint8_t>> bytes;
-            for (unsigned i = 0; i < kLanes; ++i)
-              if (pred >> i & 1) {
-                bytes.push_back({(addr + 2 * i) % kVmBytes, x[2 * i]});
-                bytes.push_back({(addr + 2 * i + 1) % kVmBytes, x[2 * i + 1]});
-              }
-            b.store_bytes(addr, bytes);
-          }
-          break;
-        }
+        case 0x02:
         case 0x03:
         case 0x04: {
-          unsigned k = bits(a, 11, 2);
-          Stream& st = streams_[k];
-          uint32_t addr = stream_address(st) & ~1u;
-          stream_step(st);
-          if (op == 0x03) {
+          // unit stride, at rs + offset (vld, vst) or at a stream's address (vld.s, vst.s)
+          uint32_t addr;
+          if (op <= 0x02) {
+            addr = (b.s(rs) + (s.has_ext ? s.ext : static_cast<uint32_t>(2 * imm8))) & ~1u;
+          } else {
+            Stream& st = streams_[bits(a, 11, 2)];
+            addr = stream_address(st) & ~1u;
+            stream_step(st);
+          }
+          if (op == 0x01 || op == 0x03) {
             b.reserve(kKeyV + vd, kLatLoad, kLs, kVector, "vd");
             VReg x{};
             for (unsigned i = 0; i < kLanes; ++i) set16(x, i, b.mem16(addr + 2 * i));
