@@ -5,6 +5,7 @@
 #include <set>
 #include <string>
 
+#include "check.h"
 #include "../../asm/pds_asm.h"
 #include "../../gen/pds_gen.h"
 #include "../lockstep.h"
@@ -15,17 +16,6 @@ using namespace pds;
 using namespace pds::test;
 
 namespace {
-
-unsigned passed = 0, failed = 0;
-
-void check(bool ok, const std::string& name, const std::string& detail = "") {
-  if (ok) {
-    ++passed;
-  } else {
-    ++failed;
-    std::printf("FAIL %s %s\n", name.c_str(), detail.c_str());
-  }
-}
 
 void load(Model& m, const gen::Image& image) {
   for (const auto& [address, value] : image.vmem) m.vm(address) = value;

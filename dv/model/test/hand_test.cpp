@@ -3,33 +3,16 @@
 #include <string>
 #include <vector>
 
+#include "check.h"
 #include "../../asm/pds_asm.h"
 #include "../pds_model.h"
 
 using namespace pds;
 using namespace pds::assembler;
+using namespace pds::test;
 
 namespace {
 
-unsigned passed = 0, failed = 0;
-
-void check(bool ok, const std::string& name, const std::string& detail = "") {
-  if (ok) {
-    ++passed;
-  } else {
-    ++failed;
-    std::printf("FAIL %s %s\n", name.c_str(), detail.c_str());
-  }
-}
-
-void check_eq(uint64_t got, uint64_t want, const std::string& name) {
-  char text[80];
-  std::snprintf(text, sizeof text, "(expected 0x%llx, got 0x%llx)", static_cast<unsigned long long>(want),
-                static_cast<unsigned long long>(got));
-  check(got == want, name, text);
-}
-
-uint16_t lane(const VReg& v, unsigned i) { return static_cast<uint16_t>(v[2 * i] | v[2 * i + 1] << 8); }
 uint32_t element(const VReg& v, unsigned j) { return lane(v, 2 * j) | uint32_t(lane(v, 2 * j + 1)) << 16; }
 
 VReg vector_of(const std::function<uint16_t(unsigned)>& fn) {
