@@ -8,6 +8,7 @@ interface pds_lsu_status_if;
   ridx_t [SCHED_OPS-1:0]  gather_vd;
   logic                   sched_full;    // four scheduler ops in flight
   logic                   sched_empty;   // vsync may pass
+  logic                   sched_retire;  // one scheduler entry freed this cycle
   logic                   age_hold;      // an aged client asks for one issue hole
 
   modport lsu (
@@ -15,6 +16,7 @@ interface pds_lsu_status_if;
     output gather_vd,
     output sched_full,
     output sched_empty,
+    output sched_retire,
     output age_hold
   );
 
@@ -23,6 +25,7 @@ interface pds_lsu_status_if;
     input  gather_vd,
     input  sched_full,
     input  sched_empty,
+    input  sched_retire,
     input  age_hold
   );
 endinterface

@@ -177,7 +177,8 @@ module pds_vlsu
     .gather_busy_o (status.gather_busy),
     .gather_vd_o   (status.gather_vd),
     .full_o        (status.sched_full),
-    .empty_o       (status.sched_empty)
+    .empty_o       (status.sched_empty),
+    .retire_o      (status.sched_retire)
   );
 
   // DMA AND HOST PORTS

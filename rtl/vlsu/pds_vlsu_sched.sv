@@ -49,7 +49,8 @@ module pds_vlsu_sched
   output logic [SCHED_OPS-1:0]            gather_busy_o,
   output ridx_t [SCHED_OPS-1:0]           gather_vd_o,
   output logic                            full_o,
-  output logic                            empty_o
+  output logic                            empty_o,
+  output logic                            retire_o
 );
 
   localparam int unsigned PTR_W    = $clog2(SCHED_OPS);
@@ -132,6 +133,7 @@ module pds_vlsu_sched
     end
     full_o  = count_q == CNT_W'(SCHED_OPS);
     empty_o = count_q == '0;
+    retire_o = retire;
   end
 
   // HEAD OP
