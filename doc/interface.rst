@@ -9,11 +9,13 @@ that is visible at those ports and in the instruction set. The shared
 definitions package (``pds_pkg``) carries the same encodings as constants, and
 where the two differ this document is right.
 
-Release 1 contains fetch, decode, the scalar slots, the vector register file,
-the FMA and ALU slots, the address generators, the load-store slot with its
-vector memory and the DMA. The JACC and CSR opcodes are reserved and fault as
-illegal. Shadow configuration pages, the bank swap and preemption belong to a
-later release and are marked as such.
+Release 1.0 contains fetch, decode, the scalar slots, the vector register
+file, the FMA and ALU slots, the Jacobian accumulator (JACC), the CSR walk
+engine, the address generators, the load-store slot with its vector memory,
+the DMA and the host control block with shadow configuration, the bank swap
+and preemption. Parts whose rules are not yet given in this document are
+marked as such, and their opcodes and registers fault or answer SLVERR until
+they are.
 
 Top-level ports
 ---------------
@@ -183,7 +185,7 @@ Control and status registers
      - 0
      - bit 0 done, bit 1 fault, bit 2 halted (breakpoint, step or halt
        request), bit 3 host write refused, bit 4 DMA descriptor done, bit 5
-       DMA error, bit 6 DMA descriptor refused
+       DMA error, bit 6 DMA descriptor refused, bit 7 CSR walk error
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
@@ -465,7 +467,11 @@ never a fault.
      - 8
    * - VALU segmented fp32 ops
      - 12
-   * - gathers and strided loads
+   * - ``csr.pop``
+     - 1
+   * - ``jacc.rd``
+     - 6
+   * - gathers, strided loads and ``vgather.csr``
      - interlocked (see below)
 
 Memory effects of stores, configuration writes and loop set-up are seen by
@@ -474,14 +480,19 @@ every later bundle.
 Interlocks and holds
 ~~~~~~~~~~~~~~~~~~~~
 
-Only three things interlock in the full design, and release 1 has the first.
+Only three things interlock.
 
 - Gathers and strided or circular loads. Their destination is written when
   the scheduler finishes. A bundle that reads or writes the destination of an
   unfinished gather waits. A bundle with a fifth scheduler op while four are
   in flight waits.
-- CSR queues (later release).
-- Accumulator readout of JACC (later release).
+- CSR queues. A bundle that pops a CSR queue (``vgather.csr``,
+  ``vscatter.csr``, ``csr.val``, ``csr.pop``) waits while that queue is empty
+  and the walk has not ended. A pop after the walk has ended completes at once
+  with an empty chunk, so a finished or failed walk never hangs the core.
+- Accumulator readout. ``jacc.rd`` waits until the readout register holds a
+  closed block. When no block can close, it completes at once (see
+  "Jacobian accumulation").
 
 Decode also holds issue, with no effect on results, for: ``dma.wait`` until
 the channel has no queued or running descriptor, ``vsync`` until the
@@ -508,7 +519,8 @@ address, and ``IRQ_STATUS`` bit 1 is set.
      - 2
    * - undefined opcode for its slot
      - 3
-   * - reserved JACC or CSR opcode
+   * - reserved opcode (S0 0x3E and 0x3F, LS 0x32 and 0x33, ALU 0x3C
+       to 0x3F)
      - 4
    * - branch, jump, loop, cfg, rdcfg, DMA op or done in S1
      - 5
@@ -630,10 +642,14 @@ S0 and S1 ops
      - 0x3C
      - R
      - end the kernel (S0 only)
+   * - ``csr.pop``
+     - 0x3D
+     - R
+     - pop the row-number queue into rd (S0 only, see "CSR walk")
    * - reserved
-     - 0x3D to 0x3F
+     - 0x3E, 0x3F
      -
-     - CSR and JACC control, illegal in this release
+     - illegal (cause 4)
 
 Other codes are undefined (cause 3). Immediates are sign-extended. There are
 no delay slots. Decode issues nothing in the cycle after a bundle holding a
@@ -713,6 +729,32 @@ is 1. A written B of 0 gives undefined addresses.
    * - 6 kernel
      - 0
      - read only: active slot
+   * - 7 CSR walk
+     - 0
+     - mode: 0 off, 1 SpMV, 2 JACC (3 acts as 0). Writing 1 or 2 starts a
+       walk from ``FIRST`` with every queue position at 0, and writing 0
+       stops the walk and empties the queues. Either also clears the status.
+   * -
+     - 1, 2, 3
+     - ``RP_BASE``, ``COL_BASE``, ``VAL_BASE`` byte addresses (``RP_BASE`` a
+       multiple of 4, the others of 2, ``VAL_BASE`` of 4 in JACC mode)
+   * -
+     - 4, 5
+     - ``FIRST`` and ``END`` rows (16 bits)
+   * -
+     - 6
+     - read only: bit 0 running (started and not ended), bit 1 ended, bit 2
+       error
+   * -
+     - 7, 8, 9
+     - read only: positions of the index, value and row-number queues
+   * - 8 JACC
+     - 0
+     - block shape: 0 6+3, 1 6, 2 3 (3 acts as 0)
+   * -
+     - 1
+     - status: bit 0 no block (a ``jacc.rd`` found no block able to close),
+       bit 1 overflow. A write replaces them.
 
 Streams
 ~~~~~~~
@@ -789,10 +831,20 @@ LS ops
      - 0x18 to 0x1A
      - 0
      - scalar store of rt (in 17:13)
+   * - ``vgather.csr vd, rs``
+     - 0x30
+     - 0
+     - pop an index chunk and gather lane i at rs + 2*index[i]; scheduler,
+       interlocked (see "CSR walk")
+   * - ``vscatter.csr vd, rs``
+     - 0x31
+     - 1
+     - pop a row-number chunk and store each row-end lane of vd at
+       rs + 2*row[i]; scheduler
    * - reserved
-     - 0x30 to 0x33
+     - 0x32, 0x33
      -
-     - ``vgather.csr``, ``vscatter.csr``; illegal in this release
+     - illegal (cause 4)
 
 Addresses wrap modulo 256 KiB. An element access ignores the address bits
 below its size. The core has no memory faults. A byte store (``sb``) is the
@@ -1025,11 +1077,31 @@ ALU ops
      - 0
      - A
      - empty the carry register
+   * - ``csr.val vd, pd``
+     - 0x38
+     - 0
+     - A
+     - pop a value chunk into vd and its row-end mask into pd (pd in 7:5)
+   * - ``jacc.row va``
+     - 0x39
+     - 1
+     -
+     - feed lanes 0 to 9 of va to JACC as one row
+   * - ``jacc.swap``
+     - 0x3A
+     - 0
+     -
+     - end the open JACC block
+   * - ``jacc.rd vd``
+     - 0x3B
+     - 0
+     - 6
+     - read part sub[1:0] of the JACC readout register as 16 fp32 values
    * - reserved
-     - 0x38 to 0x3F
+     - 0x3C to 0x3F
      -
      -
-     - JACC and CSR value ops; illegal in this release
+     - illegal (cause 4)
 
 Ops that write a predicate take ``pd`` from bits 17:15. A 32-bit compare
 writes predicate bits 0 to 15 (element ``j`` to bit ``j``, where enabled) and
@@ -1059,6 +1131,163 @@ step rounded; then the carry is combined into the first segment's lanes as
 wrote it. Mixing element types between segmented ops while the carry is not
 empty gives undefined results.
 
+CSR walk
+~~~~~~~~
+
+The CSR engine walks a sparse matrix in compressed-sparse-row form and feeds
+the kernel through three queues. The walk is described by configuration group
+7 and started by writing its mode field.
+
+- ``row_ptr`` holds 32-bit entries. Row ``r`` owns the nonzeros
+  ``row_ptr[r]`` to ``row_ptr[r+1] - 1``. An empty row owns none.
+- ``col_idx`` holds one 16-bit column index per nonzero, nonzero ``k`` at
+  ``COL_BASE + 2k``.
+- In SpMV mode the value array holds one fp16 value per nonzero, at
+  ``VAL_BASE + 2k``. In JACC mode it holds one 20-byte JACC row per nonzero
+  (nine fp16 Jacobian entries, then the fp16 residual), at
+  ``VAL_BASE + 20k``, and ``col_idx`` is not read.
+- The walk covers rows ``FIRST`` to ``END - 1`` and reads ``row_ptr[FIRST]``
+  to ``row_ptr[END]``. Its nonzeros are numbered from ``row_ptr[FIRST]``.
+
+The walk checks each ``row_ptr[r+1]`` as it reads it. It ends with an error
+when ``row_ptr[r+1] < row_ptr[r]``, or when row ``r``'s entries would pass the
+end of vector memory (``RP_BASE + 4(r+1) + 4``, ``COL_BASE + 2 row_ptr[r+1]``
+in SpMV mode, or ``VAL_BASE + 2 row_ptr[r+1]`` (SpMV) or
+``VAL_BASE + 20 row_ptr[r+1]`` (JACC) greater than 0x40000). Row ``r`` and
+the rows after it are then not emitted, and every row before it is emitted
+whole. The error is sticky in the walk status, sets ``IRQ_STATUS`` bit 7, and
+the walk counts as ended. A walk whose last row ends exactly at the end of
+vector memory, or that ends with empty rows, is normal.
+
+SpMV mode
+^^^^^^^^^
+
+The nonzeros of the walk are cut into chunks of 32 in order, whatever their
+rows, so chunk ``j`` holds nonzeros ``32j`` to ``32j + 31`` of the walk, in
+lanes 0 to 31. The last chunk may be shorter. A lane is a row end when its
+nonzero is the last one of its row. Empty rows give no lane. The engine keeps
+three queues of chunks, and each queue has its own position, the number of
+chunks it has handed out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - popped by
+     - chunk contents
+   * - index
+     - ``vgather.csr``
+     - column index of each lane and the lane count
+   * - value
+     - ``csr.val``
+     - fp16 value of each lane, row-end mask and lane count
+   * - row number
+     - ``vscatter.csr`` (``csr.pop`` returns its row-end count)
+     - row number of each row-end lane and the row-end mask
+
+Each queue fetches ahead from its own position. A full queue never stops
+another queue from advancing, so a kernel may pop any number of chunks from
+one queue ahead of another without a hang. Queue depth affects only speed.
+When every chunk of the walk has been handed out by a queue, a pop of that
+queue completes at once with an empty chunk (lane count 0, no row ends).
+
+- ``vgather.csr vd, rs`` writes lane ``i`` of vd with the 16-bit element at
+  ``rs + 2*index[i]`` for lanes below the lane count, and zero for the other
+  lanes, in the lanes enabled by ``pred``. It goes through the scheduler and
+  interlocks like ``vgather``.
+- ``csr.val vd, pd`` writes the values (zero above the lane count) into vd and
+  the row-end mask into pd, in the lanes enabled by ``pred``, with class A
+  latency. pd is named in bits 7:5.
+- ``vscatter.csr vd, rs`` stores lane ``i`` of vd at ``rs + 2*row[i]`` for
+  each row-end lane enabled by ``pred``. It goes through the scheduler like
+  ``vscatter``.
+- ``csr.pop rd`` in SpMV mode pops one row-number chunk and writes its number
+  of row ends to rd, or all ones for an empty chunk after the end.
+
+Row numbers are 16 bits, so ``END`` is at most 65535. A typical chunk is
+processed as ``vgather.csr`` (x), ``csr.val``, ``fmul``, ``vsegsum`` with the
+row-end mask as segment ends, and ``vscatter.csr`` of the sums into y, which
+the kernel clears first because empty rows are never stored. Accumulation is
+in fp16. Each row sum is then the fp16 sum of its rounded products along the
+fixed order of the segmented reduction, with at most five rounded adds inside
+a chunk and one carry join per chunk boundary. Against the exact product the
+error of a row with nonzeros in ``c`` chunks is at most
+``gamma(1 + 6c) * sum(|a_ij x_j|)``, where ``gamma(m) = m u / (1 - m u)`` and
+``u = 2^-11``, as long as no partial sum overflows.
+
+JACC mode
+^^^^^^^^^
+
+Each CSR row is one JACC block and each nonzero is one JACC row. The engine
+sends the walk's JACC rows to JACC at up to one a cycle, marks the last row of
+each non-empty block as its block end, and pushes the block's row number into
+the row-number queue when that row is sent. Empty blocks send nothing and push
+nothing, so the kernel pops one row number (``csr.pop``) with each block's
+readout and places the block by it. After the walk has ended and every row
+number has been popped, ``csr.pop`` returns all ones. ``vgather.csr``,
+``vscatter.csr`` and ``csr.val`` are undefined in JACC mode, and so is
+``csr.pop`` when no walk has been started.
+
+Jacobian accumulation
+~~~~~~~~~~~~~~~~~~~~~
+
+JACC accumulates whitened rows into the normal equations of one block. A row
+is nine fp16 Jacobian entries ``J0`` to ``J8`` and an fp16 residual ``r``. For
+each row JACC forms the 45 products ``Ji*Jj`` (``i <= j``) and the nine
+products ``Ji*r`` exactly and adds each into its own accumulator. An
+accumulator is a 97-bit two's-complement fixed-point number with its LSB at
+2^-48, which holds any sum of up to 65536 products of fp16 values exactly.
+Rows come from the CSR walk in JACC mode, or from ``jacc.row va`` (lanes 0 to
+8 of va are ``J0`` to ``J8``, lane 9 is ``r``). A kernel must not issue
+``jacc.row`` while a JACC-mode walk is running; the result is undefined.
+
+There are two banks of accumulators. Rows go into the open bank. A block end
+(the last row of a CSR block, or ``jacc.swap``) closes the open bank and opens
+the other one, with no lost cycle. A ``jacc.swap`` with no row since the last
+block end closes an empty block, which reads out as zeros. Once a closed bank
+has taken all its rows, its sums are copied into the readout register, and the
+bank is cleared and free again. A block end while the other bank is still
+closed and waiting for the readout register holds the row input until it is
+free; no row is dropped.
+
+The readout register holds one block. ``jacc.rd vd`` with part ``p`` in
+``sub[1:0]`` writes values ``16p`` to ``16p + 15`` of the block's layout as
+fp32 into the 16 elements of vd, each the exact sum rounded once in the
+rounding mode of the ``jacc.rd`` bundle, with the inexact flag ORed into the
+FP status like other ops. The layout follows the block shape in configuration
+group 8 at the time the block enters the readout register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - shape
+     - layout (values in order, then zeros)
+     - parts
+   * - 0 (6+3)
+     - ``JtJ[i][j]`` for ``0 <= i <= j <= 8`` row by row (45), then
+       ``Jtr[0..8]``
+     - 4
+   * - 1 (6)
+     - ``JtJ[i][j]`` for ``0 <= i <= j <= 5`` row by row (21), then
+       ``Jtr[0..5]``
+     - 2
+   * - 2 (3)
+     - ``JtJ[i][j]`` for ``6 <= i <= j <= 8`` row by row (6), then
+       ``Jtr[6..8]``
+     - 1
+
+A ``jacc.rd`` sees every ``jacc.row`` and ``jacc.swap`` of earlier bundles.
+The ``jacc.rd`` whose part is the shape's last part releases the readout
+register to the next closed block. A block any of whose rows had an infinite
+or NaN entry reads out as the canonical NaN in every value, and its readout
+raises invalid. A block of more than 65536 rows sets the sticky overflow bit
+of the JACC status and reads out undefined values. ``jacc.rd`` waits while
+the readout register is empty and a block can still close: a bank is closed
+and waiting, or a JACC-mode walk has rows left to send, or the open bank has
+taken rows from a walk that has not ended. When no block can close, it
+completes at once, writes zeros and sets the sticky no-block bit of the JACC
+status.
+
 Vector memory
 -------------
 
@@ -1077,12 +1306,14 @@ Ordering rules:
   uses ``vsync`` between a scatter and a later access to the same bytes, and
   between a gather and a later store to the bytes it reads.
 - Scheduler ops complete in issue order among themselves.
+- The CSR walk reads its arrays at any time while it runs, so neither the
+  kernel nor DMA may write them until the walk has ended.
 - There is no order between DMA and the core except through ``dma.wait`` and
   window ownership, and none between host-window accesses and the core or the
   DMA.
 
 Clients in priority order: the context engine (later release), the fixed
-path (never refused), the scheduler, the CSR prefetch port (later release),
+path (never refused), the scheduler, the CSR walk's prefetch reads,
 then DMA and the host window. A client that has waited 16 cycles is aged: it
 outranks the scheduler for one grant on its bank and asks decode for one
 issue hole.
@@ -1164,11 +1395,6 @@ Rules fixed for later releases
 These rules belong to units of later releases. They are fixed now so that the
 shared definitions do not have to change when those units arrive.
 
-- CSR engine. The three queues (gather indices with row-end predicates,
-  values, row numbers) each prefetch from their own architectural position.
-  A full queue never stops another queue from advancing, and queue depth
-  affects only speed, so a kernel may run any number of chunks of one queue
-  ahead of another without a hang.
 - Context image. The image holds every active configuration group (all four
   streams, the CSR walk descriptor, the rounding mode and FP status, the
   JACC block shape) and all JACC control state (open bank, rows in it,
@@ -1208,5 +1434,8 @@ Errors
    * - DMA descriptor refused
      - never starts, result code, interrupt bit 6; a kernel's ``dma.go``
        gets the code in its result register
-   * - FP exceptions
+   * - CSR walk error
+     - walk ends, sticky error in its status, interrupt bit 7, later pops
+       return empty chunks
+   * - FP exceptions, JACC overflow or a readout with no block
      - sticky flags only

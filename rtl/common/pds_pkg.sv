@@ -162,7 +162,10 @@ package pds_pkg;
   localparam opcode_t S_DMAGO  = 6'h38;
   localparam opcode_t S_DMAWAIT = 6'h39;
   localparam opcode_t S_DONE   = 6'h3C;
-  // reserved for the CSR engine and JACC; illegal in this release
+  localparam opcode_t S_CSRPOP = 6'h3D;   // rd = next row number (JACC) or row-end count (SpMV)
+  localparam opcode_t S_RSVD_LO = 6'h3E;
+  localparam opcode_t S_RSVD_HI = 6'h3F;
+  // CSR and JACC opcodes that decode still faults on until the engines are wired
   localparam opcode_t S_CSR_RSVD_LO = 6'h3D;
   localparam opcode_t S_CSR_RSVD_HI = 6'h3F;
 
@@ -188,8 +191,12 @@ package pds_pkg;
   localparam opcode_t LS_SB       = 6'h18;
   localparam opcode_t LS_SH       = 6'h19;
   localparam opcode_t LS_SW       = 6'h1A;
-  localparam opcode_t LS_CSR_RSVD_LO = 6'h30;  // vgather.csr, vscatter.csr
-  localparam opcode_t LS_CSR_RSVD_HI = 6'h33;
+  localparam opcode_t LS_VGATHER_CSR  = 6'h30;  // index chunk from the CSR walk
+  localparam opcode_t LS_VSCATTER_CSR = 6'h31;  // row-number chunk from the CSR walk
+  localparam opcode_t LS_RSVD_LO      = 6'h32;
+  localparam opcode_t LS_RSVD_HI      = 6'h33;
+  localparam opcode_t LS_CSR_RSVD_LO  = 6'h30;
+  localparam opcode_t LS_CSR_RSVD_HI  = 6'h33;
 
   // ---------------------------------------------------------------------------
   // FMA OPCODES (sub field: bit 0 accumulator or half select)
@@ -275,6 +282,13 @@ package pds_pkg;
   localparam opcode_t A_SEGMAX    = 6'h32;
   localparam opcode_t A_SEGCLR    = 6'h33;
   // reserved for JACC and the CSR value queue; illegal in this release
+  // CSR values and JACC
+  localparam opcode_t A_CSRVAL    = 6'h38;  // vd = value chunk, pd (7:5) = row ends
+  localparam opcode_t A_JACCROW   = 6'h39;  // va lanes 0..9 as one row
+  localparam opcode_t A_JACCSWAP  = 6'h3A;
+  localparam opcode_t A_JACCRD    = 6'h3B;  // vd = fp32 part sub[1:0] of the readout register
+  localparam opcode_t A_RSVD_LO   = 6'h3C;
+  localparam opcode_t A_RSVD_HI   = 6'h3F;
   localparam opcode_t A_JACC_RSVD_LO = 6'h38;
   localparam opcode_t A_JACC_RSVD_HI = 6'h3F;
 
@@ -313,6 +327,8 @@ package pds_pkg;
   localparam int unsigned LAT_VALU_C  = 4;   // conversions, integer segmented ops
   localparam int unsigned LAT_SEG_F16 = 8;
   localparam int unsigned LAT_SEG_F32 = 12;
+  localparam int unsigned LAT_CSRPOP  = 1;
+  localparam int unsigned LAT_JACCRD  = 6;
   localparam int unsigned MAX_LAT     = 12;
   localparam int unsigned BRANCH_PENALTY = 4;  // cycles of a taken branch
 
@@ -341,6 +357,8 @@ package pds_pkg;
   localparam logic [4:0] CFG_GRP_AGU0 = 5'd1;   // streams 0..3 are groups 1..4
   localparam logic [4:0] CFG_GRP_DMA  = 5'd5;   // kernel DMA staging descriptor
   localparam logic [4:0] CFG_GRP_KERN = 5'd6;   // read only: kernel slot, cycle count
+  localparam logic [4:0] CFG_GRP_CSR  = 5'd7;   // CSR walk descriptor
+  localparam logic [4:0] CFG_GRP_JACC = 5'd8;   // JACC block shape and status
 
   localparam logic [4:0] CFG_FP_RMODE  = 5'd0;
   localparam logic [4:0] CFG_FP_FLAGS  = 5'd1;
