@@ -13,9 +13,7 @@ Release 1.0 contains fetch, decode, the scalar slots, the vector register
 file, the FMA and ALU slots, the Jacobian accumulator (JACC), the CSR walk
 engine, the address generators, the load-store slot with its vector memory,
 the DMA and the host control block with shadow configuration, the bank swap
-and preemption. Parts whose rules are not yet given in this document are
-marked as such, and their opcodes and registers fault or answer SLVERR until
-they are.
+and preemption.
 
 Top-level ports
 ---------------
@@ -124,7 +122,7 @@ only the enabled bytes. An unmapped address gives SLVERR and has no effect.
    * - 0x01000 to 0x01FFF
      - debug window (while halted)
    * - 0x08000 to 0x0FFFF
-     - shadow configuration pages (later release, SLVERR in release 1)
+     - shadow configuration pages, 0x1000 bytes a slot
    * - 0x10000 to 0x17FFF
      - program bank 0 (32 KiB)
    * - 0x18000 to 0x1FFFF
@@ -161,8 +159,9 @@ Control and status registers
      - ``START``
      - WO
      - 0
-     - bit 0 slot. Starts that slot at its entry PC. Refused (SLVERR,
-       ``ERR_STATUS.START_BUSY``) unless the core is idle.
+     - bit 0 slot, bit 1 fresh. Starts that slot, resuming its saved image
+       if it has one and bit 1 is clear, else at its entry PC. Refused
+       (SLVERR, ``ERR_STATUS`` bit 1) unless the core is idle.
    * - 0x00C
      - ``STATUS``
      - RO
@@ -185,7 +184,8 @@ Control and status registers
      - 0
      - bit 0 done, bit 1 fault, bit 2 halted (breakpoint, step or halt
        request), bit 3 host write refused, bit 4 DMA descriptor done, bit 5
-       DMA error, bit 6 DMA descriptor refused, bit 7 CSR walk error
+       DMA error, bit 6 DMA descriptor refused, bit 7 CSR walk error, bit 8
+       kernel switch done
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
@@ -195,8 +195,10 @@ Control and status registers
      - ``ERR_STATUS``
      - W1C
      - 0
-     - bit 0 write to running bank refused, bit 1 start refused while busy,
-       bit 2 unmapped access, bits 11:8 fault cause of the last fault
+     - bit 0 write to running bank refused, bit 1 start, next or preempt
+       refused, bit 2 unmapped access, bit 3 write to an armed page refused,
+       bit 4 write to a live descriptor refused, bits 11:8 fault cause of the
+       last fault
    * - 0x02C
      - ``FAULT_PC``
      - RO
@@ -519,8 +521,7 @@ address, and ``IRQ_STATUS`` bit 1 is set.
      - 2
    * - undefined opcode for its slot
      - 3
-   * - reserved opcode (S0 0x3E and 0x3F, LS 0x32 and 0x33, ALU 0x3C
-       to 0x3F)
+   * - reserved opcode (S0 0x3F, LS 0x32 and 0x33, ALU 0x3C to 0x3F)
      - 4
    * - branch, jump, loop, cfg, rdcfg, DMA op or done in S1
      - 5
@@ -646,8 +647,13 @@ S0 and S1 ops
      - 0x3D
      - R
      - pop the row-number queue into rd (S0 only, see "CSR walk")
+   * - ``commit``
+     - 0x3E
+     - R
+     - apply the slot's armed shadow page (S0 only, see "Shadow
+       configuration")
    * - reserved
-     - 0x3E, 0x3F
+     - 0x3F
      -
      - illegal (cause 4)
 
@@ -1378,8 +1384,17 @@ Accesses that meet
      - refused, ``ERR_STATUS`` bit 0, ``REFUSED_ADDR``, SLVERR
    * - host ``START`` while a program write is in progress
      - cannot happen; the slave serves one access at a time
-   * - host write of a register the kernel also writes (FP status)
-     - the host has no write path to kernel configuration in release 1
+   * - host write to a shadow page field that the kernel also writes with
+       ``cfg``
+     - the page is a separate copy; when it is applied it overwrites the
+       kernel's value, in program order at the ``commit`` or at the start
+   * - ``commit`` in the same cycle as a host write to that page
+     - the host write is served first, so it is refused if the page is
+       armed, or else lands before the apply
+   * - ``PREEMPT`` while the running kernel executes ``done`` with a slot
+       queued in ``NEXT``
+     - whichever reaches the issue boundary first wins; a preemption that
+       finds the core switching or idle is refused
    * - DMA and the core on one bank
      - the core wins; the DMA is aged after 16 cycles and then served
    * - DMA and the host window on one bank
@@ -1389,30 +1404,152 @@ Accesses that meet
    * - kernel and host push to one channel in one cycle
      - kernel first; the host push sees the queue after it
 
-Rules fixed for later releases
-------------------------------
+Shadow configuration
+--------------------
 
-These rules belong to units of later releases. They are fixed now so that the
-shared definitions do not have to change when those units arrive.
+Each kernel slot has a shadow page of its configuration in the host window at
+``0x08000 + 0x1000*k``. Field ``f`` of group ``g`` is at page offset
+``0x80*g + 4*f``, with the meanings of the configuration table. The page
+holds group 0 (rounding mode and FP flags), groups 1 to 4 (the four streams,
+fields 0 to 10), group 7 (the CSR walk, fields 0 to 5) and group 8 (the JACC
+block shape and status). Other offsets below 0xF00 answer SLVERR. Reads return
+the page's own value, not the active one.
 
-- Context image. The image holds every active configuration group (all four
-  streams, the CSR walk descriptor, the rounding mode and FP status, the
-  JACC block shape) and all JACC control state (open bank, rows in it,
-  readout register state). A kernel that starts fresh starts from the reset
-  values of every group, with both JACC banks and the readout register
-  cleared, and only then is its armed shadow page applied.
-- Shadow pages. A host write to a page whose arm bit is set is refused with a
-  status bit and SLVERR. The host withdraws an armed page with a disarm
-  write, and a status field tells it whether the page was withdrawn or had
-  already been applied, so a commit always applies one complete setting.
+.. list-table::
+   :header-rows: 1
+
+   * - page offset
+     - name
+     - access
+     - fields
+   * - 0xF00
+     - ``PAGE_CTRL``
+     - RW
+     - bit 0 armed. Writing bit 0 as one arms the page. Writing bit 1 as one
+       withdraws an armed page.
+   * - 0xF04
+     - ``PAGE_STATUS``
+     - RO
+     - bits 8:0 written mark of groups 0 to 8, bits 17:16 outcome of the last
+       arming (0 none, 1 applied, 2 withdrawn), bits 28:20 groups refused as
+       live when it was applied
+
+A host write to a field marks its group as written. The host writes the
+fields it wants to change and then arms the page. An armed page is applied at
+that slot's next kernel start, or at a ``commit`` bundle of that slot while it
+runs. Only the written groups are copied into the active configuration,
+field by field as written, and the arm bit and the written marks then clear
+and the outcome reads applied. A withdraw write before that clears the arm bit
+and the marks, and the outcome reads withdrawn, so the host always learns
+whether the whole setting took effect or none of it did.
+
+- A host write to a field of an armed page is refused: no effect,
+  ``ERR_STATUS`` bit 3, ``IRQ_STATUS`` bit 3, ``REFUSED_ADDR`` and SLVERR.
+- A stream is live while it is configured and, in affine mode, not past its
+  last element. A CSR walk is live while it runs. A host write to a field of a
+  group that is live in the active configuration of the running slot is
+  refused in the same way, with ``ERR_STATUS`` bit 4 instead of bit 3.
+- The live check is made again when the page is applied. A group that is live
+  then is not applied, its bit is set in ``PAGE_STATUS`` bits 28:20, and
+  ``ERR_STATUS`` bit 4 and ``IRQ_STATUS`` bit 3 are set. The other written
+  groups are applied as usual.
+- Applying a stream or CSR group counts as kernel ``cfg`` writes of its
+  written fields, in field order, so a written mode field restarts the stream
+  or starts the walk as such a write does.
+
+``commit`` (S0 0x3E) applies the running slot's armed page, if any, between
+its own bundle and the next one. Bundles before the commit see none of the
+page and bundles after it see all of it. Decode holds issue after the commit
+bundle until the page is applied. A ``commit`` with no armed page does
+nothing.
+
+Kernel slots, bank swap and preemption
+--------------------------------------
+
+Slot ``k`` runs from program bank ``k``. The host starts a slot with
+``START`` when the core is idle. While a kernel runs, the host may load the
+other slot's bank and queue that slot with ``NEXT``. When the running kernel
+executes ``done``, the queued slot starts at once, as a start would, and
+``NEXT`` clears. Writes to the running slot's bank stay refused.
+
+A preemption is requested with ``PREEMPT`` while a kernel runs. Issue stops at
+the next bundle boundary, also inside a loop and also when the next bundle is
+waiting on an interlock, because such a bundle has not issued. The core then
+lets every issued op finish (the slot pipelines, the gather and scatter
+scheduler and the JACC row input), saves the running slot's context image
+into that slot's context area, and switches to the other slot. That slot
+resumes from its saved image when it has one, or else starts fresh at its
+entry PC. A fresh start sets every configuration group to its reset value and
+clears both JACC banks, the readout register, the INT16 accumulators, the ALU
+carry and the loop state. In either case the slot's armed page is then applied
+and its first bundle is fetched. The switch takes at most 256 cycles from the
+``PREEMPT`` write to the other kernel's first bundle issuing. DMA keeps
+running throughout, and its descriptors keep their windows.
+
+A saved image stays valid until the slot resumes from it or the host starts
+that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
+``START`` of a slot with a valid image resumes from it unless bit 1 is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x018
+     - ``NEXT``
+     - RW
+     - bit 0 slot, bit 1 queued. Refused (SLVERR, ``ERR_STATUS`` bit 1) when
+       it names the running slot or the core is idle.
+   * - 0x01C
+     - ``PREEMPT``
+     - WO
+     - bit 0 request. Refused (SLVERR, ``ERR_STATUS`` bit 1) unless a kernel
+       runs and is not halted.
+   * - 0x034
+     - ``CTX_STATUS``
+     - RO
+     - bit 0 slot 0 image valid, bit 1 slot 1 image valid, bit 2 switch in
+       progress
+
+``IRQ_STATUS`` bit 8 is set when a switch ends with the other kernel's first
+bundle.
 
 Context image
 -------------
 
-The context image (later release) is 4941 bytes in the slot's context area:
-vector registers 2048, JACC banks and readout register 1965, INT16
-accumulators 320, AGU streams, CSR walk positions and the VALU carry 384,
-scalar and predicate registers, PC, loop state and FP status 224.
+The image of slot ``k`` is kept in its context area (``0x3C000 + 0x2000*k``)
+in 128-byte rows, which the context engine moves one row a cycle. The regions
+are below. The packing inside each region is fixed by the context engine's
+design and given here once it is built; software must treat the image as
+opaque.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - bytes
+     - contents
+   * - 0x0000
+     - 2048
+     - vector registers v0 to v31, 64 bytes each in register order
+   * - 0x0800
+     - 2048
+     - JACC: both banks, the readout register and the JACC control state
+       (open bank, rows in each bank, readout register state, shape, status)
+   * - 0x1000
+     - 384
+     - INT16 accumulators 0 and 1 (32 lanes of 40 bits each)
+   * - 0x1180
+     - 384
+     - the four streams with their positions, the CSR walk descriptor, walk
+       state and the three queue positions, the ALU carry register
+   * - 0x1300
+     - 256
+     - scalar registers, predicate registers, PC, loop state, rounding mode
+       and FP status
+
 
 Errors
 ------

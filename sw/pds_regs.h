@@ -23,11 +23,14 @@
 #define PDS_STATUS             0x00Cu
 #define PDS_ENTRY0             0x010u
 #define PDS_ENTRY1             0x014u
+#define PDS_NEXT               0x018u
+#define PDS_PREEMPT            0x01Cu
 #define PDS_IRQ_STATUS         0x020u
 #define PDS_IRQ_ENABLE         0x024u
 #define PDS_ERR_STATUS         0x028u
 #define PDS_FAULT_PC           0x02Cu
 #define PDS_REFUSED_ADDR       0x030u
+#define PDS_CTX_STATUS         0x034u
 #define PDS_DBG_CTRL           0x040u
 #define PDS_BP(n)              (0x050u + 4u * (n))
 
@@ -46,10 +49,21 @@
 #define PDS_IRQ_DMA_DONE       (1u << 4)
 #define PDS_IRQ_DMA_ERROR      (1u << 5)
 #define PDS_IRQ_DMA_REFUSED    (1u << 6)
+#define PDS_IRQ_CSR_ERROR      (1u << 7)
+#define PDS_IRQ_SWITCH_DONE    (1u << 8)
+
+#define PDS_START_SLOT(k)      ((k) & 1u)
+#define PDS_START_FRESH        (1u << 1)
+#define PDS_NEXT_QUEUED        (1u << 1)
+#define PDS_PREEMPT_REQUEST    (1u << 0)
+#define PDS_CTX_IMAGE_VALID(k) (1u << (k))
+#define PDS_CTX_SWITCHING      (1u << 2)
 
 #define PDS_ERR_BANK_REFUSED   (1u << 0)
 #define PDS_ERR_START_BUSY     (1u << 1)
 #define PDS_ERR_UNMAPPED       (1u << 2)
+#define PDS_ERR_PAGE_ARMED     (1u << 3)
+#define PDS_ERR_LIVE_REFUSED   (1u << 4)
 #define PDS_ERR_CAUSE(v)       (((v) >> 8) & 0xFu)
 
 #define PDS_DBG_HALT           (1u << 0)
@@ -75,6 +89,31 @@
 #define PDS_DBG_PREG(i)        (PDS_DBG_BASE + 0x080u + 4u * (i))
 #define PDS_DBG_LOOP(l, w)     (PDS_DBG_BASE + 0x0C0u + 16u * (l) + 4u * (w))
 #define PDS_DBG_VREG(v, w)     (PDS_DBG_BASE + 0x800u + 64u * (v) + 4u * (w))
+
+/* SHADOW PAGES */
+#define PDS_PAGE(k)            (PDS_SHADOW_BASE + 0x1000u * (k))
+#define PDS_PAGE_FIELD(k, g, f) (PDS_PAGE(k) + 0x80u * (g) + 4u * (f))
+#define PDS_PAGE_CTRL(k)       (PDS_PAGE(k) + 0xF00u)
+#define PDS_PAGE_STATUS(k)     (PDS_PAGE(k) + 0xF04u)
+
+#define PDS_PAGE_ARM           (1u << 0)
+#define PDS_PAGE_WITHDRAW      (1u << 1)
+#define PDS_PAGE_WRITTEN(v)    ((v) & 0x1FFu)
+#define PDS_PAGE_OUTCOME(v)    (((v) >> 16) & 0x3u)
+#define PDS_PAGE_REFUSED(v)    (((v) >> 20) & 0x1FFu)
+#define PDS_PAGE_APPLIED       1u
+#define PDS_PAGE_WITHDRAWN     2u
+
+/* CONFIGURATION GROUPS */
+#define PDS_CFG_FP             0u
+#define PDS_CFG_STREAM(s)      (1u + (s))
+#define PDS_CFG_DMA            5u
+#define PDS_CFG_KERNEL         6u
+#define PDS_CFG_CSR            7u
+#define PDS_CFG_JACC           8u
+
+/* CONTEXT AREAS */
+#define PDS_CTX_AREA(k)        (0x3C000u + 0x2000u * (k))
 
 /* DMA CHANNELS */
 #define PDS_DMA_CH(c)          (PDS_DMA_BASE + 0x40u * (c))

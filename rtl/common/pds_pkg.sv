@@ -163,8 +163,8 @@ package pds_pkg;
   localparam opcode_t S_DMAWAIT = 6'h39;
   localparam opcode_t S_DONE   = 6'h3C;
   localparam opcode_t S_CSRPOP = 6'h3D;   // rd = next row number (JACC) or row-end count (SpMV)
-  localparam opcode_t S_RSVD_LO = 6'h3E;
-  localparam opcode_t S_RSVD_HI = 6'h3F;
+  localparam opcode_t S_COMMIT  = 6'h3E;   // apply the armed shadow page
+  localparam opcode_t S_RSVD    = 6'h3F;
   // CSR and JACC opcodes that decode still faults on until the engines are wired
   localparam opcode_t S_CSR_RSVD_LO = 6'h3D;
   localparam opcode_t S_CSR_RSVD_HI = 6'h3F;
