@@ -1,3 +1,5 @@
+import argparse
+
 import numpy as np
 
 ACC_BITS = 40
@@ -74,3 +76,22 @@ def cascade(samples, table):
     mask_taps, mask_shift = table["mask"]
     model_out = fir(samples, model_taps, model_shift, table["period"])
     return fir(model_out, mask_taps, mask_shift)
+
+
+# The top-level kernel test writes its input samples, one a line, and reads back the cascade output.
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("table")
+    parser.add_argument("samples")
+    parser.add_argument("output")
+    args = parser.parse_args()
+
+    table = load_table(args.table)
+    samples = np.loadtxt(args.samples, dtype=np.int64, ndmin=1)
+    if samples.size == 0 or np.any(samples < INT16_MIN) or np.any(samples > INT16_MAX):
+        raise SystemExit(f"{args.samples}: samples must be int16 and at least one")
+    np.savetxt(args.output, cascade(samples, table), fmt="%d")
+
+
+if __name__ == "__main__":
+    main()
