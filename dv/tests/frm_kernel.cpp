@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <functional>
 #include <optional>
 #include <sstream>
 
@@ -35,7 +36,8 @@ constexpr uint32_t kReverse = 0x1000;               // lane indices 31 down to 0
 constexpr uint32_t kStatusWords = 0x1100;
 constexpr uint32_t kInput = 0x2000;                 // circular buffer of B samples
 constexpr uint32_t kHistory = 96;                   // G outputs kept for F, in samples
-constexpr uint32_t kModelOut = kInput + 2 * kBufferLength;
+constexpr uint32_t kMirrorBytes = 64;              // copy of the first 32 samples after the end
+constexpr uint32_t kModelOut = kInput + 2 * kBufferLength + kMirrorBytes;
 constexpr uint32_t kModelOutBytes = 2 * (kHistory + kBlock);
 constexpr uint32_t kClearBytes = kModelOut + kModelOutBytes - kInput;
 constexpr uint32_t kOutput = 0x3800;
@@ -143,18 +145,19 @@ constexpr R kOutAxi = r14;
 constexpr R kErrors = r15;       // OR of every DMA result
 constexpr R kInWait = r16, kInGo = r17, kOutWait = r18, kOutGo = r19;
 constexpr R kNextBlock = r20, kBlockCount = r21, kTemp = r22;
-constexpr R kInputEnd = r24, kInputBytes = r25, kModelBuffer = r26, kStatusBase = r27;
+constexpr R kInputStart = r23, kInputEnd = r24, kInputBytes = r25, kModelBuffer = r26, kStatusBase = r27;
+constexpr R kMirrorGo = r28;
 
 // VECTOR REGISTERS
 constexpr V kReverseIndex = v0;
 constexpr V kModelResult = v15;
 constexpr V kMaskResult = v27;
 
-// G PASS
-// Stream 0 walks from the middle tap towards the newest sample (+L). Stream 1 walks from the tap
-// after the middle towards the oldest one, so its step is B - L, which also makes its lanes
-// descend by L. vperm reverses them to line up with stream 0, whose lanes ascend.
-std::vector<Slots> model_pass(const Filter& g) {
+// G pass with circular gathers. Outputs n, n+L, ..., n+31L. Stream 0 walks from the middle tap
+// towards the newest sample (+L). Stream 1 walks from the tap after the middle towards the oldest
+// one, so its step is B - L, which also makes its lanes descend by L. vperm reverses them to line
+// up with stream 0, whose lanes ascend.
+std::vector<Slots> model_pass_gather(const Filter& g) {
   constexpr unsigned kA = 6, kRaw = 4, kB = 3;
   constexpr unsigned kPermLag = 3, kFirLag = 4;
   const unsigned middle = static_cast<unsigned>(g.taps.size() / 2);
@@ -180,56 +183,66 @@ std::vector<Slots> model_pass(const Filter& g) {
   body[readout].fma = accrd16(kModelResult, 0, g.shift);
   body[store].ls = vsts(kModelResult, kModelStore, kStride);
   body[store].s1 = addi(kModelStore, kModelStore, 2);
-
-  // pointers of the next pass, after this pass's configuration writes
-  std::vector<Syl> updates = wrap_add(kPointer0, 1, kLength, kLength, kTemp);
-  std::vector<Syl> more = wrap_add(kPointer1, 1, kLength, kLength, kTemp);
-  updates.insert(updates.end(), more.begin(), more.end());
-  for (size_t k = 0; k < updates.size(); ++k) body[k].s1 = updates[k];
   return body;
 }
 
-// F PASS
-// 32 consecutive outputs from unit-stride loads of the G output buffer, one load a bundle.
-std::vector<Slots> mask_pass(const Filter& f) {
+// Pass of unit-stride loads, one a bundle. Load 0 is the middle tap and loads 2t+1 and 2t+2 the
+// two taps of pair t, whose coefficient is pairs[t]. The caller adds the store in the last bundle.
+std::vector<Slots> pair_pass(int32_t middle, const std::vector<int32_t>& pairs,
+                             const std::function<Syl(unsigned, V)>& load, unsigned acc, const R (&coef)[2],
+                             uint8_t ring_base, V result, unsigned shift) {
   constexpr unsigned kRing = 8;
   constexpr unsigned kLoadLatency = 4;
-  const int middle = static_cast<int>(f.taps.size() / 2);
-  const unsigned fir_end = 2 * (middle - 1) + 2 + kLoadLatency;
+  const unsigned fir_end = 2 * static_cast<unsigned>(pairs.size()) + kLoadLatency;
   const unsigned readout = fir_end + 6;
-  const unsigned store = readout + 6;
-  std::vector<Slots> body(store + 1);
+  std::vector<Slots> body(readout + 7);
 
-  auto ring = [](unsigned load) { return V{uint8_t(16 + load % kRing)}; };
-  unsigned use = 0;
-  auto coef_at = [&](unsigned bundle, int32_t tap) {
-    R coef = kMaskCoef[use++ % 2];
-    body[bundle - 1].s0 = lui(coef, coefficient(tap));
-    return coef;
-  };
-
-  // load 0 is the middle tap, loads 2t+1 and 2t+2 the pair of taps t and 2*middle - t
-  body[0].ls = vld(ring(0), kMaskBase, -middle);
-  for (int t = 0; t < middle; ++t) {
-    body[2 * t + 1].ls = vld(ring(2 * t + 1), kMaskBase, -t);
-    body[2 * t + 2].ls = vld(ring(2 * t + 2), kMaskBase, t - 2 * middle);
+  auto ring = [ring_base](unsigned l) { return V{uint8_t(ring_base + l % kRing)}; };
+  for (unsigned l = 0; l <= 2 * pairs.size(); ++l) body[l].ls = load(l, ring(l));
+  for (unsigned t = 0; t <= pairs.size(); ++t) {
+    unsigned bundle = t == 0 ? kLoadLatency : 2 * t + kLoadLatency;
+    R reg = coef[t % 2];
+    body[bundle - 1].s0 = lui(reg, coefficient(t == 0 ? middle : pairs[t - 1]));
+    body[bundle].fma = t == 0 ? firseed(acc, ring(0), reg) : fir(acc, ring(2 * t - 1), ring(2 * t), reg);
   }
-  body[kLoadLatency].fma = firseed(1, ring(0), coef_at(kLoadLatency, f.taps[middle]));
-  for (int t = 0; t < middle; ++t) {
-    unsigned bundle = 2 * t + 2 + kLoadLatency;
-    body[bundle].fma = fir(1, ring(2 * t + 1), ring(2 * t + 2), coef_at(bundle, f.taps[t]));
-  }
-  body[fir_end + 1].s1 = addi(kMaskBase, kMaskBase, 64);
-  body[readout].fma = accrd16(kMaskResult, 1, f.shift);
-  body[store].ls = vst(kMaskResult, kOutStore, 0);
-  body[store].s1 = addi(kOutStore, kOutStore, 64);
+  body[readout].fma = accrd16(result, acc, shift);
   return body;
 }
 
-void stage(Program& p, R axi, R vm, uint32_t flags) {
+// G pass with circular streams. Outputs n to n+31. Each use of a stream returns the address of
+// its pointer and steps it, stream 0 by +L from the middle tap and stream 1 by B - L from the tap
+// after it. The loads are unit stride, so a vector that starts in the last 31 samples of the buffer
+// reads on into a copy of the first 32 samples kept after its end.
+std::vector<Slots> model_pass_stream(const Filter& g) {
+  const size_t middle = g.taps.size() / 2;
+  std::vector<int32_t> pairs;
+  for (size_t u = 1; u <= middle; ++u) pairs.push_back(g.taps[middle - u]);
+  auto load = [](unsigned l, V reg) { return vld_s(reg, l == 0 || l % 2 ? 0 : 1); };
+  std::vector<Slots> body = pair_pass(g.taps[middle], pairs, load, 0, kModelCoef, 1, kModelResult, g.shift);
+  body.back().ls = vst(kModelResult, kModelStore, 0);
+  body.back().s1 = addi(kModelStore, kModelStore, 64);
+  return body;
+}
+
+// F pass. Outputs 32 consecutive samples from the G output buffer.
+std::vector<Slots> mask_pass(const Filter& f) {
+  const int middle = static_cast<int>(f.taps.size() / 2);
+  std::vector<int32_t> pairs(f.taps.begin(), f.taps.begin() + middle);
+  auto load = [middle](unsigned l, V reg) {
+    int t = (static_cast<int>(l) - 1) / 2;
+    return vld(reg, kMaskBase, l == 0 ? -middle : l % 2 ? -t : t - 2 * middle);
+  };
+  std::vector<Slots> body = pair_pass(f.taps[middle], pairs, load, 1, kMaskCoef, 16, kMaskResult, f.shift);
+  body[2 * middle + 1].s1 = addi(kMaskBase, kMaskBase, 64);
+  body.back().ls = vst(kMaskResult, kOutStore, 0);
+  body.back().s1 = addi(kOutStore, kOutStore, 64);
+  return body;
+}
+
+void stage(Program& p, R axi, R vm, uint32_t bytes, uint32_t flags) {
   p.s0(cfg(5, 0, axi)).end();
   p.s0(cfg(5, 1, vm)).end();
-  p.s0(cfgi(5, 2, kBlockBytes)).end();
+  p.s0(cfgi(5, 2, bytes)).end();
   p.s0(cfgi(5, 3, 1)).end();
   p.s0(cfgi(5, 4, 0)).end();
   p.s0(cfgi(5, 5, 0)).end();
@@ -246,28 +259,34 @@ uint32_t wrap(int64_t value) {
   return static_cast<uint32_t>(((value % length) + length) % length);
 }
 
+enum class Addressing { gather, stream };
+
 struct Build {
   std::vector<uint32_t> words;
   uint32_t block_start = 0;
 };
 
-Build build(const Table& table) {
+Build build(const Table& table, Addressing addressing) {
   const Filter& g = table.model;
   const Filter& f = table.mask;
+  const bool gather = addressing == Addressing::gather;
   const int64_t middle = static_cast<int64_t>(g.taps.size() / 2);
+  const int64_t pointer1 = gather ? -(middle + 1) * kPeriod + 31 * kPeriod : -(middle + 1) * kPeriod;
+  const int32_t pass_step = gather ? 1 : 32;
+  const int32_t block_step = gather ? kBlock - kPeriod * pass_step : 0;
   Program p;
-  Label block, no_push, model_last, mask_last;
+  Label block, no_push, no_mirror, model_last, mask_last;
 
   // SETUP
   p.bundle().s0(lui(kLength, kBufferLength)).s1(lui(kPointer0, wrap(-middle * kPeriod))).end();
-  p.bundle().s0(lui(kPointer1, wrap(-(middle + 1) * kPeriod + 31 * kPeriod))).s1(addi(kStride, r0, 2 * kPeriod)).end();
+  p.bundle().s0(lui(kPointer1, wrap(pointer1))).s1(addi(kStride, r0, 2 * kPeriod)).end();
   p.bundle().s0(lui(kInputEnd, kInput + 2 * kBufferLength)).s1(lui(kInputBytes, 2 * kBufferLength)).end();
   p.bundle().s0(lui(kModelBuffer, kModelOut)).s1(lui(kOutAxi, kAxiOutput)).end();
   p.bundle().s0(lui(kNextAxi, kAxiInput + kBlockBytes)).s1(lui(kNextVm, kInput + kBlockBytes)).end();
   p.bundle().s0(addi(kErrors, r0, 0)).s1(addi(kNextBlock, r0, 1)).end();
   p.bundle().s0(addi(kBlockCount, r0, kBlocks)).s1(lui(kStatusBase, kStatusWords)).end();
-  p.s0(lui(kTemp, kReverse)).end();
-  p.ls(vld(kReverseIndex, kTemp, 0)).end();
+  p.bundle().s0(lui(kTemp, kReverse)).s1(lui(kInputStart, kInput)).end();
+  p.bundle().s0(addi(kMirrorGo, r0, 0)).ls(vld(kReverseIndex, kTemp, 0)).end();
 
   // circular streams over the input buffer
   for (unsigned group = 1; group <= 2; ++group) {
@@ -277,19 +296,24 @@ Build build(const Table& table) {
     p.s0(cfgi(group, 9, group == 1 ? kPeriod : kBufferLength - kPeriod)).end();
   }
 
-  // clear the buffers, then the first input block
-  p.bundle().s0(lui(kTemp, kAxiZero)).s1(lui(r23, kInput)).end();
-  p.s0(cfg(5, 0, kTemp)).end();
-  p.s0(cfg(5, 1, r23)).end();
-  p.s0(cfgi(5, 2, kClearBytes)).end();
-  for (unsigned field = 3; field <= 6; ++field) p.s0(cfgi(5, field, field == 3 ? 1 : 0)).end();
+  // clear the buffers, then the first input block and its copy after the buffer end. The clear
+  // is waited for because a channel queues two descriptors.
+  p.s0(lui(kTemp, kAxiZero)).end();
+  stage(p, kTemp, kInputStart, kClearBytes, 0);
   p.s0(dma_go(kInGo, 0)).end();
+  p.s0(dma_wait(kOutWait, 0)).end();
   p.s0(lui(kTemp, kAxiInput)).end();
-  stage(p, kTemp, r23, 0);
+  stage(p, kTemp, kInputStart, kBlockBytes, 0);
   p.s0(dma_go(kInWait, 0)).end();
-  pad(p, 3);
+  if (!gather) {
+    stage(p, kTemp, kInputEnd, kMirrorBytes, 0);
+    p.s0(dma_go(kMirrorGo, 0)).end();
+  }
+  pad(p, 4);
   p.s0(or_(kErrors, kErrors, kInGo)).end();
+  p.s0(or_(kErrors, kErrors, kOutWait)).end();
   p.s0(or_(kErrors, kErrors, kInWait)).end();
+  p.s0(or_(kErrors, kErrors, kMirrorGo)).end();
 
   // BLOCK
   p.bind(block);
@@ -297,22 +321,38 @@ Build build(const Table& table) {
   p.s0(dma_wait(kInWait, 0)).end();
   p.bundle().s0(or_(kErrors, kErrors, kInWait)).end();
   p.s0(bgeu(kNextBlock, kBlockCount, no_push)).end();
-  stage(p, kNextAxi, kNextVm, 0);
+  stage(p, kNextAxi, kNextVm, kBlockBytes, 0);
   p.s0(dma_go(kInGo, 0)).end();
+  if (!gather) {
+    p.s0(bne(kNextVm, kInputStart, no_mirror)).end();
+    stage(p, kNextAxi, kInputEnd, kMirrorBytes, 0);
+    p.s0(dma_go(kMirrorGo, 0)).end();
+    p.bind(no_mirror);
+  }
   p.s1(addi(kNextAxi, kNextAxi, kBlockBytes)).end();
   scalar_chain(p, wrap_add(kNextVm, kBlockBytes, kInputEnd, kInputBytes, kTemp));
   p.s0(or_(kErrors, kErrors, kInGo)).end();
+  p.s0(or_(kErrors, kErrors, kMirrorGo)).end();
   p.bind(no_push);
   p.bundle().s0(addi(kModelStore, kModelBuffer, 2 * kHistory)).s1(addi(kNextBlock, kNextBlock, 1)).end();
 
-  // G, 9 passes
+  // G, 9 passes, each moving both stream pointers on after its configuration writes
   p.s0(loopi(0, kPeriod, model_last)).end();
   p.s0(cfg(1, 10, kPointer0)).end();
   p.s0(cfg(2, 10, kPointer1)).end();
-  emit_body(p, model_pass(g), model_last);
+  std::vector<Slots> model = gather ? model_pass_gather(g) : model_pass_stream(g);
+  std::vector<Syl> updates = wrap_add(kPointer0, pass_step, kLength, kLength, kTemp);
+  std::vector<Syl> more = wrap_add(kPointer1, pass_step, kLength, kLength, kTemp);
+  updates.insert(updates.end(), more.begin(), more.end());
+  for (size_t k = 0; k < updates.size(); ++k) model[k].s1 = updates[k];
+  emit_body(p, model, model_last);
 
-  // F, 9 passes after the strided stores have landed and the last output block has left
-  p.bundle().s0(dma_wait(kOutWait, 1)).ls(vsync()).end();
+  // F, 9 passes once the G outputs have landed and the last output block has left
+  if (gather) {
+    p.bundle().s0(dma_wait(kOutWait, 1)).ls(vsync()).end();
+  } else {
+    p.s0(dma_wait(kOutWait, 1)).end();
+  }
   p.bundle().s0(or_(kErrors, kErrors, kOutWait)).s1(addi(kMaskBase, kModelBuffer, 2 * kHistory)).end();
   p.s0(lui(kOutStore, kOutput)).end();
   p.s0(loopi(1, kPeriod, mask_last)).end();
@@ -325,11 +365,15 @@ Build build(const Table& table) {
 
   // output block out
   p.s0(lui(kTemp, kOutput)).end();
-  stage(p, kOutAxi, kTemp, 1);
+  stage(p, kOutAxi, kTemp, kBlockBytes, 1);
   p.s0(dma_go(kOutGo, 1)).end();
   p.s1(addi(kOutAxi, kOutAxi, kBlockBytes)).end();
-  scalar_chain(p, wrap_add(kPointer0, kBlock - kPeriod, kLength, kLength, kTemp));
-  scalar_chain(p, wrap_add(kPointer1, kBlock - kPeriod, kLength, kLength, kTemp));
+  if (block_step) {
+    scalar_chain(p, wrap_add(kPointer0, block_step, kLength, kLength, kTemp));
+    scalar_chain(p, wrap_add(kPointer1, block_step, kLength, kLength, kTemp));
+  } else {
+    pad(p, 3);
+  }
   p.s0(or_(kErrors, kErrors, kOutGo)).end();
   p.s0(bgeu(kBlockCount, kNextBlock, block).far()).end();
 
@@ -361,7 +405,7 @@ std::vector<int16_t> make_samples(std::mt19937_64& rng) {
 }
 
 bool expected_outputs(Harness& h, const std::vector<int16_t>& samples, std::vector<int32_t>& expected) {
-  std::string base = std::string(kWorkDir) + "/frm_kernel.seed" + std::to_string(h.options().seed);
+  std::string base = std::string(kWorkDir) + "/" + h.options().test + ".seed" + std::to_string(h.options().seed);
   std::string input = base + ".in", output = base + ".out";
   ::mkdir("build", 0777);
   ::mkdir("build/top", 0777);
@@ -384,7 +428,7 @@ bool expected_outputs(Harness& h, const std::vector<int16_t>& samples, std::vect
   return true;
 }
 
-bool frm_kernel(Harness& h) {
+bool run_kernel(Harness& h, Addressing addressing, const char* name) {
   Table table;
   if (!load_table(h, table)) return false;
   // The G span plus a block computed and a block arriving must fit the buffer, and the F span
@@ -415,7 +459,7 @@ bool frm_kernel(Harness& h) {
   for (unsigned lane = 0; lane < 32; lane += 2) reverse[lane / 2] = (31 - lane) | (30 - lane) << 16;
   if (!h.write_vm(kReverse, reverse) || !h.write_vm(kStatusWords, {0xDEADBEEF})) return false;
 
-  Build kernel = build(table);
+  Build kernel = build(table, addressing);
   if (kernel.words.size() > pds::kBankWords) return h.fail("kernel does not fit a program bank");
   if (!h.load_program(0, 0, kernel.words)) return false;
 
@@ -454,13 +498,17 @@ bool frm_kernel(Harness& h) {
   if (block_cycles.size() != kBlocks) return h.fail("saw " + std::to_string(block_cycles.size()) + " block starts");
   double overall = double(kernel_cycles) / kSamples;
   double steady = double(block_cycles.back() - block_cycles[1]) / ((kBlocks - 2) * kBlock);
-  std::printf("frm_kernel: %u outputs in %llu cycles, %.2f cycles per output overall, %.2f per output "
+  std::printf("%s: %u outputs in %llu cycles, %.2f cycles per output overall, %.2f per output "
               "from block 1 to block %u\n",
-              kSamples, static_cast<unsigned long long>(kernel_cycles), overall, steady, kBlocks - 1);
+              name, kSamples, static_cast<unsigned long long>(kernel_cycles), overall, steady, kBlocks - 1);
   return true;
 }
 
+bool frm_kernel(Harness& h) { return run_kernel(h, Addressing::stream, "frm_kernel"); }
+bool frm_kernel_gather(Harness& h) { return run_kernel(h, Addressing::gather, "frm_kernel_gather"); }
+
 RegisterTest register_frm_kernel("frm_kernel", frm_kernel);
+RegisterTest register_frm_kernel_gather("frm_kernel_gather", frm_kernel_gather);
 
 }  // namespace
 
