@@ -81,6 +81,20 @@ CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units
 frm-check:
 	$(MAKE) -C dv/frm check
 
+# FRM kernel on the core, with circular streams (in the test target) and with circular gathers
+FRM_KERNEL_TESTS := frm_kernel frm_kernel_gather
+
+.PHONY: frm-kernel
+frm-kernel:
+	$(MAKE) -C dv/top build
+	@mkdir -p $(BUILD)/frm_kernel
+	@for test in $(FRM_KERNEL_TESTS); do \
+	  log=$(BUILD)/frm_kernel/$$test.log; \
+	  $(BUILD)/top/vl/pds_top_tb --test $$test --seed 1 > $$log 2>&1; \
+	  grep -q '^PASS$$' $$log || { echo "FAIL $$test, see $$log"; tail -n 3 $$log; exit 1; }; \
+	  grep "^$$test:" $$log || { echo "FAIL $$test printed no cycle figures"; exit 1; }; \
+	done
+
 # MUTANTS
 # Units whose own tests pass; their rows of dv/mutants/table.csv run here
 MUTANT_TESTS := fifo ctrl fetch valu vfma vlsu

@@ -137,32 +137,122 @@ The same target also checks the model:
 ``make -C dv/frm check`` also reruns the design and fails if the committed
 table differs from the fresh one.
 
-Kernel mapping
---------------
+Kernel on the core
+------------------
 
-The core kernel is not written yet. We plan to map the filter onto the FMA
-slot as follows.
+The kernel is a top-level test (``frm_kernel``) built with the bundle
+encoding library. The IMU samples are moved by DMA from AXI memory into a
+circular buffer in vector memory, one block of 288 samples at a time, and the
+filtered samples leave by DMA in blocks of the same size. Both filters use
+``firseed`` for the middle tap and ``fir`` for the symmetric pairs, G on
+accumulator 0 and F on accumulator 1, and ``accrd16`` with the table's shift
+reads them out.
 
-The input samples are kept in a circular buffer read by two circular
-streams with step L. A ``vldc`` gives lane i the element at ``(p + i*L) mod
-B``, so one pass computes the outputs n, n+L, ..., n+31L. For one pass:
+.. list-table::
+   :header-rows: 1
 
-- Stream 0 starts at the middle tap, ``p = n - 106*L``, and steps +L.
-- Stream 1 starts one tap older, ``p = n - 107*L``, and steps -L (configured
-  as ``B - L``).
-- ``firseed`` multiplies the first stream 0 vector by the middle coefficient.
-- 106 ``fir`` ops follow. Each takes the next vector from each stream and the
-  pair coefficient from a scalar register. The pairs walk outward from the
-  middle.
-- ``accrd16`` with shift 16 reads out the 32 outputs. They are L apart, so
-  they are written back with a strided store.
+   * - parameter
+     - value
+   * - block
+     - 288 samples (32 L), 576 bytes
+   * - circular buffer length B
+     - 2592 samples (9 blocks)
+   * - blocks processed
+     - 10, so the tenth block wraps to the start of the buffer
+   * - outputs
+     - 2880, all compared
+   * - G output history kept for F
+     - 96 samples
 
-L passes with n, n+1, ..., n+L-1 produce 32 L consecutive outputs. The
-buffer must hold at least (213 + 31) L = 2196 elements plus the samples that
-arrive during a block. Every pass rewrites the stream pointers, and the
-stream is busy while the lane offsets are recomputed, so decode will hold the
-first ``vldc`` of each pass.
+The buffer holds the 1908-sample span of G, the block being computed and the
+block arriving by DMA. A block is processed as follows:
 
-F uses the same sequence with step 1 (35 ``fir`` ops after the seed and
-readout shift 18). Its buffer needs at least 102 elements plus the arriving
-samples.
+- Wait for the block's input DMA on channel 0 and push the next one, so the
+  transfer overlaps the computation.
+- Run 9 G passes of 32 outputs each into a linear G output buffer, which
+  starts with the last 96 G outputs of the previous block.
+- Run 9 F passes of 32 consecutive outputs each, with unit-stride loads of
+  the G output buffer at offsets 0 to -70.
+- Copy the last 96 G outputs to the start of the G output buffer and push the
+  288 outputs to AXI on channel 1.
+
+The coefficients are placed in scalar registers by ``lui`` with an extension
+word, in the bundle before their ``fir``. The passes are unrolled, and each
+filter's passes run in a zero-overhead loop. The buffers are cleared by DMA
+before the first block, so the kernel starts from zero history like the
+model.
+
+G reads the buffer through two circular streams whose pointers are written at
+the start of every pass. Stream 0 starts at the middle tap and steps by +L.
+Stream 1 starts at the tap after it and steps by B - L, which is -L after the
+wrap. There are two variants of this addressing:
+
+- ``frm_kernel`` uses ``vld.s``. A use returns the address of the pointer, so
+  one vector holds 32 consecutive samples and a pass gives the outputs n to
+  n+31. A vector that starts in the last 31 samples of the buffer reads past
+  its end. The kernel therefore keeps a copy of the first 32 samples after the
+  end of the buffer, which an extra 64-byte DMA descriptor writes whenever a
+  block lands at the start.
+- ``frm_kernel_gather`` uses ``vldc``, as first planned. Lane i reads the
+  sample at (p + i*step) mod B, so a pass gives the outputs n, n+L, ...,
+  n+31L and is stored with a stride of 18 bytes. The lanes of stream 1 descend
+  by L because its step is B - L. ``vperm`` with an index vector of 31 down
+  to 0 reverses them to line up with stream 0, and the pointer of stream 1
+  starts 31 L later, at the sample of the last lane. The buffer needs no
+  copy.
+
+Every ``fir`` and ``firseed`` of both variants computes the same sums as
+``frm_model.py``. The pairs are added in a different order, which cannot
+change a result because the accumulator is exact and wraps modulo 2^40. The
+G outputs reach F as int16 after the readout of G, as in the model, so the
+model needed no change.
+
+Kernel test
+-----------
+
+The test draws the input from the harness's random generator with the test
+seed. The first 2592 samples are a slow sine of amplitude 6000 with uniform
+noise of +-7000, and the last block is full-scale noise, which can saturate G.
+It writes the samples to ``build/top/frm`` and runs ``frm_model.py`` on them,
+then compares every output sample that the kernel's DMA wrote to AXI memory
+with the model's. The run is also in lock-step with the reference model at
+every architectural write, and the test checks that every ``dma.go`` and
+``dma.wait`` of the kernel returned 0. A missing Python, NumPy or table fails
+the test.
+
+``make frm-kernel`` builds the top-level testbench and runs both variants
+with seed 1. Cycles are counted at the top level, from the ``START`` write to
+the done interrupt for the overall figure, and between the first bundles of
+block 1 and block 9 for the steady figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variant
+     - outputs
+     - cycles
+     - cycles per output, overall
+     - cycles per output, blocks 1 to 8
+   * - ``frm_kernel`` (``vld.s``)
+     - 2880
+     - 35,643
+     - 12.38
+     - 12.13
+   * - ``frm_kernel_gather`` (``vldc``)
+     - 2880
+     - 189,544
+     - 65.81
+     - 65.58
+
+A ``vld.s`` pass of G is 231 bundles and an F pass 87, so a block issues
+about 2920 bundles, or 10.1 per output. In the other cycles nothing issues,
+because of decode holds (among them the stream holds after the pointer writes)
+and the cycle lost after each branch and loop set-up. We have not measured how
+they divide. With ``vldc`` every G pass issues 213 scheduler ops, and the
+scheduler serves one op at a time, so the gather variant is about five times
+slower.
+
+Only ``frm_kernel`` is part of ``make test``, where it takes about 9 s of
+simulation under Verilator and 11 s under the second simulator.
+``frm_kernel_gather`` takes about 30 s under Verilator, so it runs in ``make
+frm-kernel`` only.

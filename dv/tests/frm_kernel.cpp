@@ -22,8 +22,8 @@ const char* const kModel = "dv/frm/frm_model.py";
 const char* const kWorkDir = "build/top/frm";
 
 // BLOCKS
-// One G pass gives 32 outputs spaced by the period, so a block of 9 passes gives 288 consecutive
-// outputs. The input buffer holds the 1908-sample span of G plus one block computed and one arriving.
+// A block is 32 L samples, so that 9 G passes of 32 outputs cover it in either addressing. The
+// input buffer holds the 1908-sample span of G plus one block computed and one arriving.
 constexpr unsigned kPeriod = 9;
 constexpr unsigned kBlock = 32 * kPeriod;           // samples
 constexpr unsigned kBlocks = 10;
@@ -387,7 +387,8 @@ Build build(const Table& table, Addressing addressing) {
 }
 
 // INPUT
-// A slow sine with noise, then one block of full-scale noise, which can saturate G.
+// A slow sine with noise, which keeps G below saturation, then one block of full-scale noise,
+// which can saturate it.
 std::vector<int16_t> make_samples(std::mt19937_64& rng) {
   std::vector<int16_t> samples(kSamples);
   std::uniform_int_distribution<int> noise(-7000, 7000);
@@ -499,8 +500,8 @@ bool run_kernel(Harness& h, Addressing addressing, const char* name) {
   double overall = double(kernel_cycles) / kSamples;
   double steady = double(block_cycles.back() - block_cycles[1]) / ((kBlocks - 2) * kBlock);
   std::printf("%s: %u outputs in %llu cycles, %.2f cycles per output overall, %.2f per output "
-              "from block 1 to block %u\n",
-              name, kSamples, static_cast<unsigned long long>(kernel_cycles), overall, steady, kBlocks - 1);
+              "over blocks 1 to %u\n",
+              name, kSamples, static_cast<unsigned long long>(kernel_cycles), overall, steady, kBlocks - 2);
   return true;
 }
 
