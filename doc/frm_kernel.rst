@@ -185,7 +185,8 @@ model.
 G reads the buffer through two circular streams whose pointers are written at
 the start of every pass. Stream 0 starts at the middle tap and steps by +L.
 Stream 1 starts at the tap after it and steps by B - L, which is -L after the
-wrap. There are two variants of this addressing:
+wrap. B is a multiple of L, but the step of stream 1 (2583) does not divide
+B. There are two variants of this addressing:
 
 - ``frm_kernel`` uses ``vld.s``. A use returns the address of the pointer, so
   one vector holds 32 consecutive samples and a pass gives the outputs n to
