@@ -148,7 +148,7 @@ unsigned alu_latency(unsigned op, unsigned sub) {
 // ---------------------------------------------------------------------------
 // SET-UP
 // ---------------------------------------------------------------------------
-Model::Model() : vmem_(kVmBytes, 0) {
+Model::Model() : vmem_(kVmBytes, 0), vm_undefined_(kVmBytes, false) {
   bank_[0].assign(kBankWords, 0);
   bank_[1].assign(kBankWords, 0);
   reset();
@@ -166,6 +166,7 @@ void Model::reset() {
   staging_ = {};
   carry_valid_ = false;
   for (auto& jobs : dma_jobs_) jobs.clear();
+  dma_stopped_.fill(false);
   stopped_ = true;
   fault_ = Fault::none;
   fault_pc_ = 0;
@@ -527,7 +528,10 @@ class Model::Bundle {
     for (const auto& b : bytes) {
       uint32_t a = b.first % kVmBytes;
       uint8_t value = b.second;
-      commits_.push_back([this, a, value] { m_.vmem_[a] = value; });
+      commits_.push_back([this, a, value] {
+        m_.vmem_[a] = value;
+        m_.vm_undefined_[a] = false;
+      });
     }
   }
   void flush_store(Write& w) {
@@ -544,9 +548,21 @@ class Model::Bundle {
 
   uint16_t mem16(uint32_t address) const {
     address &= ~1u;
+    check_defined(address);
+    check_defined(address + 1);
     return static_cast<uint16_t>(m_.vmem_[address % kVmBytes] | m_.vmem_[(address + 1) % kVmBytes] << 8);
   }
-  uint8_t mem8(uint32_t address) const { return m_.vmem_[address % kVmBytes]; }
+  uint8_t mem8(uint32_t address) const {
+    check_defined(address);
+    return m_.vmem_[address % kVmBytes];
+  }
+  void check_defined(uint32_t address) const {
+    if (!m_.vm_undefined_[address % kVmBytes]) return;
+    for (const ProgramError& e : m_.errors_)
+      if (e.rule == 4 && e.bundle == m_.bundle_) return;
+    m_.note_error(4, "reads vector memory byte " + std::to_string(address % kVmBytes) +
+                         ", left undefined by a DMA error response");
+  }
 
   Model& m_;
   StepResult& r_;
@@ -844,11 +860,18 @@ StepResult Model::step() {
             if (lo < jh && jl < hi) overlap_possible = true;
           }
         }
+        // A descriptor still held that will meet an error response may stop
+        // the channel before this push arrives.
+        bool stop_possible = false;
+        for (const DmaJob& j : dma_jobs_[channel])
+          if (!(j.resolved && !j.accepted) && descriptor_fails(j.desc)) stop_possible = true;
         uint8_t allowed = 0;
         if (full_possible) allowed |= 1u << 1;
         if (overlap_possible || context) allowed |= 1u << 2;
         if (!aligned) allowed |= 1u << 3;
         if (aligned && !context) allowed |= 1u << 0;
+        if (stop_possible || dma_stopped_[channel]) allowed |= 1u << 4;
+        if (dma_stopped_[channel]) allowed &= static_cast<uint8_t>(~1u);
         DmaJob job{desc, bundle_, false, false, rd, allowed};
         Write w;
         w.kind = WriteKind::sreg;
@@ -877,7 +900,10 @@ StepResult Model::step() {
         rrd(kLatSalu);
         if (!go) continue;
         unsigned channel = aux;
-        b.write_s(port, rd, 0, kLatSalu);
+        bool stops = dma_stopped_[channel];
+        for (const DmaJob& j : dma_jobs_[channel])
+          if (j.accepted && descriptor_fails(j.desc)) stops = true;
+        b.write_s(port, rd, stops ? 1 : 0, kLatSalu);
         b.commits_.push_back([this, channel] { run_dma(channel); });
         continue;
       }
@@ -1503,18 +1529,74 @@ bool Model::next_needs_dma_result() const {
   return false;
 }
 
+// An error response stops the channel. Bytes of the failing descriptor
+// that lie in bursts before the failing one are moved. The failing burst
+// starts no lower than the row start, the 4 KiB page of the error and 15
+// beats before it, and every byte from there on may or may not have been
+// written, so those bytes become undefined. Descriptors queued behind finish
+// without moving data.
+bool Model::descriptor_fails(const DmaDescriptor& d) const {
+  if (!axi_.error) return false;
+  for (uint32_t row = 0; row < d.rows; ++row)
+    for (uint32_t k = 0; k < d.row_len; ++k)
+      if (axi_.error(d.axi_addr + row * d.axi_pitch + k)) return true;
+  return false;
+}
+
+void Model::move_dma(const DmaDescriptor& d) {
+  for (uint32_t row = 0; row < d.rows; ++row) {
+    uint32_t axi = d.axi_addr + row * d.axi_pitch;
+    uint32_t vm = d.vm_addr + row * d.vm_pitch;
+    for (uint32_t k = 0; k < d.row_len; ++k) {
+      uint32_t a = (vm + k) % kVmBytes;
+      if (d.flags & 1) {
+        if (axi_.write) axi_.write(axi + k, vmem_[a]);
+      } else if (axi_.read) {
+        vmem_[a] = axi_.read(axi + k);
+        vm_undefined_[a] = false;
+      }
+    }
+  }
+}
+
 void Model::run_dma(unsigned channel) {
   for (const DmaJob& j : dma_jobs_[channel]) {
-    if (!j.accepted) continue;
+    if (!j.accepted || dma_stopped_[channel]) continue;
     const DmaDescriptor& d = j.desc;
+    if (!descriptor_fails(d)) {
+      move_dma(d);
+      continue;
+    }
+    dma_stopped_[channel] = true;
+    bool open = false;
     for (uint32_t row = 0; row < d.rows; ++row) {
       uint32_t axi = d.axi_addr + row * d.axi_pitch;
       uint32_t vm = d.vm_addr + row * d.vm_pitch;
+      uint32_t first_open = d.row_len;
+      if (open) {
+        first_open = 0;
+      } else {
+        for (uint32_t k = 0; k < d.row_len && first_open == d.row_len; ++k) {
+          if (!axi_.error(axi + k)) continue;
+          uint32_t beat = (axi + k) & ~15u;
+          uint32_t lowest = std::max({axi, beat & ~0xFFFu, beat >= 240 ? beat - 240 : 0u});
+          first_open = lowest - axi;
+        }
+        open = first_open < d.row_len;
+      }
       for (uint32_t k = 0; k < d.row_len; ++k) {
-        if (d.flags & 1) {
-          if (axi_.write) axi_.write(axi + k, vmem_[(vm + k) % kVmBytes]);
-        } else if (axi_.read) {
-          vmem_[(vm + k) % kVmBytes] = axi_.read(axi + k);
+        uint32_t a = (vm + k) % kVmBytes;
+        if (k < first_open) {
+          if (d.flags & 1) {
+            if (axi_.write) axi_.write(axi + k, vmem_[a]);
+          } else if (axi_.read) {
+            vmem_[a] = axi_.read(axi + k);
+            vm_undefined_[a] = false;
+          }
+        } else if (d.flags & 1) {
+          if (axi_.undefined) axi_.undefined(axi + k);
+        } else {
+          vm_undefined_[a] = true;
         }
       }
     }

@@ -62,7 +62,7 @@ struct Write {
 // A latency rule broken by the program. It is a program error, never a
 // design mismatch.
 struct ProgramError {
-  unsigned rule;               // 1, 2 or 3 of the latency rules
+  unsigned rule;               // 1, 2 or 3 of the latency rules, 4 for a read of undefined bytes
   uint64_t bundle;
   uint32_t pc;
   std::string text;
@@ -116,10 +116,14 @@ struct DmaDescriptor {
 };
 
 // AXI memory seen by the DMA. The testbench supplies the same image its AXI
-// slave model serves.
+// slave model serves, and says which bytes answer with an error response.
+// Bytes that a failing descriptor may or may not have written are reported
+// through undefined.
 struct AxiMemory {
   std::function<uint8_t(uint32_t)> read;
   std::function<void(uint32_t, uint8_t)> write;
+  std::function<bool(uint32_t)> error;
+  std::function<void(uint32_t)> undefined;
 };
 
 class Model {
@@ -132,6 +136,8 @@ class Model {
   void start(unsigned slot, uint32_t entry_pc);  // START of a kernel slot
   void set_axi(AxiMemory memory) { axi_ = std::move(memory); }
   uint8_t& vm(uint32_t address) { return vmem_[address % kVmBytes]; }
+  // Left open by a DMA error until the core or a DMA writes the byte again.
+  bool vm_undefined(uint32_t address) const { return vm_undefined_[address % kVmBytes]; }
   std::vector<uint8_t>& vmem() { return vmem_; }
 
   // EXECUTION
@@ -178,8 +184,13 @@ class Model {
   uint32_t fp_status_landed(uint64_t bundle) const;
   uint32_t fp_status_upper(uint64_t bundle) const;
 
- // Performs every accepted descriptor still held (DMA runs on after done).
+  // Performs every accepted descriptor still held (DMA runs on after done).
   void complete_dma();
+
+  // A channel stopped on an error response until the host clears
+  // STATUS.error.
+  bool dma_stopped(unsigned channel) const { return dma_stopped_[channel % kDmaChannels]; }
+  void clear_dma_error(unsigned channel) { dma_stopped_[channel % kDmaChannels] = false; }
 
  private:
   struct Syllable {
@@ -200,10 +211,13 @@ class Model {
 
   Decoded decode(uint32_t pc) const;
   void run_dma(unsigned channel);
+  bool descriptor_fails(const DmaDescriptor& d) const;
+  void move_dma(const DmaDescriptor& d);
   void note_error(unsigned rule, const std::string& text);
 
   std::vector<uint32_t> bank_[2];
   std::vector<uint8_t> vmem_;
+  std::vector<bool> vm_undefined_;
   AxiMemory axi_;
 
   std::array<uint32_t, kNumSregs> sreg_{};
@@ -230,6 +244,7 @@ class Model {
     uint8_t allowed;
   };
   std::array<std::vector<DmaJob>, kDmaChannels> dma_jobs_;
+  std::array<bool, kDmaChannels> dma_stopped_{};
 
   unsigned slot_ = 0;
   uint32_t pc_ = 0;

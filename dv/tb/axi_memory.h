@@ -38,6 +38,7 @@ class AxiMemory {
   void configure(const AxiMemoryConfig& config) { config_ = config; }
   void add_error_range(uint32_t first, uint32_t last) { errors_.push_back({first, last}); }
   void clear_error_ranges() { errors_.clear(); }
+  bool error_at(uint32_t address) const { return in_error_range(address, 0); }
 
   // Address handshakes are refused while held, to keep bursts waiting.
   void hold_reads(bool hold) { hold_reads_ = hold; }

@@ -197,7 +197,9 @@ void Harness::new_reference() {
   lockstep_.reset();
   model_ = std::make_unique<pds::Model>();
   model_->set_axi({[this](uint32_t address) { return reference_image.read(address); },
-                   [this](uint32_t address, uint8_t value) { reference_image.write(address, value); }});
+                   [this](uint32_t address, uint8_t value) { reference_image.write(address, value); },
+                   [this](uint32_t address) { return axi.error_at(address); },
+                   [this](uint32_t address) { axi_undefined.insert(address); }});
   lockstep_ = std::make_unique<pds::Lockstep>(*model_);
 }
 
@@ -248,9 +250,12 @@ bool Harness::compare_vm(uint32_t address, uint32_t bytes) {
     uint32_t byte_address = (address + offset) % pds::kVmBytes;
     uint32_t seen = 0;
     if (!read32(kVmBase + byte_address, seen)) return false;
-    uint32_t expected = 0;
-    for (unsigned b = 0; b < 4; ++b) expected |= uint32_t(model_->vm(byte_address + b)) << (8 * b);
-    if (seen != expected) {
+    uint32_t expected = 0, defined = 0;
+    for (unsigned b = 0; b < 4; ++b) {
+      expected |= uint32_t(model_->vm(byte_address + b)) << (8 * b);
+      if (!model_->vm_undefined(byte_address + b)) defined |= 0xFFu << (8 * b);
+    }
+    if ((seen ^ expected) & defined) {
       return fail("vector memory word " + hex(byte_address) + ": expected " + hex(expected) + ", seen " + hex(seen));
     }
   }
@@ -262,6 +267,7 @@ bool Harness::compare_axi() {
   std::vector<uint32_t> more = reference_image.written();
   addresses.insert(addresses.end(), more.begin(), more.end());
   for (uint32_t address : addresses) {
+    if (axi_undefined.count(address)) continue;
     if (axi_image.read(address) != reference_image.read(address)) {
       return fail("AXI memory byte " + hex(address) + ": expected " + hex(reference_image.read(address)) +
                   ", seen " + hex(axi_image.read(address)));
@@ -272,7 +278,8 @@ bool Harness::compare_axi() {
 
 std::string Harness::dry_run(uint64_t max_bundles) const {
   pds::Model copy = *model_;
-  copy.set_axi({[this](uint32_t address) { return reference_image.read(address); }, [](uint32_t, uint8_t) {}});
+  copy.set_axi({[this](uint32_t address) { return reference_image.read(address); }, [](uint32_t, uint8_t) {},
+                [this](uint32_t address) { return axi.error_at(address); }, [](uint32_t) {}});
   for (uint64_t k = 0; k < max_bundles && !copy.stopped() && !copy.next_needs_dma_result(); ++k) copy.step();
   if (copy.program_errors().empty()) return "";
   const pds::ProgramError& error = copy.program_errors().front();

@@ -4,6 +4,7 @@
 #include <functional>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -109,6 +110,7 @@ class Harness {
   bool top_irq() const;
   SparseMemory axi_image;            // served to the design
   SparseMemory reference_image;      // seen by the reference model
+  std::set<uint32_t> axi_undefined;  // AXI bytes a failing DMA may have written
   AxiMemory axi;
   AxilHost host;
   std::mt19937_64 rng;

@@ -118,11 +118,10 @@ bool dma_wait_error(Harness& h) {
   if (!h.write32(kRegIrqStatus, 0x7F) || !h.write32(kRegIrqEnable, kIrqDone | kIrqFault)) return false;
 
   // FAILING KERNEL
-  // The model returns 0 from every dma.wait and has no AXI errors, so this
-  // kernel runs without the lock-step engine and its results are checked
-  // against the specification. Reads are held until the last push has its
-  // result, so the queued descriptor is accepted before the error arrives.
-  h.lockstep_enabled = false;
+  // Reads are held until the last push has its result, so the queued
+  // descriptor is accepted before the error arrives. The kernel runs in
+  // lock-step, and its results are also checked against the specification.
+  if (!check_program(h, 1000)) return false;
   h.axi.hold_reads(true);
   h.sreg_observer = [&h](unsigned, unsigned index, uint32_t) {
     if (index == 3) h.axi.hold_reads(false);
@@ -130,7 +129,8 @@ bool dma_wait_error(Harness& h) {
   if (!h.start_kernel(0, 0)) return false;
   if (!h.wait_irq(20000)) return false;
   h.sreg_observer = nullptr;
-  if (h.done_events != 1) return h.fail("the failing kernel did not end with one done");
+  if (!h.finish_kernel()) return false;
+  if (!h.model().dma_stopped(kFailing)) return h.fail("the model did not stop the failing channel");
   for (unsigned k = 0; k < 7; ++k) {
     uint32_t seen = 0;
     if (!h.read32(kVmBase + kVmResults + 4 * k, seen)) return false;
@@ -181,7 +181,6 @@ bool dma_wait_error(Harness& h) {
   // KERNEL AFTER THE CLEAR, IN LOCK-STEP
   h.axi.clear_error_ranges();
   h.new_reference();
-  h.lockstep_enabled = true;
   h.done_events = 0;
   if (!h.load_program(0, kEntryAfter, build_kernel_after_clear())) return false;
   if (!check_program(h, 1000)) return false;

@@ -21,7 +21,7 @@ void load(Model& m, const gen::Image& image) {
   for (const auto& [address, value] : image.vmem) m.vm(address) = value;
   auto axi = std::make_shared<std::map<uint32_t, uint8_t>>(image.axi);
   m.set_axi({[axi](uint32_t a) { auto it = axi->find(a); return it == axi->end() ? uint8_t(0) : it->second; },
-             [axi](uint32_t a, uint8_t v) { (*axi)[a] = v; }});
+             [axi](uint32_t a, uint8_t v) { (*axi)[a] = v; }, nullptr, nullptr});
 }
 
 }  // namespace

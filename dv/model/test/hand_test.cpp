@@ -594,6 +594,63 @@ void start_cases() {
   check_eq(r.pc, 3, "start: the second kernel falls through the old loop end");
 }
 
+
+// DMA ERROR RESPONSES
+// A 512-byte row from AXI 0x1000 with the error on bytes 0x1100 to 0x11FF.
+void dma_error_cases() {
+  Model m;
+  std::vector<uint8_t> axi(0x4000);
+  for (size_t i = 0; i < axi.size(); ++i) axi[i] = static_cast<uint8_t>(i * 5 + 1);
+  m.set_axi({[&axi](uint32_t a) { return axi[a % axi.size()]; }, [&axi](uint32_t a, uint8_t v) { axi[a % axi.size()] = v; },
+             [](uint32_t a) { return a >= 0x1100 && a < 0x1200; }, nullptr});
+  Program p;
+  const uint32_t first[7] = {0x1000, 0x2000, 512, 1, 0, 0, 0};
+  const uint32_t second[7] = {0x2000, 0x3000, 64, 1, 0, 0, 0};
+  for (unsigned f = 0; f < 7; ++f) p.s0(cfgi(5, f, first[f])).end();
+  p.s0(dma_go(r1, 2)).end();
+  for (unsigned f = 0; f < 7; ++f) p.s0(cfgi(5, f, second[f])).end();
+  p.s0(dma_go(r2, 2)).end();
+  nops(p, 3);
+  p.s0(dma_wait(r3, 2)).end();
+  p.s0(dma_go(r4, 2)).end();
+  nops(p, 3);
+  p.s0(dma_wait(r5, 2)).end();
+  p.s0(cfgi(5, 1, 0x3800)).end();
+  p.s0(dma_go(r6, 1)).end();
+  nops(p, 3);
+  p.s0(dma_wait(r7, 1)).end();
+  p.s0(done()).end();
+  p.finish();
+  m.load_bank(0, 0, p.words());
+  m.start(0, 0);
+  uint8_t second_codes = 0, late_codes = 0;
+  uint64_t open_push = 0;
+  for (unsigned i = 0; i < 200 && !m.stopped(); ++i) {
+    // the design accepts the second push before the error arrives
+    if (m.next_needs_dma_result()) m.resolve_dma(open_push, 0);
+    StepResult r = m.step();
+    for (const Write& w : r.writes) {
+      if (w.kind != WriteKind::sreg || !w.dma_result) continue;
+      open_push = r.bundle;
+      if (w.index == 2) second_codes = w.allowed_codes;
+      if (w.index == 4) late_codes = w.allowed_codes;
+    }
+  }
+  check_eq(second_codes, 0x11, "dma error: a push behind a failing descriptor may be accepted or refused as stopped");
+  check_eq(late_codes, 0, "dma error: a push to a stopped channel is decided at issue");
+  check_eq(m.sreg(3), 1, "dma error: dma.wait on the failing channel returns 1");
+  check_eq(m.sreg(4), 4, "dma error: a push to the stopped channel gets code 4");
+  check_eq(m.sreg(5), 1, "dma error: dma.wait returns 1 until the host clears the error");
+  check_eq(m.sreg(7), 0, "dma error: another channel is not stopped");
+  check(m.dma_stopped(2) && !m.dma_stopped(1), "dma error: only the failing channel is stopped");
+  check(!m.vm_undefined(0x2000) && m.vm(0x200F) == axi[0x100F], "dma error: the first beat is moved");
+  check(m.vm_undefined(0x2010) && m.vm_undefined(0x21FF), "dma error: from 15 beats before the error on is undefined");
+  check(!m.vm_undefined(0x3000) && m.vm(0x3000) == 0, "dma error: the queued descriptor moves nothing");
+  check(m.vm(0x3800) == axi[0x2000], "dma error: another channel moves its descriptor");
+  m.clear_dma_error(2);
+  check(!m.dma_stopped(2), "dma error: the host clear restarts the channel");
+}
+
 }  // namespace
 
 int main() {
@@ -606,6 +663,7 @@ int main() {
   segmented_cases();
   fault_priority_cases();
   start_cases();
+  dma_error_cases();
   std::printf("hand: %u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -351,7 +351,8 @@ bool dma_run(uint32_t third_result, std::string& message) {
   std::vector<uint8_t> axi(0x4000);
   for (size_t i = 0; i < axi.size(); ++i) axi[i] = static_cast<uint8_t>(i * 7);
   auto attach = [&axi](Model& m) {
-    m.set_axi({[&axi](uint32_t a) { return axi[a % axi.size()]; }, [&axi](uint32_t a, uint8_t v) { axi[a % axi.size()] = v; }});
+    m.set_axi({[&axi](uint32_t a) { return axi[a % axi.size()]; }, [&axi](uint32_t a, uint8_t v) { axi[a % axi.size()] = v; },
+               nullptr, nullptr});
   };
   Model design, model;
   attach(design);
