@@ -52,12 +52,22 @@ class Tracker {
   uint64_t n = 0;
   std::array<uint64_t, kKeys> ready{};
   std::array<uint64_t, kKeys> landing{};
+  std::array<uint64_t, kKeys> interlocked_at{};   // bundle + 1 of the last gather into the key
   std::vector<uint64_t> ports[5][3];
   bool sched_load = false;         // gather or strided load not yet synced
   bool sched_store = false;        // scatter or strided store not yet synced
   int carry_type = -1;             // -1: empty or unknown after a clear
 
   bool readable(unsigned key) const { return ready[key] <= n; }
+
+  bool meets_interlock(const Candidate& c) const {
+    auto recent = [&](unsigned key) { return interlocked_at[key] && n + 1 - interlocked_at[key] <= 3; };
+    for (unsigned key : c.reads)
+      if (recent(key)) return true;
+    for (const Dest& d : c.dests)
+      if (recent(d.key)) return true;
+    return false;
+  }
 
   bool writable(const Dest& d, unsigned slot) const {
     uint64_t lands = n + (d.interlocked ? 1 : d.latency);
@@ -74,6 +84,7 @@ class Tracker {
       uint64_t lands = n + (d.interlocked ? 1 : d.latency);
       landing[d.key] = lands;
       ready[d.key] = lands;
+      if (d.interlocked) interlocked_at[d.key] = n + 1;
       if (d.port >= 0 && !d.interlocked) ports[c.slot][d.port].push_back(lands);
     }
     if (c.fp_latency) {
@@ -153,7 +164,7 @@ class Generator {
   void random_bundle();
   void scalar_bundle(bool allow_s1 = true);
   void drain();
-  void control(const Syl& s0_syl, int rd = -1, unsigned latency = 1);
+  void control(const Syl& s0_syl, int rd = -1, unsigned latency = 1, std::vector<unsigned> reads = {});
 
   // STRUCTURE
   void prologue();
@@ -163,6 +174,26 @@ class Generator {
   void dma_block();
   void config_block();
 
+  // DMA
+  struct Descriptor {
+    uint32_t fields[7];            // AXI, VM, row length, rows, AXI pitch, VM pitch, flags
+  };
+  Descriptor window_descriptor();
+  void refuse(Descriptor& d);
+  void stage(const Descriptor& d);
+  void push(unsigned channel, unsigned result, bool guarded = false);
+  void wait(unsigned channel);
+  void load_window(uint32_t vm);
+
+  // LOOP BODIES
+  struct Body {
+    std::vector<uint32_t> pcs;
+    bool has_inner = false;
+  };
+  void open_body();
+  void close_body();
+  std::vector<Body> bodies_;
+
   std::mt19937_64 rng_;
   Options options_;
   Image image_;
@@ -170,7 +201,7 @@ class Generator {
   Tracker t_;
   unsigned emitted_ = 0;
   unsigned active_levels_ = 0;     // loop levels of the enclosing bodies
-  uint32_t circular_length_ = 1;   // B of stream 1, so a pointer write stays inside it
+  uint32_t circular_length_[4] = {1, 1, 1, 1};   // B of the circular streams, so a pointer write stays inside it
   std::vector<std::unique_ptr<Label>> labels_;
   Label& label() {
     labels_.push_back(std::make_unique<Label>());
@@ -259,8 +290,8 @@ Candidate Generator::ls_op() {
       c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
     case 1: c.syl = chance(30) ? vst_ext(data, base, far) : vst(data, base, imm);
       c.reads.push_back(kKeyV + data.n); c.vreads = 1; c.memory = kFixedStore; break;
-    case 2: c.syl = vld_s(vd, 0); c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
-    case 3: c.syl = vst_s(data, 0); c.reads.push_back(kKeyV + data.n); c.vreads = 1; c.memory = kFixedStore; break;
+    case 2: c.syl = vld_s(vd, pick(4)); c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
+    case 3: c.syl = vst_s(data, pick(4)); c.reads.push_back(kKeyV + data.n); c.vreads = 1; c.memory = kFixedStore; break;
     case 4: c.syl = vlds(vd, base, R{kStrideReg}); c.reads.push_back(kKeyS + kStrideReg);
       c.dests.push_back({kKeyV + vd.n, 0, kVector, true}); c.memory = kSchedLoad; break;
     case 5: c.syl = vsts(data, base, R{kStrideReg}); c.reads.push_back(kKeyS + kStrideReg);
@@ -269,7 +300,7 @@ Candidate Generator::ls_op() {
       c.dests.push_back({kKeyV + vd.n, 0, kVector, true}); c.memory = kSchedLoad; break;
     case 7: c.syl = vscatter(data, base, v30); c.reads.push_back(kKeyV + 30); c.reads.push_back(kKeyV + data.n);
       c.vreads = 2; c.memory = kSchedStore; break;
-    case 8: c.syl = vldc(vd, 1); c.dests.push_back({kKeyV + vd.n, 0, kVector, true}); c.memory = kSchedLoad; break;
+    case 8: c.syl = vldc(vd, chance(50) ? 1 : 3); c.dests.push_back({kKeyV + vd.n, 0, kVector, true}); c.memory = kSchedLoad; break;
     case 9: c.syl = vld_s(vd, 1); c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
     case 10: case 11: {
       R rd{static_cast<uint8_t>(scratch())};
@@ -468,6 +499,11 @@ void Generator::emit(std::vector<Candidate>& chosen) {
     c.syl = nop();
     chosen.push_back(c);
   }
+  bool interlock = false, hold = false;
+  for (const Candidate& c : chosen) {
+    interlock = interlock || t_.meets_interlock(c);
+    hold = hold || (c.slot == LS && c.syl.op == 0x0A) || (c.slot == S0 && c.syl.op == 0x39);
+  }
   for (const Candidate& c : chosen) {
     switch (c.slot) {
       case S0: b.s0(c.syl); break;
@@ -478,9 +514,23 @@ void Generator::emit(std::vector<Candidate>& chosen) {
     }
     t_.commit(c);
   }
-  b.end();
+  uint32_t pc = b.end();
+  if (interlock) image_.interlock_pcs.push_back(pc);
+  if (hold) image_.hold_pcs.push_back(pc);
+  if (!bodies_.empty()) bodies_.back().pcs.push_back(pc);
   t_.advance();
   ++emitted_;
+}
+
+void Generator::open_body() {
+  if (!bodies_.empty()) bodies_.back().has_inner = true;
+  bodies_.emplace_back();
+}
+
+void Generator::close_body() {
+  Body body = bodies_.back();
+  bodies_.pop_back();
+  if (!body.has_inner) image_.loop_pcs.insert(image_.loop_pcs.end(), body.pcs.begin(), body.pcs.end());
 }
 
 void Generator::random_bundle() {
@@ -544,11 +594,12 @@ void Generator::drain() {
 
 // A control or configuration bundle. The caller has drained where its
 // reads need it, and the scalar result, if any, is tracked.
-void Generator::control(const Syl& s0_syl, int rd, unsigned latency) {
+void Generator::control(const Syl& s0_syl, int rd, unsigned latency, std::vector<unsigned> reads) {
   std::vector<Candidate> chosen;
   Candidate c;
   c.slot = S0;
   c.syl = s0_syl;
+  c.reads = std::move(reads);
   if (rd > 0) c.dests.push_back({kKeyS + static_cast<unsigned>(rd), latency, kScalar, false});
   while (!fits(c, {})) scalar_bundle(false);
   chosen.push_back(c);
@@ -584,13 +635,21 @@ void Generator::prologue() {
   control(cfgi(1, 5, static_cast<uint32_t>(static_cast<int>(pick(2048)) - 1024)));
   control(cfgi(1, 6, pick(3)));
   control(cfgi(1, 7, static_cast<uint32_t>(-256 * static_cast<int>(pick(3)))));
-  uint32_t length = 1 + pick(200);
-  circular_length_ = length;
-  control(cfgi(2, 0, 1));
-  control(cfgi(2, 1, kDataBase + 0xC000));
-  control(cfgi(2, 8, length));
-  control(cfgi(2, 9, pick(3 * length + 2)));
-  control(cfgi(2, 10, pick(length)));
+  for (unsigned stream : {1u, 3u}) {
+    uint32_t length = 1 + pick(200);
+    circular_length_[stream] = length;
+    control(cfgi(1 + stream, 0, 1));
+    control(cfgi(1 + stream, 1, kDataBase + (stream == 1 ? 0xC000 : 0xD000)));
+    control(cfgi(1 + stream, 8, length));
+    control(cfgi(1 + stream, 9, pick(3 * length + 2)));
+    control(cfgi(1 + stream, 10, pick(length)));
+  }
+  control(cfgi(3, 0, 0));
+  control(cfgi(3, 1, kDataBase + 0x6000 + 2 * pick(256)));
+  control(cfgi(3, 2, pick(40)));
+  control(cfgi(3, 3, static_cast<uint32_t>(2 * (static_cast<int>(pick(128)) - 64))));
+  control(cfgi(3, 4, pick(3)));
+  control(cfgi(3, 5, 32 * pick(16)));
   control(cfgi(0, 0, pick(5)));
 
   // scalars, vectors by loads, predicates from scalars
@@ -645,7 +704,7 @@ void Generator::block(unsigned bundles, unsigned depth) {
       loop_block(depth);
     } else if (depth < 2 && options_.branches && roll < 6) {
       branch_block(depth);
-    } else if (depth == 0 && options_.dma && roll < 7) {
+    } else if (depth == 0 && options_.dma && options_.dma_channels && roll < 7) {
       dma_block();
     } else if (roll < 9) {
       config_block();
@@ -678,24 +737,37 @@ void Generator::loop_block(unsigned depth) {
   }
   unsigned saved_levels = active_levels_;
   active_levels_ |= 1u << level;
+  // A guarded set-up whose guard is false leaves the level inactive, so the
+  // body runs once and falls through.
+  auto guarded = [&](Syl syl) {
+    if (chance(15)) {
+      unsigned p = psrc();
+      if (chance(50)) syl.when(P{static_cast<uint8_t>(p)});
+      else syl.unless(P{static_cast<uint8_t>(p)});
+    }
+    return syl;
+  };
   if (chance(30)) {
     control(lui(R{3}, count), 3);
     drain();
-    control(loop(level, R{3}, last));
+    control(guarded(loop(level, R{3}, last)));
   } else {
-    control(loopi(level, count, last));
+    control(guarded(loopi(level, count, last)));
   }
+  open_body();
   block(1 + pick(6), depth + 1);
   if (nested) {
     drain();
     Label& inner_last = shared_end ? last : label();
-    control(loopi(inner_level, pick(5) == 0 ? 0 : 1 + pick(3), inner_last));
+    control(guarded(loopi(inner_level, pick(5) == 0 ? 0 : 1 + pick(3), inner_last)));
     active_levels_ |= 1u << inner_level;
+    open_body();
     block(1 + pick(5), depth + 2);
     drain();
     if (!shared_end) {
       program_.bind(inner_last);
       scalar_bundle();
+      close_body();
       block(pick(3), depth + 1);
       drain();
     }
@@ -704,6 +776,8 @@ void Generator::loop_block(unsigned depth) {
   }
   program_.bind(last);
   scalar_bundle();
+  if (nested && shared_end) close_body();
+  close_body();
   active_levels_ = saved_levels;
 }
 
@@ -713,7 +787,8 @@ void Generator::branch_block(unsigned depth) {
   R a{static_cast<uint8_t>(3 + pick(3))}, b{static_cast<uint8_t>(any_sreg())};
   static Syl (*const ops[6])(R, R, Label&) = {beq, bne, blt, bge, bltu, bgeu};
   Syl s = ops[pick(6)](a, b, target);
-  if (chance(20)) s.unless(P{static_cast<uint8_t>(psrc())});
+  if (chance(10)) s.unless(P{static_cast<uint8_t>(psrc())});
+  else if (chance(10)) s.when(P{static_cast<uint8_t>(psrc())});
   // a short skip fits the 7-bit offset, a longer one takes an extension word
   bool near = chance(50);
   if (!near) s.far();
@@ -730,28 +805,67 @@ void Generator::branch_block(unsigned depth) {
   scalar_bundle();
 }
 
-void Generator::dma_block() {
-  drain();
-  unsigned channel = pick(4);
+// DMA
+Generator::Descriptor Generator::window_descriptor() {
+  Descriptor d;
   uint32_t row_len = 16 * (1 + pick(8));
-  uint32_t rows = 1 + pick(4);
-  uint32_t vm_pitch = row_len + 16 * pick(3);
-  uint32_t axi_pitch = row_len + 16 * pick(3);
-  uint32_t vm = kDmaVmBase + 16 * pick(0x400);
-  uint32_t axi = kAxiBase + 16 * pick(0x100);
-  bool to_axi = chance(30);
-  if (chance(10)) vm += 4;      // refused with the alignment code
-  control(cfgi(5, 0, axi));
-  control(cfgi(5, 1, vm));
-  control(cfgi(5, 2, row_len));
-  control(cfgi(5, 3, rows));
-  control(cfgi(5, 4, axi_pitch));
-  control(cfgi(5, 5, vm_pitch));
-  control(cfgi(5, 6, to_axi ? 1 : 0));
-  control(dma_go(R{30}, channel), 30, 4);
+  d.fields[0] = kAxiBase + 16 * pick(0x100);
+  d.fields[1] = kDmaVmBase + 16 * pick(0x400);
+  d.fields[2] = row_len;
+  d.fields[3] = 1 + pick(4);
+  d.fields[4] = row_len + 16 * pick(3);
+  d.fields[5] = row_len + 16 * pick(3);
+  d.fields[6] = (chance(30) ? 1u : 0u) | (chance(15) ? 2u : 0u);
+  return d;
+}
+
+// Breaks one rule of a push, so that it is refused with code 3 (alignment,
+// zero length, past the end) or 2 (context area).
+void Generator::refuse(Descriptor& d) {
+  switch (pick(8)) {
+    case 0: d.fields[1] += 4; break;
+    case 1: d.fields[0] += 8; break;
+    case 2: d.fields[2] = 0; break;
+    case 3: d.fields[3] = 0; break;
+    case 4: d.fields[2] += 8; break;
+    case 5: d.fields[5] += 2; break;
+    case 6: d.fields[1] = 0x40000 - 32; d.fields[2] = 64; d.fields[3] = 1; break;
+    default: d.fields[1] = 0x3C000 + 16 * pick(0x200); break;
+  }
+}
+
+// Stages with cfgi, or with cfg from a scalar register for some fields.
+void Generator::stage(const Descriptor& d) {
+  for (unsigned field = 0; field < 7; ++field) {
+    if (chance(15)) {
+      R value{static_cast<uint8_t>(scratch())};
+      control(lui(value, d.fields[field]), value.n);
+      control(cfg(5, field, value), -1, 1, {kKeyS + value.n});
+    } else {
+      control(cfgi(5, field, d.fields[field]));
+    }
+  }
+}
+
+void Generator::push(unsigned channel, unsigned result, bool guarded) {
+  Syl go = dma_go(R{static_cast<uint8_t>(result)}, channel);
+  std::vector<unsigned> reads;
+  if (guarded) {
+    unsigned p = psrc();
+    if (chance(50)) go.when(P{static_cast<uint8_t>(p)});
+    else go.unless(P{static_cast<uint8_t>(p)});
+    reads.push_back(kKeyP + p);
+  }
+  control(go, static_cast<int>(result), 4, reads);
+}
+
+void Generator::wait(unsigned channel) {
   drain();
   control(dma_wait(R{31}, channel), 31);
   drain();
+}
+
+void Generator::load_window(uint32_t vm) {
   Candidate c;
   c.slot = LS;
   c.syl = vld_ext(V{static_cast<uint8_t>(vdest())}, R{kBaseReg}, static_cast<int32_t>(vm - kBaseAddress));
@@ -762,11 +876,62 @@ void Generator::dma_block() {
   emit(chosen);
 }
 
+// Pushes are drawn so that every result code of a kernel push other than
+// the stopped channel (4) can come back. Whether a queue is full or a window
+// still owned depends on timing, and the model takes that result from the
+// design. Waits follow push order, because the model moves an accepted
+// descriptor's data at the wait on its channel.
+void Generator::dma_block() {
+  drain();
+  unsigned channels = std::max(1u, std::min(options_.dma_channels, 4u));
+  unsigned channel = pick(channels);
+  Descriptor d = window_descriptor();
+  unsigned kind = pick(10);
+  if (kind >= 7 && channels < 2) kind = 0;
+  if (kind < 5) {
+    // one push, sometimes refused or under a guard
+    if (chance(20)) refuse(d);
+    stage(d);
+    push(channel, 30, chance(15));
+    wait(channel);
+  } else if (kind < 7) {
+    // several long pushes to one channel, so that its queue of two fills
+    d.fields[2] = 128 + 16 * pick(8);
+    d.fields[3] = 2 + pick(3);
+    d.fields[4] = d.fields[5] = d.fields[2];
+    d.fields[1] = kDmaVmBase + 16 * pick(0x300);
+    stage(d);
+    unsigned pushes = 3 + pick(3);
+    for (unsigned k = 0; k < pushes; ++k) {
+      if (k) control(cfgi(5, 0, kAxiBase + 16 * pick(0x100)));
+      push(channel, k % 2 ? 31 : 30);
+    }
+    wait(channel);
+  } else {
+    // a second channel asks for a window that overlaps one still owned
+    stage(d);
+    push(channel, 30);
+    unsigned other = (channel + 1 + pick(channels - 1)) % channels;
+    uint32_t shift = 16 * pick(8);
+    control(cfgi(5, 1, chance(50) ? d.fields[1] + shift : d.fields[1] - shift));
+    push(other, 31);
+    wait(channel);
+    wait(other);
+  }
+  load_window(d.fields[1]);
+}
+
 void Generator::config_block() {
-  switch (pick(7)) {
-    case 0:
-      control(cfgi(0, 0, pick(8)));
+  switch (pick(10)) {
+    case 0: {
+      Syl mode = cfgi(0, 0, pick(8));
+      if (chance(30)) {
+        drain();
+        mode.when(P{static_cast<uint8_t>(psrc())});
+      }
+      control(mode);
       break;
+    }
     case 5:
       drain();
       control(cfg(0, 0, R{static_cast<uint8_t>(any_sreg())}));
@@ -782,28 +947,44 @@ void Generator::config_block() {
       for (unsigned i = 0; i < skipped; ++i) control(nop());
       break;
     }
-    case 1:
+    case 1: {
       drain();
-    {
       unsigned rd = scratch();
-      control(rdcfg(R{static_cast<uint8_t>(rd)}, 0, 1), static_cast<int>(rd));
-    }
+      static const unsigned fields[][2] = {{0, 0}, {0, 1}, {5, 0}, {5, 1}, {5, 2}, {5, 3}, {5, 4}, {5, 5}, {5, 6}, {6, 0}};
+      const unsigned* field = fields[pick(10)];
+      control(rdcfg(R{static_cast<uint8_t>(rd)}, field[0], field[1]), static_cast<int>(rd));
       break;
+    }
     case 2:
       drain();
       control(cfgi(0, 1, pick(16)));
       break;
-    case 3:
+    case 3: {
       drain();
-    {
       unsigned rd = scratch();
-      control(rdcfg(R{static_cast<uint8_t>(rd)}, 1 + pick(2), pick(12)), static_cast<int>(rd));
+      control(rdcfg(R{static_cast<uint8_t>(rd)}, 1 + pick(4), pick(12)), static_cast<int>(rd));
+      break;
     }
-      break;
-    default:
+    case 7: {
+      // a new affine walk for stream 2, restarted by the write
       drain();
-      control(cfgi(2, 10, pick(circular_length_)));
+      switch (pick(3)) {
+        case 0: control(cfgi(3, 1, kDataBase + 0x6000 + 2 * pick(256))); break;
+        case 1: control(cfgi(3, 3, static_cast<uint32_t>(2 * (static_cast<int>(pick(128)) - 64)))); break;
+        default: control(cfgi(3, 2, pick(40))); break;
+      }
       break;
+    }
+    case 8:
+      // a guard that is never true, on an op that would end the kernel
+      control(done().unless(p0));
+      break;
+    default: {
+      drain();
+      unsigned stream = chance(50) ? 1 : 3;
+      control(cfgi(1 + stream, 10, pick(circular_length_[stream])));
+      break;
+    }
   }
 }
 

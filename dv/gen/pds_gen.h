@@ -12,6 +12,7 @@ struct Options {
   bool dma = true;
   bool loops = true;
   bool branches = true;
+  unsigned dma_channels = 4;       // the kernel pushes to channels 0 up to this count
 };
 
 // Data region of the vector memory that loads and stores use.
@@ -19,6 +20,9 @@ constexpr uint32_t kDataBase = 0x10000;
 constexpr uint32_t kDataBytes = 0x10000;
 constexpr uint32_t kDmaVmBase = 0x30000;    // DMA destination window
 constexpr uint32_t kAxiBase = 0x80000000;   // AXI image of the DMA source
+// Vector memory that no generated program reads or writes.
+constexpr uint32_t kFreeBase = 0x20000;
+constexpr uint32_t kFreeBytes = 0x10000;
 
 struct Image {
   uint64_t seed = 0;
@@ -26,6 +30,9 @@ struct Image {
   std::map<uint32_t, uint8_t> vmem;            // initial vector memory bytes
   std::map<uint32_t, uint8_t> axi;             // initial AXI memory bytes
   unsigned bundles = 0;                        // static bundle count
+  std::vector<uint32_t> loop_pcs;              // bundles of innermost loop bodies
+  std::vector<uint32_t> interlock_pcs;         // bundles that use a gather's destination soon after it
+  std::vector<uint32_t> hold_pcs;              // dma.wait and vsync bundles
 };
 
 Image generate(uint64_t seed, const Options& options = Options());

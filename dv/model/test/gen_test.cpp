@@ -31,6 +31,7 @@ int main(int argc, char** argv) {
   unsigned replayed = argc > 2 ? static_cast<unsigned>(std::atoi(argv[2])) : 10;
   std::map<std::string, unsigned> used;
   unsigned long bundles = 0;
+  unsigned push_codes = 0;         // dma.go results a seed can give
 
   for (unsigned seed = 1; seed <= seeds; ++seed) {
     gen::Image image = gen::generate(seed);
@@ -46,6 +47,8 @@ int main(int argc, char** argv) {
       ++steps;
       if (last.status == StepResult::Status::fault) break;
       for (unsigned k = 0; k < last.ops.size(); ++k) used[last.ops[k]]++;
+      for (const Write& w : last.writes)
+        if (w.kind == WriteKind::sreg && w.op == "dma.go") push_codes |= w.dma_result ? w.allowed_codes : 1u << w.value;
     }
     bundles += steps;
     check(last.status == StepResult::Status::done, name + ": reaches done",
@@ -78,6 +81,7 @@ int main(int argc, char** argv) {
   std::string list;
   for (const auto& n : missing) list += " " + n;
   check(missing.empty(), "generator: every op issued", "missing:" + list);
+  check_eq(push_codes, 0xF, "generator: dma.go results accepted, queue full, overlap and refused by rule");
   std::printf("gen: %lu bundles run over %u seeds\n", bundles, seeds);
   std::printf("gen: %u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;

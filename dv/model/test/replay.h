@@ -48,6 +48,14 @@ inline Replay record(Program& p, const std::function<void(Model&)>& init, unsign
     unsigned n = r.nwords;
     replay.events.push_back([tag, pc, n](Lockstep& l) { return l.issue(tag, pc, n); });
     for (Write w : r.writes) {
+      // a timing-dependent dma.go result: the design picks one of the codes
+      if (w.kind == WriteKind::sreg && w.dma_result) {
+        std::vector<uint32_t> codes;
+        for (uint32_t code = 0; code < 8; ++code)
+          if (w.allowed_codes >> code & 1) codes.push_back(code);
+        w.value = codes[rng() % codes.size()];
+        design.resolve_dma(r.bundle, w.value);
+      }
       if (++count == corrupt_at) {
         w.value ^= 1;
         w.acc[0] ^= 1;
