@@ -997,6 +997,7 @@ Image Generator::run() {
   control(done());
   program_.finish();
   image_.words = program_.words();
+  image_.bundle_pcs = program_.bundle_starts();
   image_.bundles = emitted_;
 
   // A program must fit one 32 KiB bank, or its tail would overwrite its start.

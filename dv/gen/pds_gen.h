@@ -30,6 +30,7 @@ struct Image {
   std::map<uint32_t, uint8_t> vmem;            // initial vector memory bytes
   std::map<uint32_t, uint8_t> axi;             // initial AXI memory bytes
   unsigned bundles = 0;                        // static bundle count
+  std::vector<uint32_t> bundle_pcs;            // every bundle, in program order
   std::vector<uint32_t> loop_pcs;              // bundles of innermost loop bodies
   std::vector<uint32_t> interlock_pcs;         // bundles that use a gather's destination soon after it
   std::vector<uint32_t> hold_pcs;              // dma.wait and vsync bundles

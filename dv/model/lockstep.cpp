@@ -374,6 +374,13 @@ bool Lockstep::done() {
   return true;
 }
 
+bool Lockstep::settled() const {
+  if (!issues_.empty() || !early_.empty()) return false;
+  for (unsigned t = 0; t < 256; ++t)
+    if (live_[t] && !record_complete(records_[t])) return false;
+  return true;
+}
+
 bool Lockstep::finish() {
   if (failed() || !step_pending()) return false;
   if (!issues_.empty()) {

@@ -40,6 +40,10 @@ class Lockstep {
   // the last FP status equal to the model's.
   bool finish();
 
+  // Every issued bundle stepped and every write it expects seen, so the
+  // model's registers are the design's.
+  bool settled() const;
+
   // RESULTS
   bool failed() const { return !mismatch_.empty(); }
   const std::string& mismatch() const { return mismatch_; }

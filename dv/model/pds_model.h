@@ -165,6 +165,10 @@ class Model {
   const VReg& vreg(unsigned i) const { return vreg_[i]; }
   void set_vreg(unsigned i, const VReg& value) { vreg_[i] = value; }
   uint32_t preg(unsigned i) const { return i ? preg_[i] : 0xFFFFFFFFu; }
+  // written by a bundle since reset, so no longer undefined
+  bool sreg_written(unsigned i) const { return i == 0 || written_[i]; }
+  bool vreg_written(unsigned i) const { return written_[32 + i]; }
+  bool preg_written(unsigned i) const { return i == 0 || written_[64 + i]; }
   void set_preg(unsigned i, uint32_t value) { if (i) preg_[i] = value; }
   const AccReg& acc(unsigned i) const { return acc_[i]; }
   uint32_t fp_status() const { return fp_status_; }
