@@ -886,6 +886,7 @@ void Generator::dma_block() {
   unsigned channels = std::max(1u, std::min(options_.dma_channels, 4u));
   unsigned channel = pick(channels);
   Descriptor d = window_descriptor();
+  uint32_t window = d.fields[1];   // loaded afterwards, inside the region the test fills
   unsigned kind = pick(10);
   if (kind >= 7 && channels < 2) kind = 0;
   if (kind < 5) {
@@ -899,7 +900,7 @@ void Generator::dma_block() {
     d.fields[2] = 128 + 16 * pick(8);
     d.fields[3] = 2 + pick(3);
     d.fields[4] = d.fields[5] = d.fields[2];
-    d.fields[1] = kDmaVmBase + 16 * pick(0x300);
+    d.fields[1] = window = kDmaVmBase + 16 * pick(0x300);
     stage(d);
     unsigned pushes = 3 + pick(3);
     for (unsigned k = 0; k < pushes; ++k) {
@@ -913,12 +914,13 @@ void Generator::dma_block() {
     push(channel, 30);
     unsigned other = (channel + 1 + pick(channels - 1)) % channels;
     uint32_t shift = 16 * pick(8);
-    control(cfgi(5, 1, chance(50) ? d.fields[1] + shift : d.fields[1] - shift));
+    bool below = chance(50) && d.fields[1] >= kDmaVmBase + shift;
+    control(cfgi(5, 1, below ? d.fields[1] - shift : d.fields[1] + shift));
     push(other, 31);
     wait(channel);
     wait(other);
   }
-  load_window(d.fields[1]);
+  load_window(window);
 }
 
 void Generator::config_block() {

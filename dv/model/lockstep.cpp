@@ -159,6 +159,7 @@ bool Lockstep::match(Record& rec, const Event& ev) {
         const Write& w = x.write;
         if (x.seen || w.kind != WriteKind::sreg || w.port != port || w.index != ev.index) continue;
         x.seen = true;
+        if (w.op == "dma.go") ++push_results_[ev.value & 7];
         if (w.dma_result) {
           if (ev.value > 7 || !(w.allowed_codes >> ev.value & 1)) {
             return fail(&rec, w.op + " r" + std::to_string(w.index), "result code in mask " + hex(w.allowed_codes),

@@ -50,6 +50,8 @@ class Lockstep {
   const std::vector<ProgramError>& program_errors() const { return model_.program_errors(); }
   uint64_t bundles_checked() const { return bundles_; }
   uint64_t writes_checked() const { return writes_; }
+  // dma.go results seen from the design, by code
+  const std::array<unsigned, 8>& push_results() const { return push_results_; }
 
  private:
   struct Expected {
@@ -106,6 +108,7 @@ class Lockstep {
   std::string mismatch_;
   uint64_t bundles_ = 0;
   uint64_t writes_ = 0;
+  std::array<unsigned, 8> push_results_{};
   uint32_t fp_seen_ = 0;
   bool done_seen_ = false;
   bool model_done_ = false;

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdio>
 #include <map>
 
 #include "pds_gen.h"
@@ -68,6 +69,9 @@ bool random_lockstep(Harness& h) {
   if (status & kIrqFault) return h.fail("kernel faulted, cause " + std::to_string(h.last_fault_cause));
   if (!(status & kIrqDone)) return h.fail("irq_o high without IRQ_STATUS done");
   if (!h.finish_kernel()) return false;
+  const auto& results = h.lockstep().push_results();
+  std::printf("random_lockstep: dma.go results accepted %u, queue full %u, overlap %u, refused by rule %u\n",
+              results[0], results[1], results[2], results[3]);
   if (!h.compare_vm(pds::gen::kDmaVmBase, 0x80)) return false;
   return h.compare_axi();
 }

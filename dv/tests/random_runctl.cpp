@@ -11,7 +11,7 @@ namespace tb {
 
 namespace {
 
-constexpr unsigned kBundles = 220;
+constexpr unsigned kBundles = 320;
 constexpr uint64_t kRunLimit = 400000;     // cycles from start to done
 constexpr uint32_t kStaging = 0xA0000000;
 
@@ -38,6 +38,7 @@ std::string hex(uint32_t value) {
 
 struct Counts {
   unsigned halts = 0, steps = 0, breakpoint_hits = 0, debug_checks = 0;
+  unsigned loop_hits = 0, interlock_hits = 0, hold_hits = 0;
   unsigned window_reads = 0, window_writes = 0, host_pushes = 0, host_refusals = 0;
   unsigned bank_refusals = 0, timing_changes = 0;
 };
@@ -73,6 +74,7 @@ class RunControl {
   std::set<uint32_t> checked_words_;     // host-area words to compare at the end
   uint32_t breakpoints_[4] = {};
   unsigned hits_[4] = {};
+  unsigned kinds_[4] = {};               // 1 loop body, 2 gather wait, 3 hold, 0 any
   Counts counts_;
 };
 
@@ -248,10 +250,16 @@ bool RunControl::set_breakpoint() {
   uint32_t address = 0;
   unsigned roll = pick(100);
   const std::vector<uint32_t>* from = &image_.bundle_pcs;
-  if (roll < 35 && !image_.loop_pcs.empty()) from = &image_.loop_pcs;
-  else if (roll < 55 && !image_.interlock_pcs.empty()) from = &image_.interlock_pcs;
-  else if (roll < 70 && !image_.hold_pcs.empty()) from = &image_.hold_pcs;
-  address = (*from)[pick(static_cast<unsigned>(from->size()))];
+  unsigned kind = 0;
+  if (roll < 35 && !image_.loop_pcs.empty()) from = &image_.loop_pcs, kind = 1;
+  else if (roll < 55 && !image_.interlock_pcs.empty()) from = &image_.interlock_pcs, kind = 2;
+  else if (roll < 70 && !image_.hold_pcs.empty()) from = &image_.hold_pcs, kind = 3;
+  // mostly ahead of the next bundle, so that the breakpoint can still hit
+  std::vector<uint32_t> ahead;
+  for (uint32_t pc : *from)
+    if (pc >= h_.model().pc()) ahead.push_back(pc);
+  if (ahead.empty() || chance(20)) ahead = *from;
+  address = ahead[pick(static_cast<unsigned>(ahead.size()))];
   uint32_t value = chance(85) ? 0x80000000u | address : 0;
   if (!h_.write32(kRegBp0 + 4 * bp, value)) return false;
   uint32_t seen = 0;
@@ -259,6 +267,7 @@ bool RunControl::set_breakpoint() {
   if (seen != value) return h_.fail("BP" + std::to_string(bp) + " reads back " + hex(seen) + ", written " + hex(value));
   breakpoints_[bp] = value;
   hits_[bp] = 0;
+  kinds_[bp] = kind;
   return true;
 }
 
@@ -313,6 +322,9 @@ bool RunControl::handle_halt() {
   for (unsigned bp = 0; bp < 4; ++bp) {
     if (breakpoints_[bp] != (0x80000000u | pc)) continue;
     ++counts_.breakpoint_hits;
+    if (kinds_[bp] == 1) ++counts_.loop_hits;
+    if (kinds_[bp] == 2) ++counts_.interlock_hits;
+    if (kinds_[bp] == 3) ++counts_.hold_hits;
     if (++hits_[bp] >= 3) {
       if (!h_.write32(kRegBp0 + 4 * bp, 0)) return false;
       breakpoints_[bp] = 0;
@@ -360,7 +372,10 @@ bool RunControl::run() {
     } else if (roll < 45) {
       if (!window_traffic()) return false;
     } else if (roll < 60) {
-      if (!host_push()) return false;
+      // several pushes in a row can find the channel's queue of two full
+      unsigned pushes = chance(30) ? 3 + pick(2) : 1;
+      for (unsigned k = 0; k < pushes; ++k)
+        if (!host_push()) return false;
     } else if (roll < 72) {
       if (!set_breakpoint()) return false;
     } else if (roll < 84) {
@@ -404,6 +419,11 @@ bool random_runctl(Harness& h) {
   if (!test.prepare()) return false;
   if (!test.run() || !test.check_end()) return false;
   const Counts& c = test.counts();
+  const auto& results = h.lockstep().push_results();
+  std::printf("random_runctl: kernel dma.go results accepted %u, queue full %u, overlap %u, refused by rule %u\n",
+              results[0], results[1], results[2], results[3]);
+  std::printf("random_runctl: breakpoint hits in loop bodies %u, at gather waits %u, at dma.wait or vsync %u\n",
+              c.loop_hits, c.interlock_hits, c.hold_hits);
   std::printf("random_runctl: %u bundles, %u halts, %u breakpoint hits, %u steps, %u debug checks, "
               "%u window reads, %u window writes, %u host pushes (%u refused), %u bank writes refused, "
               "%u timing changes\n",

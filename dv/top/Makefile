@@ -12,7 +12,7 @@ RUNS := main_path:1 \
         dma_refusals:1 \
         random_lockstep:1 random_lockstep:2 random_lockstep:3 random_lockstep:4 \
         random_lockstep:5 random_lockstep:6 random_lockstep:7 random_lockstep:8 \
-        random_runctl:1 random_runctl:2 random_runctl:3 \
+        random_runctl:1 random_runctl:2 random_runctl:3 random_runctl:4 \
         illegal_bundles:1 \
         debug_run_control:1 \
         dma_wait_error:1 \
