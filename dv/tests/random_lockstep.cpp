@@ -70,7 +70,7 @@ bool random_lockstep(Harness& h) {
   if (!(status & kIrqDone)) return h.fail("irq_o high without IRQ_STATUS done");
   if (!h.finish_kernel()) return false;
   const auto& results = h.lockstep().push_results();
-  std::printf("random_lockstep: dma.go results accepted %u, queue full %u, overlap %u, refused by rule %u\n",
+  std::printf("random_lockstep: dma.go results accepted %u, queue full %u, window taken %u, refused by rule %u\n",
               results[0], results[1], results[2], results[3]);
   if (!h.compare_vm(pds::gen::kDmaVmBase, 0x80)) return false;
   return h.compare_axi();

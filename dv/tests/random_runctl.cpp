@@ -251,9 +251,9 @@ bool RunControl::set_breakpoint() {
   unsigned roll = pick(100);
   const std::vector<uint32_t>* from = &image_.bundle_pcs;
   unsigned kind = 0;
-  if (roll < 35 && !image_.loop_pcs.empty()) from = &image_.loop_pcs, kind = 1;
-  else if (roll < 55 && !image_.interlock_pcs.empty()) from = &image_.interlock_pcs, kind = 2;
-  else if (roll < 70 && !image_.hold_pcs.empty()) from = &image_.hold_pcs, kind = 3;
+  if (roll < 30 && !image_.loop_pcs.empty()) from = &image_.loop_pcs, kind = 1;
+  else if (roll < 60 && !image_.interlock_pcs.empty()) from = &image_.interlock_pcs, kind = 2;
+  else if (roll < 75 && !image_.hold_pcs.empty()) from = &image_.hold_pcs, kind = 3;
   // mostly ahead of the next bundle, so that the breakpoint can still hit
   std::vector<uint32_t> ahead;
   for (uint32_t pc : *from)
@@ -319,11 +319,12 @@ bool RunControl::handle_halt() {
 
   // a breakpoint that keeps hitting in a loop is taken out after three hits
   uint32_t pc = h_.model().pc();
+  bool at_gather_wait = false;
   for (unsigned bp = 0; bp < 4; ++bp) {
     if (breakpoints_[bp] != (0x80000000u | pc)) continue;
     ++counts_.breakpoint_hits;
     if (kinds_[bp] == 1) ++counts_.loop_hits;
-    if (kinds_[bp] == 2) ++counts_.interlock_hits;
+    if (kinds_[bp] == 2) ++counts_.interlock_hits, at_gather_wait = true;
     if (kinds_[bp] == 3) ++counts_.hold_hits;
     if (++hits_[bp] >= 3) {
       if (!h_.write32(kRegBp0 + 4 * bp, 0)) return false;
@@ -335,7 +336,9 @@ bool RunControl::handle_halt() {
   h_.run(20 + pick(40));
   if (h_.issues != issued) return h_.fail(where + ": bundles issued while halted");
 
+  // a bundle held on a gather is stepped, so that the step waits for it
   unsigned steps = chance(50) ? pick(5) : 0;
+  if (at_gather_wait) steps = std::max(steps, 1u);
   for (unsigned k = 0; k < steps; ++k) {
     bool ended = false;
     if (!step_once(ended)) return false;
@@ -367,16 +370,16 @@ bool RunControl::run() {
     }
 
     unsigned roll = pick(100);
-    if (roll < 25) {
-      h_.run(10 + pick(150));
-    } else if (roll < 45) {
+    if (roll < 15) {
+      h_.run(10 + pick(120));
+    } else if (roll < 32) {
       if (!window_traffic()) return false;
-    } else if (roll < 60) {
+    } else if (roll < 45) {
       // several pushes in a row can find the channel's queue of two full
       unsigned pushes = chance(30) ? 3 + pick(2) : 1;
       for (unsigned k = 0; k < pushes; ++k)
         if (!host_push()) return false;
-    } else if (roll < 72) {
+    } else if (roll < 62) {
       if (!set_breakpoint()) return false;
     } else if (roll < 84) {
       // halt request; the kernel may end or halt on a breakpoint first
@@ -420,7 +423,7 @@ bool random_runctl(Harness& h) {
   if (!test.run() || !test.check_end()) return false;
   const Counts& c = test.counts();
   const auto& results = h.lockstep().push_results();
-  std::printf("random_runctl: kernel dma.go results accepted %u, queue full %u, overlap %u, refused by rule %u\n",
+  std::printf("random_runctl: kernel dma.go results accepted %u, queue full %u, window taken %u, refused by rule %u\n",
               results[0], results[1], results[2], results[3]);
   std::printf("random_runctl: breakpoint hits in loop bodies %u, at gather waits %u, at dma.wait or vsync %u\n",
               c.loop_hits, c.interlock_hits, c.hold_hits);
