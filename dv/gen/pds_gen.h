@@ -12,7 +12,7 @@ struct Options {
   bool dma = true;
   bool loops = true;
   bool branches = true;
-  unsigned dma_channels = 4;       // the kernel pushes to channels 0 up to this count
+  unsigned dma_channels = 4;       // the kernel pushes to the channels below this number
 };
 
 // Data region of the vector memory that loads and stores use.
