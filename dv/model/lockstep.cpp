@@ -159,6 +159,7 @@ bool Lockstep::match(Record& rec, const Event& ev) {
         const Write& w = x.write;
         if (x.seen || w.kind != WriteKind::sreg || w.port != port || w.index != ev.index) continue;
         x.seen = true;
+        if (w.op == "dma.go") ++push_results_[ev.value & 7];
         if (w.dma_result) {
           if (ev.value > 7 || !(w.allowed_codes >> ev.value & 1)) {
             return fail(&rec, w.op + " r" + std::to_string(w.index), "result code in mask " + hex(w.allowed_codes),
@@ -371,6 +372,13 @@ bool Lockstep::done() {
   if (failed() || !step_pending()) return false;
   if (!model_done_) return fail(nullptr, "done", "kernel still running at pc " + hex(model_.pc()), "done");
   done_seen_ = true;
+  return true;
+}
+
+bool Lockstep::settled() const {
+  if (!issues_.empty() || !early_.empty()) return false;
+  for (unsigned t = 0; t < 256; ++t)
+    if (live_[t] && !record_complete(records_[t])) return false;
   return true;
 }
 

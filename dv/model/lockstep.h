@@ -40,12 +40,18 @@ class Lockstep {
   // the last FP status equal to the model's.
   bool finish();
 
+  // Every issued bundle stepped and every write it expects seen, so the
+  // model's registers are the design's.
+  bool settled() const;
+
   // RESULTS
   bool failed() const { return !mismatch_.empty(); }
   const std::string& mismatch() const { return mismatch_; }
   const std::vector<ProgramError>& program_errors() const { return model_.program_errors(); }
   uint64_t bundles_checked() const { return bundles_; }
   uint64_t writes_checked() const { return writes_; }
+  // dma.go results seen from the design, by code
+  const std::array<unsigned, 8>& push_results() const { return push_results_; }
 
  private:
   struct Expected {
@@ -102,6 +108,7 @@ class Lockstep {
   std::string mismatch_;
   uint64_t bundles_ = 0;
   uint64_t writes_ = 0;
+  std::array<unsigned, 8> push_results_{};
   uint32_t fp_seen_ = 0;
   bool done_seen_ = false;
   bool model_done_ = false;
