@@ -31,8 +31,9 @@ feature belongs to a later release.
        hold in decode, never a fault.
      - Top-level test ``port_collision_hold``: 150 legal ALU-port and S1
        pairs that collide after a branch, loop, ``sb``, ``vsync`` or
-       ``dma.wait`` hold, in lock-step with no fault. Random lock-step with
-       injected DMA and host-window traffic is not written yet.
+       ``dma.wait`` hold, in lock-step with no fault. Top-level test
+       ``random_runctl``: random programs with halts, steps, breakpoints,
+       background DMA and host-window traffic, in lock-step with no fault.
    * - DR2
      - One saved CSR position cannot restore three queues popped at
        different times by a software-pipelined SpMV, so a preemption stores
