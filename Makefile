@@ -9,13 +9,18 @@ MACRO_CELLS  := $(basename $(notdir $(MACRO_MODELS)))
 CHECKERS     := $(wildcard rtl/checkers/*.sv)
 
 # Unit tests under dv/, appended to by each unit
-TEST_TARGETS := fifo fifo-sim ram ram-sim ctrl ctrl-sim fetch fetch-sim valu vfma vlsu dma agu model top top-sim
+TEST_TARGETS := fifo fifo-sim ram ram-sim ctrl ctrl-sim fetch fetch-sim valu vfma vlsu dma agu jacc jacc-sim model top top-sim
 
 # DESIGN TOPS
 # Until the top module is listed, the common blocks are checked as tops of their own.
 SHIPPED_SOURCES := $(shell sed -e 's|//.*||' $(SHIPPED_LIST))
 COMMON_TOPS     := pds_fifo pds_ram_vmcol pds_ram_prog
 DESIGN_TOPS     := $(if $(shell grep -l -E '^module $(TOP)\b' $(SHIPPED_SOURCES)),$(TOP),$(COMMON_TOPS))
+
+# Shipped units that the top does not instantiate yet are checked as tops of their own. Their
+# interface ports stay open there, and the packages of the other units go unread, so
+# Verilator's reports on interface signals and on package constants are left out.
+UNIT_TOPS       := pds_jacc
 
 # SYNTHESIS SETUP
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -32,10 +37,11 @@ SDC           := syn/pds_top.sdc
 
 # UNIT SYNTHESIS
 # Each unit is synthesized alone with its interface ports as the top ports.
-SYNTH_UNITS  := vfma valu scalar vrf
+SYNTH_UNITS  := vfma valu scalar vrf jacc
 UNIT_SDC     := syn/pds_unit.sdc
-UNIT_SOURCES  = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv)) \
+UNIT_SOURCES  = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv)) $(UNIT_COMMON_$(1)) \
                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
+UNIT_COMMON_jacc := rtl/common/pds_fifo.sv
 
 .PHONY: lint lint-verilator lint-slang test elab synth synth-units clean
 
@@ -47,9 +53,22 @@ lint-verilator:
 	  verilator --lint-only -Wall $(LINT_WAIVERS) -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) \
 	    --top-module $$top || exit 1; \
 	done
+	@mkdir -p $(BUILD)/lint
+	@for top in $(UNIT_TOPS); do \
+	  echo "lint $$top"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) \
+	    --top-module $$top > $(BUILD)/lint/$$top.log 2>&1; \
+	  if grep -E '^%(Warning|Error)' $(BUILD)/lint/$$top.log \
+	     | grep -v -E '^%Error: Exiting due to|rtl/common/pds_[a-z_]*_if\.sv|^%Warning-UNUSEDPARAM: rtl/[a-z]+/pds_[a-z]+_pkg\.sv' \
+	     | grep -q .; then \
+	    cat $(BUILD)/lint/$$top.log; exit 1; \
+	  fi; \
+	done
 
 lint-slang:
 	slang -Werror -q -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) $(addprefix --top ,$(DESIGN_TOPS))
+	slang -Werror -q --allow-toplevel-iface-ports -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) \
+	  $(addprefix --top ,$(UNIT_TOPS))
 
 test:
 	$(MAKE) -C dv $(TEST_TARGETS)
@@ -57,7 +76,7 @@ test:
 # The front end of synthesis refuses latches, loops, and undriven or multiply driven nets.
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for top in $(DESIGN_TOPS); do \
+	@for top in $(DESIGN_TOPS) $(UNIT_TOPS); do \
 	  $(call elab_run,$$top,$(SHIPPED_LIST),$(BUILD)/elab,$(MACRO_CELLS),$(MACRO_MODELS)) || exit 1; \
 	done
 

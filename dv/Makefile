@@ -92,7 +92,7 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu model top top-sim
+.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu jacc jacc-sim model top top-sim
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
@@ -103,6 +103,10 @@ dma:
 	$(MAKE) -C unit/dma test BUILD=$(abspath $(ROOT))/build/dma
 agu:
 	$(MAKE) -C unit/agu test BUILD=$(abspath $(ROOT))/build/agu
+jacc:
+	$(MAKE) -C unit/jacc test rate
+jacc-sim:
+	$(MAKE) -C unit/jacc test-sim
 model:
 	$(MAKE) -C model test
 top:

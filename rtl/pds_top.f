@@ -9,6 +9,9 @@ rtl/common/pds_dbg_if.sv
 rtl/common/pds_dmactl_if.sv
 rtl/common/pds_fflags_if.sv
 rtl/common/pds_irq_if.sv
+rtl/common/pds_jacc_op_if.sv
+rtl/common/pds_jacc_status_if.sv
+rtl/common/pds_jrow_if.sv
 rtl/common/pds_lsu_status_if.sv
 rtl/common/pds_preg_rd_if.sv
 rtl/common/pds_preg_wr_if.sv
@@ -33,6 +36,7 @@ rtl/common/pds_loop_end.sv
 // UNITS AND TOP
 rtl/decode/pds_decode_pkg.sv
 rtl/valu/pds_valu_pkg.sv
+rtl/jacc/pds_jacc_pkg.sv
 rtl/fetch/pds_fetch.sv
 rtl/decode/pds_decode_bundle.sv
 rtl/decode/pds_decode.sv
@@ -71,4 +75,9 @@ rtl/dma/pds_dma_wr.sv
 rtl/dma/pds_dma_vm.sv
 rtl/dma/pds_dma_channel.sv
 rtl/dma/pds_dma.sv
+rtl/jacc/pds_jacc_prod.sv
+rtl/jacc/pds_jacc_acc.sv
+rtl/jacc/pds_jacc_cvt.sv
+rtl/jacc/pds_jacc_rd.sv
+rtl/jacc/pds_jacc.sv
 rtl/pds_top.sv

@@ -1,0 +1,571 @@
+#!/usr/bin/env python3
+"""Writes the pds_jacc testbench program, CSR rows and expected readouts from an exact model."""
+
+import argparse
+import functools
+import os
+import random
+from fractions import Fraction
+
+import softfloatpy as sf
+
+COLS = 9
+ENTRIES = 10
+ENTRY_R = 9
+MAX_ROWS = 65536
+LSB = Fraction(1, 1 << 48)
+QNAN32 = 0x7FC00000
+FP16_MAX = 0x7BFF
+FP16_MIN_SUB = 0x0001
+
+# Program kinds, as in the testbench
+(K_ROW, K_SWAP, K_RD, K_SHAPE, K_STATUS_WR, K_STATUS_CHK, K_WALK, K_WAIT_WALK,
+ K_RESET, K_CHECK_HOLD, K_MARK_START, K_MARK_END) = range(1, 13)
+K_END = 0xF
+
+PROG_FIELDS = [("kind", 4), ("gap", 8), ("part", 4), ("rmode", 4), ("elem", 16), ("group", 16),
+               ("expect", 20), ("count", 20), ("data", 160)]
+CSR_FIELDS = [("gap", 8), ("end", 4), ("row", 160)]
+EXPECT_FIELDS = [("no_block", 4), ("skip", 4), ("lane_en", 32), ("flags", 4), ("data", 512)]
+
+# fflags_t bit positions
+NX, NV = 0, 3
+
+# ACCUMULATORS AND LAYOUTS
+PAIRS = [(i, j) for i in range(COLS) for j in range(i, COLS)] + [(i, ENTRY_R) for i in range(COLS)]
+INDEX = {pair: k for k, pair in enumerate(PAIRS)}
+
+
+def layout(cols):
+    order = [INDEX[(i, j)] for i in cols for j in cols if j >= i]
+    return order + [INDEX[(i, ENTRY_R)] for i in cols]
+
+
+LAYOUTS = {0: layout(range(9)), 1: layout(range(6)), 2: layout(range(6, 9))}
+LAST_PART = {0: 3, 1: 1, 2: 0}
+MIN_BLOCK = {0: 4, 1: 2, 2: 1}
+SHAPE_ENTRIES = {0: set(range(ENTRIES)), 1: set(range(6)) | {ENTRY_R}, 2: {6, 7, 8, ENTRY_R}}
+
+
+def canonical(shape):
+    return 0 if shape == 3 else shape
+
+
+def pack(fields, values):
+    word = 0
+    total = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), (name, value)
+        word = (word << width) | value
+        total += width
+    return format(word, "0%dx" % (total // 4))
+
+
+# FP16 VALUES
+@functools.lru_cache(maxsize=None)
+def fp16_value(bits):
+    """Exact value of an fp16 pattern, or None for infinities and NaNs."""
+    exp = (bits >> 10) & 0x1F
+    frac = bits & 0x3FF
+    sign = -1 if bits >> 15 else 1
+    if exp == 0x1F:
+        return None
+    if exp == 0:
+        return sign * Fraction(frac, 1 << 24)
+    return sign * Fraction(1024 + frac, 1 << 10) * Fraction(2) ** (exp - 15)
+
+
+# ROUNDING TO FP32
+def round_fp32(count, rmode):
+    """fp32 pattern and inexact flag of count * 2^-48, rounded once."""
+    if count == 0:
+        return 0, False
+    sign = count < 0
+    mag = -count if sign else count
+    top = mag.bit_length() - 1
+    if top > 23:
+        kept, rest = divmod(mag, 1 << (top - 23))
+        half = 1 << (top - 24)
+    else:
+        kept, rest, half = mag << (23 - top), 0, 1
+    if rest == 0:
+        up = False
+    elif rmode == 1:
+        up = False
+    elif rmode == 2:
+        up = sign
+    elif rmode == 3:
+        up = not sign
+    elif rmode == 4:
+        up = rest >= half
+    else:
+        up = rest > half or (rest == half and kept & 1)
+    if up:
+        kept += 1
+        if kept == 1 << 24:
+            kept >>= 1
+            top += 1
+    biased = top - 48 + 127
+    assert 0 < biased < 255
+    return (sign << 31) | (biased << 23) | (kept - (1 << 23)), rest != 0
+
+
+def round_fp32_softfloat(count, rmode):
+    """The same rounding through softfloat's binary128, which holds every sum exactly."""
+    sign = count < 0
+    mag = -count if sign else count
+    high, low = mag >> 48, mag & ((1 << 48) - 1)
+    scale = sf.f64_to_f128(sf.Float64.from_float(2.0 ** -48))
+    value = sf.f128_add(sf.i64_to_f128(sf.Int64.from_int(high)),
+                        sf.f128_mul(sf.i64_to_f128(sf.Int64.from_int(low)), scale))
+    if sign:
+        value = sf.f128_neg(value)
+    sf.set_rounding_mode(sf.RoundingMode(rmode))
+    sf.set_exception_flags(0)
+    result = sf.f128_to_f32(value)
+    inexact = (sf.get_exception_flags() & 1) != 0
+    bits = int.from_bytes(result.to_bytes(), "big")
+    if count == 0:
+        bits = 0
+    return bits, inexact
+
+
+# MODEL
+class Block:
+    def __init__(self):
+        self.sums = [0] * len(PAIRS)
+        self.nonfinite = set()
+        self.rows = 0
+        self.over = False
+
+
+class Model:
+    """Blocks in program order: the open block, then the closed blocks not yet read out."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.open = Block()
+        self.closed = []
+        self.shape = 0
+        self.no_block = False
+        self.overflow = False
+        self.rounding_checks = 0
+
+    def row(self, entries):
+        block = self.open
+        if block.rows == MAX_ROWS:
+            self.overflow = True
+            block.over = True
+        else:
+            block.rows += 1
+        values = []
+        for entry, bits in enumerate(entries):
+            value = fp16_value(bits)
+            if value is None:
+                block.nonfinite.add(entry)
+                value = Fraction(0)
+            values.append(value)
+        for k, (a, b) in enumerate(PAIRS):
+            count = values[a] * values[b] / LSB
+            assert count.denominator == 1
+            block.sums[k] += int(count)
+
+    def end(self):
+        self.closed.append(self.open)
+        self.open = Block()
+
+    def read(self, part, rmode, elem):
+        lane_en = 0
+        for e in range(16):
+            if elem >> e & 1:
+                lane_en |= 3 << (2 * e)
+        if not self.closed:
+            self.no_block = True
+            return {"no_block": 1, "lane_en": lane_en}
+        block = self.closed[0]
+        shape = canonical(self.shape)
+        order = LAYOUTS[shape]
+        nan = bool(block.nonfinite & SHAPE_ENTRIES[shape])
+        data = flags = 0
+        for e in range(16):
+            v = 16 * part + e
+            if v >= len(order):
+                continue
+            enabled = elem >> e & 1
+            if nan:
+                word = QNAN32
+                if enabled:
+                    flags |= 1 << NV
+            else:
+                count = block.sums[order[v]]
+                word, inexact = round_fp32(count, rmode)
+                if abs(count) < 1 << 96:
+                    assert (word, inexact) == round_fp32_softfloat(count, rmode), (count, rmode)
+                    self.rounding_checks += 1
+                if inexact and enabled:
+                    flags |= 1 << NX
+            data |= word << (32 * e)
+        if part == LAST_PART[shape]:
+            self.closed.pop(0)
+        return {"skip": int(block.over), "lane_en": lane_en, "flags": flags, "data": data}
+
+
+# PROGRAM
+class Program:
+    def __init__(self, rng):
+        self.rng = rng
+        self.model = Model()
+        self.ops = []
+        self.csr = []
+        self.expects = []
+        self.groups = 0
+        self.walk_rows = 0
+
+    def op(self, kind, **fields):
+        fields["kind"] = kind
+        self.ops.append(fields)
+
+    def row(self, entries, gap=0):
+        self.model.row(entries)
+        self.op(K_ROW, gap=gap, data=pack_row(entries))
+
+    def swap(self, gap=0):
+        self.model.end()
+        self.op(K_SWAP, gap=gap)
+
+    def block(self, rows, gap=0):
+        for entries in rows:
+            self.row(entries, gap=gap)
+        self.swap(gap=gap)
+
+    def rd(self, part, rmode=None, elem=None, group=0, gap=0):
+        rmode = self.rng.randrange(5) if rmode is None else rmode
+        elem = self.rng.getrandbits(16) if elem is None else elem
+        expect = self.model.read(part, rmode, elem)
+        self.op(K_RD, gap=gap, part=part, rmode=rmode, elem=elem, group=group, expect=len(self.expects))
+        self.expects.append(expect)
+
+    def read_block(self, rmode=None, elem=None, group=0, gap=0, extra=True):
+        last = LAST_PART[canonical(self.model.shape)]
+        parts = list(range(last))
+        if extra and self.rng.random() < 0.3:
+            parts.append(self.rng.choice([part for part in range(4) if part != last]))
+        self.rng.shuffle(parts)
+        for part in parts + [last]:
+            self.rd(part, rmode=rmode, elem=elem, group=group, gap=gap)
+
+    def shape(self, shape):
+        assert not self.model.closed
+        self.model.shape = shape
+        self.op(K_SHAPE, data=shape)
+
+    def walk(self, blocks, gap_choice=lambda: 0, stop_early=False):
+        """One CSR walk; with stop_early its last block is cut before its block end."""
+        count = 0
+        for b, rows in enumerate(blocks):
+            for r, entries in enumerate(rows):
+                end = r == len(rows) - 1 and not (stop_early and b == len(blocks) - 1)
+                self.model.row(entries)
+                if end:
+                    self.model.end()
+                self.csr.append({"gap": gap_choice(), "end": int(end), "row": pack_row(entries)})
+                count += 1
+        self.op(K_WALK, count=count)
+        self.walk_rows += count
+
+    def walk_repeated(self, entries, count):
+        """One CSR walk of one block that repeats a row, summed once in the model."""
+        self.model.row(entries)
+        block = self.model.open
+        single = list(block.sums)
+        block.sums = [total * count for total in single]
+        if count > MAX_ROWS:
+            self.model.overflow = True
+            block.over = True
+        block.rows = min(count, MAX_ROWS)
+        self.model.end()
+        for r in range(count):
+            self.csr.append({"end": int(r == count - 1), "row": pack_row(entries)})
+        self.op(K_WALK, count=count)
+        self.walk_rows += count
+
+    def check_status(self):
+        self.op(K_STATUS_CHK, data=(int(self.model.overflow) << 1) | int(self.model.no_block))
+
+    def write_status(self, value):
+        self.model.no_block = bool(value & 1)
+        self.model.overflow = bool(value & 2)
+        self.op(K_STATUS_WR, data=value)
+
+    def reset(self):
+        self.model.reset()
+        self.op(K_RESET)
+
+    def write(self, out):
+        self.op(K_END)
+        os.makedirs(out, exist_ok=True)
+        with open(os.path.join(out, "prog.hex"), "w") as f:
+            for op in self.ops:
+                f.write(pack(PROG_FIELDS, op) + "\n")
+        with open(os.path.join(out, "csr.hex"), "w") as f:
+            for row in self.csr or [{}]:
+                f.write(pack(CSR_FIELDS, row) + "\n")
+        with open(os.path.join(out, "expect.hex"), "w") as f:
+            for expect in self.expects or [{}]:
+                f.write(pack(EXPECT_FIELDS, expect) + "\n")
+
+
+def pack_row(entries):
+    word = 0
+    for i, bits in enumerate(entries):
+        word |= bits << (16 * i)
+    return word
+
+
+# ROW VALUES
+def random_fp16(rng, kind=None):
+    kind = kind or rng.choices(["normal", "wide", "sub", "zero", "one"], [6, 3, 1, 1, 1])[0]
+    sign = rng.getrandbits(1) << 15
+    if kind == "normal":
+        return sign | (rng.randrange(8, 23) << 10) | rng.getrandbits(10)
+    if kind == "wide":
+        return sign | (rng.randrange(1, 31) << 10) | rng.getrandbits(10)
+    if kind == "sub":
+        return sign | rng.randrange(1, 1024)
+    if kind == "zero":
+        return sign
+    if kind == "one":
+        return sign | (15 << 10)
+    if kind == "inf":
+        return sign | 0x7C00
+    return sign | 0x7C00 | rng.randrange(1, 1024)    # NaN, quiet or signalling
+
+
+def random_row(rng):
+    return [random_fp16(rng) for _ in range(ENTRIES)]
+
+
+def random_rows(rng, count):
+    return [random_row(rng) for _ in range(count)]
+
+
+# SCENARIOS
+def scenario_no_block(p):
+    p.rd(0)
+    p.check_status()
+    p.write_status(0)
+    p.check_status()
+
+
+def scenario_extremes(p):
+    rng = p.rng
+    biggest = [FP16_MAX] * ENTRIES
+    smallest = [FP16_MIN_SUB] * ENTRIES
+    mixed = [FP16_MAX | 0x8000 if i % 2 else FP16_MAX for i in range(ENTRIES)]
+    p.block([biggest, smallest, mixed])
+    p.read_block(rmode=0)
+    # a huge and a tiny product in one sum, so the sticky bits decide the rounding
+    for rmode in range(5):
+        p.block([biggest, smallest, [0x8000 | FP16_MIN_SUB] * ENTRIES])
+        p.read_block(rmode=rmode, elem=0xFFFF)
+    # cancellation to exact zero
+    rows = random_rows(rng, 6)
+    negated = [[bits ^ 0x8000 if i % 2 else bits for i, bits in enumerate(r)] for r in rows]
+    p.block(rows + negated)
+    p.read_block(rmode=2)
+    # subnormals only
+    p.block([[random_fp16(rng, "sub") for _ in range(ENTRIES)] for _ in range(5)])
+    p.read_block()
+
+
+def scenario_nonfinite(p):
+    rng = p.rng
+    for shape in (0, 1, 2):
+        p.shape(shape)
+        for entry in range(ENTRIES):
+            rows = random_rows(rng, rng.randrange(1, 4))
+            rows[rng.randrange(len(rows))][entry] = random_fp16(rng, rng.choice(["inf", "nan"]))
+            p.block(rows)
+            p.read_block()
+    p.shape(0)
+
+
+def scenario_random_alu(p, blocks):
+    rng = p.rng
+    unread = 0
+    for _ in range(blocks):
+        if unread == 0 and rng.random() < 0.15:
+            p.shape(rng.randrange(4) % 3 if rng.random() < 0.9 else 3)
+        length = rng.choice([0, 1, 1, 2, 3, 4, 5, 8, 13])
+        p.block(random_rows(rng, length), gap=rng.choice([0, 0, 0, 1]))
+        unread += 1
+        # read now, or let up to three closed blocks wait
+        while unread and (unread == 3 or rng.random() < 0.5):
+            p.read_block(gap=rng.choice([0, 0, 2]))
+            unread -= 1
+    while unread:
+        p.read_block()
+        unread -= 1
+    p.shape(0)
+
+
+def scenario_short_blocks(p):
+    """Minimum-length blocks of each shape, three ahead of the reads: from jacc.row, then from
+    a walk whose reads start late, so that the walk's rows wait for the readout register."""
+    rng = p.rng
+    for shape in (0, 1, 2):
+        p.shape(shape)
+        for _ in range(3):
+            p.block(random_rows(rng, MIN_BLOCK[shape]))
+        for _ in range(6):
+            p.read_block(extra=False)
+            p.block(random_rows(rng, MIN_BLOCK[shape]))
+        for _ in range(3):
+            p.read_block(extra=False)
+        blocks = [random_rows(rng, MIN_BLOCK[shape]) for _ in range(16)]
+        p.walk(blocks)
+        for b in range(len(blocks)):
+            p.read_block(extra=False, gap=12 if b in (0, 7) else 0)
+        p.op(K_WAIT_WALK)
+        p.op(K_CHECK_HOLD)
+    p.shape(0)
+
+
+def scenario_walks(p):
+    rng = p.rng
+    for shape in (0, 1, 2):
+        p.shape(shape)
+        blocks = [random_rows(rng, rng.choice([MIN_BLOCK[shape], MIN_BLOCK[shape], 1, 5, 9]))
+                  for _ in range(12)]
+        p.walk(blocks, gap_choice=lambda: rng.choice([0, 0, 0, 0, 1, 3]))
+        for _ in blocks:
+            p.read_block(gap=rng.choice([0, 0, 0, 5, 20]))
+        p.op(K_WAIT_WALK)
+    p.op(K_CHECK_HOLD)
+    # a walk stopped inside a block: the rows stay in the open bank and no block can close
+    p.shape(0)
+    p.walk([random_rows(rng, 3), random_rows(rng, 2)], stop_early=True)
+    p.read_block()
+    p.op(K_WAIT_WALK)
+    p.rd(rng.randrange(4))
+    p.check_status()
+    p.write_status(0)
+    p.block(random_rows(rng, 2))
+    p.read_block()
+    p.check_status()
+
+
+def scenario_order(p, groups):
+    """The same rows in several random orders read out identically."""
+    rng = p.rng
+    for _ in range(groups):
+        p.groups += 1
+        rows = random_rows(rng, rng.randrange(8, 40))
+        for row in rows:
+            for i in range(ENTRIES):
+                if rng.random() < 0.3:
+                    row[i] = random_fp16(rng, "wide")
+        rmode = rng.randrange(5)
+        for _ in range(4):
+            rng.shuffle(rows)
+            p.block([list(r) for r in rows])
+            p.read_block(rmode=rmode, elem=0xFFFF, group=p.groups, extra=False)
+
+
+def scenario_reset(p):
+    rng = p.rng
+    p.shape(1)
+    p.block(random_rows(rng, 3))
+    for entries in random_rows(rng, 4):
+        p.row(entries)
+    p.reset()
+    p.check_status()
+    p.block(random_rows(rng, 3))
+    p.read_block()
+    for entries in random_rows(rng, 2):
+        p.row(entries)
+    p.reset()
+    p.rd(0)
+    p.check_status()
+    p.reset()
+
+
+def scenario_long(p):
+    """A full 65536-row block of the largest products, then one row too many."""
+    biggest = [FP16_MAX] * ENTRIES
+    mixed = [FP16_MAX | 0x8000 if i % 2 else FP16_MAX for i in range(ENTRIES)]
+    p.walk_repeated(biggest, MAX_ROWS)
+    p.read_block(rmode=0, elem=0xFFFF, extra=False)
+    p.op(K_WAIT_WALK)
+    p.walk_repeated(mixed, MAX_ROWS)
+    p.read_block(rmode=3, elem=0xFFFF, extra=False)
+    p.op(K_WAIT_WALK)
+    p.check_status()
+    p.walk_repeated(biggest, MAX_ROWS + 1)
+    p.read_block(extra=False)
+    p.op(K_WAIT_WALK)
+    p.check_status()
+    p.write_status(0)
+
+
+def scenario_rate(p, rows_per_shape):
+    """Walks of each shape with the shape's minimum block length and longer blocks, read as
+    soon as decode allows."""
+    rng = p.rng
+    for shape in (0, 1, 2):
+        for mix in ("minimum", "mixed"):
+            p.shape(shape)
+            blocks = []
+            total = 0
+            while total < rows_per_shape:
+                length = MIN_BLOCK[shape]
+                if mix == "mixed" and rng.random() < 0.5:
+                    length = rng.randrange(MIN_BLOCK[shape], 4 * MIN_BLOCK[shape] + 8)
+                length = min(length, rows_per_shape - total)
+                if length < MIN_BLOCK[shape] and blocks:
+                    blocks[-1].extend(random_rows(rng, length))
+                else:
+                    blocks.append(random_rows(rng, length))
+                total += length
+            p.op(K_MARK_START)
+            p.walk(blocks)
+            for _ in blocks:
+                p.read_block(extra=False)
+            p.op(K_MARK_END, count=total, part=shape, rmode=int(mix == "mixed"))
+            p.op(K_WAIT_WALK)
+    p.shape(0)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--suite", choices=["unit", "long", "rate"], default="unit")
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    p = Program(rng)
+    if args.suite == "unit":
+        scenario_no_block(p)
+        scenario_extremes(p)
+        scenario_nonfinite(p)
+        scenario_random_alu(p, 60)
+        scenario_short_blocks(p)
+        scenario_walks(p)
+        scenario_order(p, 4)
+        scenario_reset(p)
+        scenario_random_alu(p, 30)
+        p.check_status()
+    elif args.suite == "long":
+        scenario_long(p)
+    else:
+        scenario_rate(p, 4096)
+    p.write(args.out)
+    print("gen: seed %d suite %s, %d ops, %d CSR rows, %d readouts, %d roundings checked against softfloat"
+          % (args.seed, args.suite, len(p.ops), len(p.csr), len(p.expects), p.model.rounding_checks))
+
+
+if __name__ == "__main__":
+    main()

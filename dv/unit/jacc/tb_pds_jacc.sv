@@ -1,0 +1,415 @@
+// Program-driven testbench for pds_jacc, with a decode model for the readout interlock.
+module tb_pds_jacc;
+  import pds_pkg::*;
+  import pds_jacc_pkg::*;
+
+  localparam int unsigned MAX_OPS     = 32768;
+  localparam int unsigned MAX_CSR     = 262144;
+  localparam int unsigned MAX_EXPECT  = 32768;
+  localparam int unsigned MAX_GROUPS  = 64;
+  localparam int unsigned MAX_REPORTS = 20;
+  localparam int unsigned WATCHDOG    = 2000;   // cycles without progress
+  localparam int unsigned RESET_LEN   = 3;
+
+  typedef struct packed {
+    logic [3:0]   kind;
+    logic [7:0]   gap;
+    logic [3:0]   part;
+    logic [3:0]   rmode;
+    logic [15:0]  elem;
+    logic [15:0]  group;
+    logic [19:0]  expect_idx;
+    logic [19:0]  count;
+    logic [159:0] data;
+  } prog_t;
+
+  typedef struct packed {
+    logic [7:0]   gap;
+    logic [3:0]   block_end;
+    logic [159:0] row;
+  } csr_t;
+
+  typedef struct packed {
+    logic [3:0]   no_block;
+    logic [3:0]   skip;
+    logic [31:0]  lane_en;
+    logic [3:0]   flags;
+    logic [511:0] data;
+  } expect_t;
+
+  typedef struct {
+    int unsigned expect_idx;
+    int unsigned group;
+    int unsigned part;
+  } pending_t;
+
+  localparam logic [3:0] K_ROW        = 4'd1;
+  localparam logic [3:0] K_SWAP       = 4'd2;
+  localparam logic [3:0] K_RD         = 4'd3;
+  localparam logic [3:0] K_SHAPE      = 4'd4;
+  localparam logic [3:0] K_STATUS_WR  = 4'd5;
+  localparam logic [3:0] K_STATUS_CHK = 4'd6;
+  localparam logic [3:0] K_WALK       = 4'd7;
+  localparam logic [3:0] K_WAIT_WALK  = 4'd8;
+  localparam logic [3:0] K_RESET      = 4'd9;
+  localparam logic [3:0] K_CHECK_HOLD = 4'd10;
+  localparam logic [3:0] K_MARK_START = 4'd11;
+  localparam logic [3:0] K_MARK_END   = 4'd12;
+  localparam logic [3:0] K_END        = 4'hF;
+
+  prog_t   prog_mem   [MAX_OPS];
+  csr_t    csr_mem    [MAX_CSR];
+  expect_t expect_mem [MAX_EXPECT];
+
+  // DUT
+  logic clk;
+  logic rst_n = 1'b0;
+
+  pds_jrow_if        rows ();
+  pds_jacc_op_if     op ();
+  pds_jacc_status_if status ();
+  pds_cfg_if         cfg ();
+
+  pds_jacc u_dut (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .rows   (rows),
+    .op     (op),
+    .status (status),
+    .cfg    (cfg)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  assign cfg.rd_group = pds_pkg::CFG_GRP_JACC;
+  assign cfg.rd_field = 5'd1;
+  assign cfg.wr_group = pds_pkg::CFG_GRP_JACC;
+  assign cfg.wr_tag   = '0;
+
+  // STATE
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned last_progress;
+  int unsigned pc;
+  int unsigned gap_left;
+  logic        gap_loaded;
+  logic        in_reset;
+  int unsigned reset_left;
+  int unsigned csr_next;
+  int unsigned csr_gap_left;
+  int unsigned walk_left;
+  int unsigned hold_cycles;
+  int unsigned hold_total;
+  int unsigned rows_fed;
+  int unsigned readouts;
+  int unsigned no_block_reads;
+  int unsigned group_reads;
+  int unsigned skipped;
+  int unsigned mark_cycle;
+  int unsigned mark_rows;
+  int unsigned rate_cycles;
+  int unsigned rate_bound;
+  logic        done;
+  pending_t    pending [$];
+  logic [511:0] group_data  [MAX_GROUPS][4];
+  logic         group_known [MAX_GROUPS][4];
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= MAX_REPORTS) begin
+      $display("MISMATCH cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // DECODE MODEL
+  // A jacc.rd issues when a block is readable after the op already on its way to JACC, or
+  // when no block can close. The op on the interface this cycle is the one in flight. The
+  // walk of this testbench ends when its last row is taken, so a walk that has not ended
+  // always has rows left to send.
+  function automatic logic rd_may_issue();
+    logic       in_flight_release;
+    logic [2:0] readable;
+    logic       can_close;
+    in_flight_release = op.rd_valid && status.ro_full && (op.part == status.ro_last);
+    readable  = 3'(status.blocks) - 3'(in_flight_release);
+    can_close = status.closing || op.swap_valid || (walk_left != 0);
+    return (readable != 0) || !can_close;
+  endfunction
+
+  task automatic idle_ops();
+    op.row_valid  <= 1'b0;
+    op.swap_valid <= 1'b0;
+    op.rd_valid   <= 1'b0;
+    cfg.wr_en     <= 1'b0;
+  endtask
+
+  task automatic check_result();
+    pending_t want;
+    expect_t  exp;
+    if (pending.size() == 0) begin
+      fail("jacc.rd result with none pending");
+      return;
+    end
+    want = pending.pop_front();
+    exp  = expect_mem[want.expect_idx];
+    readouts++;
+    if (exp.no_block[0]) no_block_reads++;
+    if (op.res_lane_en !== exp.lane_en) begin
+      fail($sformatf("readout %0d lane_en %h, expected %h", want.expect_idx, op.res_lane_en, exp.lane_en));
+    end
+    if (exp.skip[0]) begin
+      skipped++;
+      return;
+    end
+    if (op.res_data !== exp.data) begin
+      for (int value = 0; value < OUT_VALUES; value++) begin
+        if (op.res_data[32*value +: 32] !== exp.data[32*value +: 32]) begin
+          fail($sformatf("readout %0d part %0d value %0d: %h, expected %h", want.expect_idx, want.part,
+                         value, op.res_data[32*value +: 32], exp.data[32*value +: 32]));
+        end
+      end
+    end
+    if (op.res_flags !== exp.flags) begin
+      fail($sformatf("readout %0d flags %b, expected %b", want.expect_idx, op.res_flags, exp.flags));
+    end
+    if (want.group != 0) begin
+      group_reads++;
+      if (group_known[want.group][want.part]) begin
+        if (op.res_data !== group_data[want.group][want.part]) begin
+          fail($sformatf("order group %0d part %0d differs between orders", want.group, want.part));
+        end
+      end else begin
+        group_known[want.group][want.part] = 1'b1;
+        group_data[want.group][want.part]  = op.res_data;
+      end
+    end
+  endtask
+
+  // MAIN LOOP
+  // Everything is sampled at the clock edge, so status and handshakes are those of the
+  // cycle that just ended, and the ops driven now reach JACC in the next cycle.
+  always @(posedge clk) begin
+    prog_t cur;
+    logic  issue;
+    logic  csr_taken;
+    cycle++;
+
+    // results
+    if (rst_n && op.res_valid) begin
+      check_result();
+      last_progress = cycle;
+    end
+
+    csr_taken = rst_n && rows.valid && rows.ready;
+    if (rst_n && rows.valid && !rows.ready) begin
+      hold_cycles++;
+      hold_total++;
+    end
+
+    idle_ops();
+    issue = 1'b0;
+    cur   = prog_mem[pc];
+
+    if (in_reset) begin
+      if (reset_left == 0) begin
+        rst_n      <= 1'b1;
+        in_reset   = 1'b0;
+        gap_loaded = 1'b0;
+        if (cycle > RESET_LEN + 1) pc++;
+      end else begin
+        reset_left--;
+      end
+    end else if (!done) begin
+      if (!gap_loaded) begin
+        gap_left   = 32'(cur.gap);
+        gap_loaded = 1'b1;
+      end
+      if (gap_left != 0) begin
+        gap_left--;
+      end else begin
+        case (cur.kind)
+          K_ROW, K_SWAP: begin
+            if (!status.row_hold) begin
+              op.row_valid  <= (cur.kind == K_ROW);
+              op.swap_valid <= (cur.kind == K_SWAP);
+              op.row        <= cur.data;
+              issue = 1'b1;
+              if (cur.kind == K_ROW) rows_fed++;
+            end
+          end
+          K_RD: begin
+            if (rd_may_issue()) begin
+              op.rd_valid <= 1'b1;
+              op.part     <= cur.part[1:0];
+              op.rmode    <= rmode_e'(cur.rmode[2:0]);
+              op.elem_en  <= cur.elem;
+              op.vd       <= ridx_t'(pc);
+              op.tag      <= tag_t'(pc);
+              pending.push_back('{expect_idx: 32'(cur.expect_idx), group: 32'(cur.group), part: 32'(cur.part)});
+              issue = 1'b1;
+            end
+          end
+          K_SHAPE, K_STATUS_WR: begin
+            cfg.wr_en    <= 1'b1;
+            cfg.wr_field <= (cur.kind == K_SHAPE) ? 5'd0 : 5'd1;
+            cfg.wr_data  <= word_t'(cur.data);
+            issue = 1'b1;
+          end
+          K_STATUS_CHK: begin
+            if (pending.size() == 0 && !op.rd_valid && !op.res_valid && !cfg.wr_en) begin
+              if (cfg.rd_data !== word_t'(cur.data)) begin
+                fail($sformatf("JACC status %b, expected %b", cfg.rd_data[1:0], cur.data[1:0]));
+              end
+              issue = 1'b1;
+            end
+          end
+          K_WALK: begin
+            if (walk_left == 0) csr_gap_left = 32'(csr_mem[csr_next].gap);
+            walk_left = walk_left + 32'(cur.count);
+            issue = 1'b1;
+          end
+          K_WAIT_WALK: begin
+            issue = (walk_left == 0);
+          end
+          K_RESET: begin
+            if (pending.size() == 0 && !op.rd_valid && walk_left == 0) begin
+              rst_n      <= 1'b0;
+              in_reset   = 1'b1;
+              reset_left = RESET_LEN;
+            end
+          end
+          K_CHECK_HOLD: begin
+            if (hold_cycles == 0) fail("the row input was never held");
+            hold_cycles = 0;
+            issue = 1'b1;
+          end
+          K_MARK_START: begin
+            mark_cycle = cycle;
+            mark_rows  = 0;
+            issue = 1'b1;
+          end
+          K_MARK_END: begin
+            if (pending.size() == 0 && !op.rd_valid) begin
+              rate_cycles = cycle - mark_cycle;
+              rate_bound  = (32'(cur.count) * 105) / 100 + 64;
+              $display("tb_pds_jacc rate shape %0d, %s blocks: %0d rows in %0d cycles, %0.3f rows a cycle, bound 1.05 x rows + 64 = %0d",
+                       cur.part, cur.rmode[0] ? "with longer" : "all minimum", cur.count, rate_cycles,
+                       real'(cur.count) / real'(rate_cycles), rate_bound);
+              if (rate_cycles > rate_bound) fail("rate batch over 1.05 x rows + 64 cycles");
+              if (mark_rows != 32'(cur.count)) fail($sformatf("rate batch took %0d rows, expected %0d", mark_rows, cur.count));
+              issue = 1'b1;
+            end
+          end
+          K_END: begin
+            if (pending.size() == 0 && !op.rd_valid && walk_left == 0) done = 1'b1;
+          end
+          default: begin
+            fail($sformatf("unknown program record %0d", pc));
+            done = 1'b1;
+          end
+        endcase
+        if (issue) begin
+          pc++;
+          gap_loaded    = 1'b0;
+          last_progress = cycle;
+        end
+      end
+    end
+
+    // CSR walk source
+    if (csr_taken) begin
+      walk_left--;
+      csr_next++;
+      mark_rows++;
+      last_progress = cycle;
+      if (walk_left != 0) csr_gap_left = 32'(csr_mem[csr_next].gap);
+    end
+    if (!rst_n || in_reset || walk_left == 0) begin
+      rows.valid <= 1'b0;
+    end else if (rows.valid && !csr_taken) begin
+      rows.valid <= 1'b1;
+    end else if (csr_gap_left != 0) begin
+      csr_gap_left--;
+      rows.valid <= 1'b0;
+    end else begin
+      rows.valid     <= 1'b1;
+      rows.row       <= csr_mem[csr_next].row;
+      rows.block_end <= csr_mem[csr_next].block_end[0];
+    end
+
+    if (cycle - last_progress > WATCHDOG) begin
+      $display("FAIL watchdog: no progress for %0d cycles at program record %0d", WATCHDOG, pc);
+      $finish;
+    end
+  end
+
+  // START AND END
+  string dir;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    last_progress = 0;
+    pc = 0;
+    gap_left = 0;
+    gap_loaded = 1'b0;
+    csr_next = 0;
+    csr_gap_left = 0;
+    walk_left = 0;
+    hold_cycles = 0;
+    hold_total = 0;
+    rows_fed = 0;
+    readouts = 0;
+    no_block_reads = 0;
+    group_reads = 0;
+    skipped = 0;
+    mark_cycle = 0;
+    mark_rows = 0;
+    done = 1'b0;
+    for (int group = 0; group < MAX_GROUPS; group++) begin
+      for (int part = 0; part < 4; part++) begin
+        group_known[group][part] = 1'b0;
+        group_data[group][part]  = '0;
+      end
+    end
+
+    if (!$value$plusargs("vectors=%s", dir)) begin
+      $display("FAIL no +vectors=DIR given");
+      $finish;
+    end
+    for (int i = 0; i < MAX_OPS; i++) prog_mem[i] = '{kind: K_END, default: '0};
+    $readmemh({dir, "/prog.hex"}, prog_mem);
+    $readmemh({dir, "/csr.hex"}, csr_mem);
+    $readmemh({dir, "/expect.hex"}, expect_mem);
+
+    in_reset = 1'b1;
+    reset_left = RESET_LEN;
+    rows.valid = 1'b0;
+    rows.row = '0;
+    rows.block_end = 1'b0;
+    op.row_valid = 1'b0;
+    op.swap_valid = 1'b0;
+    op.rd_valid = 1'b0;
+    op.row = '0;
+    op.part = '0;
+    op.rmode = RM_RNE;
+    op.elem_en = '0;
+    op.vd = '0;
+    op.tag = '0;
+    cfg.wr_en = 1'b0;
+    cfg.wr_field = '0;
+    cfg.wr_data = '0;
+    wait (done);
+    repeat (8) @(posedge clk);
+    $display("tb_pds_jacc %s: %0d records, %0d ALU rows, %0d CSR rows, %0d readouts (%0d no-block, %0d in order groups, %0d undefined skipped), row input held %0d cycles",
+             dir, pc, rows_fed, csr_next, readouts, no_block_reads, group_reads, skipped, hold_total);
+    if (errors == 0 && readouts != 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,118 @@
+// Checker for pds_jacc, bound into the Jacobian accumulator.
+module pds_jacc_chk
+  import pds_jacc_pkg::*;
+(
+  input logic             clk_i,
+  input logic             rst_ni,
+  input logic             rows_valid,
+  input logic             rows_ready,
+  input logic [ROW_W-1:0] rows_row,
+  input logic             rows_block_end,
+  input logic             row_op,
+  input logic             swap_op,
+  input logic             rd_op,
+  input logic             queue_ready,
+  input logic             add,
+  input logic             add_bank,
+  input logic [1:0]       closed,
+  input logic             copy,
+  input logic             copy_bank,
+  input logic             ro_full,
+  input logic             release_ro,
+  input logic             closing,
+  input logic             res_valid,
+  input logic [ROWS_W-1:0] open_rows
+);
+
+  localparam int unsigned RD_DEPTH = 5;   // request to result
+
+  // ROW STREAM
+  pds_hs_chk #(
+    .WIDTH (ROW_W + 1)
+  ) u_rows_hs (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (rows_valid),
+    .ready_i (rows_ready),
+    .data_i  ({rows_block_end, rows_row})
+  );
+
+  // ALU-SLOT OPS
+  a_one_op: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({row_op, swap_op, rd_op})
+  ) else $error("pds_jacc: two JACC ops in one cycle");
+
+  a_queue_room: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (row_op || swap_op) |-> queue_ready
+  ) else $error("pds_jacc: jacc.row or jacc.swap issued into a full queue");
+
+  // BANKS
+  a_add_open_bank: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    add |-> !closed[add_bank]
+  ) else $error("pds_jacc: row added into a closed bank");
+
+  a_copy_closed: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    copy |-> closed[copy_bank] && (!ro_full || release_ro)
+  ) else $error("pds_jacc: copy from an open bank or into a full readout register");
+
+  a_copy_not_added: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    copy && add |-> add_bank != copy_bank
+  ) else $error("pds_jacc: bank copied while a row adds into it");
+
+  a_rows_bounded: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    open_rows <= ROWS_W'(MAX_ROWS)
+  ) else $error("pds_jacc: open row count past 65536");
+
+  // READOUT INTERLOCK
+  // Decode lets a jacc.rd find the readout register empty only when no block can close.
+  a_no_block_only: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    rd_op && !ro_full |-> closed == 2'b00 && !closing
+  ) else $error("pds_jacc: jacc.rd found no block while one could still close");
+
+  // RESULT TIMING
+  logic [RD_DEPTH-1:0] rd_shadow_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_shadow_q <= '0;
+    end else begin
+      rd_shadow_q <= {rd_shadow_q[RD_DEPTH-2:0], rd_op};
+    end
+  end
+
+  a_result_latency: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    res_valid == rd_shadow_q[RD_DEPTH-1]
+  ) else $error("pds_jacc: jacc.rd result not five cycles after its request");
+
+endmodule
+
+bind pds_jacc pds_jacc_chk u_pds_jacc_chk (
+  .clk_i          (clk_i),
+  .rst_ni         (rst_ni),
+  .rows_valid     (rows.valid),
+  .rows_ready     (rows.ready),
+  .rows_row       (rows.row),
+  .rows_block_end (rows.block_end),
+  .row_op         (op.row_valid),
+  .swap_op        (op.swap_valid),
+  .rd_op          (op.rd_valid),
+  .queue_ready    (alu_push_ready),
+  .add            (add),
+  .add_bank       (align_q.bank),
+  .closed         (closed_q),
+  .copy           (copy),
+  .copy_bank      (copy_bank_q),
+  .ro_full        (ro_full_q),
+  .release_ro     (release_ro),
+  .closing        (status.closing),
+  .res_valid      (op.res_valid),
+  .open_rows      (open_rows_q)
+);

@@ -1,0 +1,28 @@
+// JACC state that decode needs for the readout interlock and the row-op hold.
+interface pds_jacc_status_if;
+
+  logic        ro_full;     // the readout register holds a block
+  logic [1:0]  blocks;      // ro_full plus closed banks that have taken all their rows
+  logic [1:0]  ro_last;     // last part of the block in the readout register
+  logic        closing;     // a block end is queued or in the row pipeline
+  logic        open_walk;   // the open bank has taken rows from the CSR walk
+  logic        row_hold;    // hold jacc.row and jacc.swap at issue
+
+  modport jacc (
+    output ro_full,
+    output blocks,
+    output ro_last,
+    output closing,
+    output open_walk,
+    output row_hold
+  );
+
+  modport decode (
+    input  ro_full,
+    input  blocks,
+    input  ro_last,
+    input  closing,
+    input  open_walk,
+    input  row_hold
+  );
+endinterface

@@ -1,0 +1,341 @@
+// Jacobian accumulator: exact normal-equation blocks from whitened rows, two banks and a readout register.
+module pds_jacc
+  import pds_pkg::*;
+  import pds_jacc_pkg::*;
+(
+  input  logic               clk_i,
+  input  logic               rst_ni,
+  pds_jrow_if.jacc           rows,
+  pds_jacc_op_if.jacc        op,
+  pds_jacc_status_if.jacc    status,
+  pds_cfg_if.target          cfg
+);
+
+  localparam int unsigned OP_DEPTH  = 4;
+  localparam int unsigned OP_CNT_W  = $clog2(OP_DEPTH + 1);
+  localparam int unsigned OP_HOLD   = 2;   // queued ops at which decode holds jacc.row and jacc.swap
+
+  localparam logic [4:0] CFG_JACC_SHAPE  = 5'd0;
+  localparam logic [4:0] CFG_JACC_STATUS = 5'd1;
+
+  typedef struct packed {
+    logic             swap;
+    logic [ROW_W-1:0] row;
+  } alu_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // CONFIGURATION GROUP 8
+  // ---------------------------------------------------------------------------
+  logic [SHAPE_W-1:0] shape_q;
+  logic               no_block_q;
+  logic               overflow_q;
+  logic               no_block_event;
+  logic               overflow_event;
+  logic               cfg_write;
+
+  assign cfg_write = cfg.wr_en && (cfg.wr_group == pds_pkg::CFG_GRP_JACC);
+
+  // A status event in the cycle of a status write is kept, so no event is lost.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      shape_q    <= SHAPE_FULL;
+      no_block_q <= 1'b0;
+      overflow_q <= 1'b0;
+    end else begin
+      if (cfg_write && cfg.wr_field == CFG_JACC_SHAPE) begin
+        shape_q <= cfg.wr_data[SHAPE_W-1:0];
+      end
+      if (cfg_write && cfg.wr_field == CFG_JACC_STATUS) begin
+        no_block_q <= cfg.wr_data[0] || no_block_event;
+        overflow_q <= cfg.wr_data[1] || overflow_event;
+      end else begin
+        no_block_q <= no_block_q || no_block_event;
+        overflow_q <= overflow_q || overflow_event;
+      end
+    end
+  end
+
+  always_comb begin
+    cfg.rd_data = '0;
+    if (cfg.rd_group == pds_pkg::CFG_GRP_JACC) begin
+      case (cfg.rd_field)
+        CFG_JACC_SHAPE:  cfg.rd_data[SHAPE_W-1:0] = shape_q;
+        CFG_JACC_STATUS: cfg.rd_data[1:0]         = {overflow_q, no_block_q};
+        default:         cfg.rd_data              = '0;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ALU-SLOT ROW QUEUE
+  // ---------------------------------------------------------------------------
+  // Issued ops are never frozen, so jacc.row and jacc.swap wait here while the row
+  // pipeline is held. Decode stops issuing them at OP_HOLD entries, which leaves room for
+  // the ops already on their way.
+  alu_entry_t           alu_in;
+  alu_entry_t           alu_head;
+  logic                 alu_push;
+  logic                 alu_push_ready;
+  logic                 alu_valid;
+  logic                 alu_pop;
+  logic [OP_CNT_W-1:0]  alu_count;
+  logic [OP_CNT_W-1:0]  swaps_queued_q;
+
+  assign alu_push    = op.row_valid || op.swap_valid;
+  assign alu_in.swap = op.swap_valid;
+  assign alu_in.row  = op.row;
+
+  pds_fifo #(
+    .WIDTH ($bits(alu_entry_t)),
+    .DEPTH (OP_DEPTH)
+  ) u_alu_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (alu_push),
+    .in_ready_o  (alu_push_ready),
+    .in_data_i   (alu_in),
+    .out_valid_o (alu_valid),
+    .out_ready_i (alu_pop),
+    .out_data_o  (alu_head),
+    .count_o     (alu_count)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      swaps_queued_q <= '0;
+    end else begin
+      swaps_queued_q <= swaps_queued_q + OP_CNT_W'(alu_push && op.swap_valid)
+                                       - OP_CNT_W'(alu_pop && alu_head.swap);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ROW INPUT
+  // ---------------------------------------------------------------------------
+  // The queued ALU ops go first. A kernel does not feed jacc.row during a walk, so the
+  // order between the two sources only matters for jacc.swap.
+  logic             advance;
+  logic             take_alu;
+  logic             take_csr;
+  logic             accept;
+  logic             entry_row;
+  logic             entry_end;
+  logic [ROW_W-1:0] entry_data;
+  logic [ENTRIES-1:0] entry_nonfinite;
+  logic [ROW_W-1:0] entry_clean;
+
+  assign take_alu   = alu_valid;
+  assign take_csr   = !alu_valid && rows.valid;
+  assign accept     = advance && (take_alu || take_csr);
+  assign alu_pop    = advance && take_alu;
+  assign rows.ready = advance && !alu_valid;
+
+  assign entry_row  = take_csr || !alu_head.swap;
+  assign entry_end  = take_csr ? rows.block_end : alu_head.swap;
+  assign entry_data = take_csr ? rows.row : alu_head.row;
+
+  // Infinite and NaN entries mark the block and enter the products as zeros.
+  always_comb begin
+    entry_clean = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_nonfinite[entry] = entry_row && (entry_data[16*entry+10 +: 5] == 5'h1F);
+      if (entry_row && !entry_nonfinite[entry]) begin
+        entry_clean[16*entry +: 16] = entry_data[16*entry +: 16];
+      end
+    end
+  end
+
+  // OPEN BANK
+  logic              open_bank_q;
+  logic [ROWS_W-1:0] open_rows_q;
+  logic              open_walk_q;
+
+  assign overflow_event = accept && entry_row && (open_rows_q == ROWS_W'(MAX_ROWS));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_bank_q <= 1'b0;
+      open_rows_q <= '0;
+      open_walk_q <= 1'b0;
+    end else if (accept) begin
+      if (entry_end) begin
+        open_bank_q <= !open_bank_q;
+        open_rows_q <= '0;
+        open_walk_q <= 1'b0;
+      end else begin
+        if (open_rows_q != ROWS_W'(MAX_ROWS)) begin
+          open_rows_q <= open_rows_q + ROWS_W'(1);
+        end
+        open_walk_q <= open_walk_q || take_csr;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ROW PIPELINE
+  // ---------------------------------------------------------------------------
+  // Stages: input register, multiply, align, then the add into the bank. A row may enter
+  // a bank only after the block before it there has been copied out, and the whole
+  // pipeline holds while the align stage waits for that.
+  typedef struct packed {
+    logic               valid;
+    logic               block_end;
+    logic               bank;
+    logic [ENTRIES-1:0] nonfinite;
+  } tag_stage_t;
+
+  tag_stage_t       in_q;
+  tag_stage_t       mul_q;
+  tag_stage_t       align_q;
+  logic [ROW_W-1:0] in_row_q;
+  logic [1:0]       closed_q;
+  logic             hold;
+
+  assign hold    = align_q.valid && closed_q[align_q.bank];
+  assign advance = !hold;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_q    <= '0;
+      mul_q   <= '0;
+      align_q <= '0;
+    end else if (advance) begin
+      in_q.valid     <= accept;
+      in_q.block_end <= entry_end;
+      in_q.bank      <= open_bank_q;
+      in_q.nonfinite <= entry_nonfinite;
+      mul_q          <= in_q;
+      align_q        <= mul_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      in_row_q <= entry_clean;
+    end
+  end
+
+  // PRODUCTS
+  logic [ACCS-1:0][ACC_W-1:0] addend;
+  logic [ACCS-1:0]            negate;
+
+  for (genvar acc = 0; acc < ACCS; acc++) begin : g_prod
+    localparam int unsigned LHS = lhs_entry(acc);
+    localparam int unsigned RHS = rhs_entry(acc);
+
+    pds_jacc_prod u_prod (
+      .clk_i     (clk_i),
+      .advance_i (advance),
+      .a_i       (in_row_q[16*LHS +: 16]),
+      .b_i       (in_row_q[16*RHS +: 16]),
+      .addend_o  (addend[acc]),
+      .negate_o  (negate[acc])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // BANKS AND READOUT REGISTER
+  // ---------------------------------------------------------------------------
+  logic                 add;
+  logic                 release_ro;
+  logic                 copy;
+  logic                 copy_bank_q;
+  logic                 ro_full_q;
+  logic [SHAPE_W-1:0]   ro_shape_q;
+  logic                 ro_nan_q;
+  logic [ENTRIES-1:0]   bank_nonfinite_q [2];
+  acc_t [ACCS-1:0]      readout;
+
+  assign add        = align_q.valid && !hold;
+  assign release_ro = op.rd_valid && ro_full_q && (op.part == last_part(ro_shape_q));
+  assign copy       = closed_q[copy_bank_q] && (!ro_full_q || release_ro);
+
+  for (genvar acc = 0; acc < ACCS; acc++) begin : g_acc
+    pds_jacc_acc u_acc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .add_i       (add),
+      .add_bank_i  (align_q.bank),
+      .addend_i    (addend[acc]),
+      .negate_i    (negate[acc]),
+      .copy_i      (copy),
+      .copy_bank_i (copy_bank_q),
+      .readout_o   (readout[acc])
+    );
+  end
+
+  // Blocks close and are copied in the same order, so the bank to copy next alternates.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      closed_q         <= '0;
+      copy_bank_q      <= 1'b0;
+      bank_nonfinite_q <= '{default: '0};
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (copy && copy_bank_q == 1'(bank)) begin
+          closed_q[bank]         <= 1'b0;
+          bank_nonfinite_q[bank] <= '0;
+        end else if (add && align_q.bank == 1'(bank)) begin
+          closed_q[bank]         <= closed_q[bank] || align_q.block_end;
+          bank_nonfinite_q[bank] <= bank_nonfinite_q[bank] | align_q.nonfinite;
+        end
+      end
+      if (copy) begin
+        copy_bank_q <= !copy_bank_q;
+      end
+    end
+  end
+
+  // The layout and the entries that can mark the block follow the shape at the copy.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ro_full_q  <= 1'b0;
+      ro_shape_q <= SHAPE_FULL;
+      ro_nan_q   <= 1'b0;
+    end else if (copy) begin
+      ro_full_q  <= 1'b1;
+      ro_shape_q <= shape_of(shape_q);
+      ro_nan_q   <= (bank_nonfinite_q[copy_bank_q] & shape_entries(shape_of(shape_q))) != '0;
+    end else if (release_ro) begin
+      ro_full_q  <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // READOUT
+  // ---------------------------------------------------------------------------
+  pds_jacc_rd u_rd (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .req_i          (op.rd_valid),
+    .part_i         (op.part),
+    .rmode_i        (op.rmode),
+    .elem_en_i      (op.elem_en),
+    .vd_i           (op.vd),
+    .tag_i          (op.tag),
+    .ro_full_i      (ro_full_q),
+    .ro_shape_i     (ro_shape_q),
+    .ro_nan_i       (ro_nan_q),
+    .readout_i      (readout),
+    .res_valid_o    (op.res_valid),
+    .res_vd_o       (op.res_vd),
+    .res_data_o     (op.res_data),
+    .res_lane_en_o  (op.res_lane_en),
+    .res_flags_o    (op.res_flags),
+    .res_tag_o      (op.res_tag),
+    .res_no_block_o (no_block_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // STATUS TO DECODE
+  // ---------------------------------------------------------------------------
+  assign status.ro_full   = ro_full_q;
+  assign status.blocks    = 2'(ro_full_q) + 2'(closed_q[0]) + 2'(closed_q[1]);
+  assign status.ro_last   = last_part(ro_shape_q);
+  assign status.closing   = (swaps_queued_q != '0) || (in_q.valid && in_q.block_end)
+                         || (mul_q.valid && mul_q.block_end) || (align_q.valid && align_q.block_end);
+  assign status.open_walk = open_walk_q;
+  assign status.row_hold  = (alu_count >= OP_CNT_W'(OP_HOLD));
+
+endmodule
