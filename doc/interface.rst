@@ -1248,14 +1248,27 @@ block end closes an empty block, which reads out as zeros. Once a closed bank
 has taken all its rows, its sums are copied into the readout register, and the
 bank is cleared and free again. A block end while the other bank is still
 closed and waiting for the readout register holds the row input until it is
-free; no row is dropped.
+free; no row is dropped. JACC takes one row a cycle as long as every block
+has at least 4 rows for shape 0, 2 for shape 1 and 1 for shape 2, and each
+block is read out as soon as its ``jacc.rd`` ops may issue.
+
+Rows that ``jacc.row`` and ``jacc.swap`` bring are never dropped either.
+Decode holds these two ops, with no effect on results, while the row input is
+held. Because of this, a kernel that feeds rows with ``jacc.row`` must issue
+the ``jacc.rd`` of the last part of block ``b`` before any ``jacc.row`` or
+``jacc.swap`` of block ``b + 3``. Three closed blocks fill the readout register
+and both banks, and the rows of a fourth block wait until the first one has
+been read out, so a program that breaks this rule never proceeds.
 
 The readout register holds one block. ``jacc.rd vd`` with part ``p`` in
 ``sub[1:0]`` writes values ``16p`` to ``16p + 15`` of the block's layout as
 fp32 into the 16 elements of vd, each the exact sum rounded once in the
 rounding mode of the ``jacc.rd`` bundle, with the inexact flag ORed into the
 FP status like other ops. The layout follows the block shape in configuration
-group 8 at the time the block enters the readout register.
+group 8 at the time the block enters the readout register. A kernel must not
+change the shape while a closed block has not been read out, because the time
+at which that block enters the readout register depends on how fast earlier
+blocks are read. Such a block reads out in either layout.
 
 .. list-table::
    :header-rows: 1
@@ -1278,15 +1291,36 @@ group 8 at the time the block enters the readout register.
 
 A ``jacc.rd`` sees every ``jacc.row`` and ``jacc.swap`` of earlier bundles.
 The ``jacc.rd`` whose part is the shape's last part releases the readout
-register to the next closed block. A block any of whose rows had an infinite
-or NaN entry reads out as the canonical NaN in every value, and its readout
-raises invalid. A block of more than 65536 rows sets the sticky overflow bit
-of the JACC status and reads out undefined values. ``jacc.rd`` waits while
-the readout register is empty and a block can still close: a bank is closed
-and waiting, or a JACC-mode walk has rows left to send, or the open bank has
-taken rows from a walk that has not ended. When no block can close, it
-completes at once, writes zeros and sets the sticky no-block bit of the JACC
-status.
+register to the next closed block. A part above the last one reads zeros and
+releases nothing. ``jacc.rd`` waits while the readout register is empty and a
+block can still close: a bank is closed and waiting, or a JACC-mode walk has
+rows left to send, or the open bank has taken rows from a walk that has not
+ended. When no block can close, it completes at once, writes zeros and sets
+the sticky no-block bit of the JACC status. Rows that a stopped walk left in
+the open bank stay there and become part of the next block.
+
+Readout follows the floating-point rules of the FMA and ALU slots, with the
+differences below.
+
+- The 97-bit range and the LSB at 2^-48 put every nonzero sum between 2^-48
+  and 2^48 in magnitude, inside the normal fp32 range. Readout therefore never
+  overflows or underflows, and inexact is the only flag that rounding raises.
+- An accumulator keeps no sign of zero, so a zero sum reads out as +0 in every
+  rounding mode, toward minus infinity included.
+- A block any of whose rows had an infinite or NaN entry (quiet or signalling)
+  among the entries that the block's shape reads reads out as the canonical
+  NaN (0x7FC00000) in every value of its layout. Shape 1 reads ``J0`` to
+  ``J5`` and ``r``, shape 2 ``J6`` to ``J8`` and ``r``, and shape 0 all ten.
+  The shape is taken when the block enters the readout register. Invalid is
+  raised by such a readout, and it is the only source of invalid. The zeros
+  after the layout stay zeros.
+- Flags count only the elements enabled by ``pred`` that hold a value of the
+  layout.
+
+A block of more than 65536 rows sets the sticky overflow bit of the JACC
+status when its 65537th row is taken, and reads out undefined values. The
+no-block bit is set at the write point of its ``jacc.rd``. A status event in
+the cycle of a ``cfg`` write of the status field is kept in the written value.
 
 Vector memory
 -------------
