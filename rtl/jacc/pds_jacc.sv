@@ -237,6 +237,9 @@ module pds_jacc
   // ---------------------------------------------------------------------------
   // BANKS AND READOUT REGISTER
   // ---------------------------------------------------------------------------
+  // The context image is held in g_acc[k].u_acc (bank_q, readout_q), the registers below and
+  // those of the open bank. With no row in flight every deferred carry is zero within three
+  // cycles, so a drained JACC holds plain 97-bit sums.
   logic                 add;
   logic                 release_ro;
   logic                 copy;

@@ -20,7 +20,7 @@ FP16_MIN_SUB = 0x0001
 
 # Program kinds, as in the testbench
 (K_ROW, K_SWAP, K_RD, K_SHAPE, K_STATUS_WR, K_STATUS_CHK, K_WALK, K_WAIT_WALK,
- K_RESET, K_CHECK_HOLD, K_MARK_START, K_MARK_END) = range(1, 13)
+ K_RESET, K_CHECK_HOLD, K_MARK_START, K_MARK_END, K_CHECK_OPEN) = range(1, 14)
 K_END = 0xF
 
 PROG_FIELDS = [("kind", 4), ("gap", 8), ("part", 4), ("rmode", 4), ("elem", 16), ("group", 16),
@@ -138,6 +138,7 @@ class Block:
         self.nonfinite = set()
         self.rows = 0
         self.over = False
+        self.walk = False
 
 
 class Model:
@@ -269,6 +270,7 @@ class Program:
             for r, entries in enumerate(rows):
                 end = r == len(rows) - 1 and not (stop_early and b == len(blocks) - 1)
                 self.model.row(entries)
+                self.model.open.walk = True
                 if end:
                     self.model.end()
                 self.csr.append({"gap": gap_choice(), "end": int(end), "row": pack_row(entries)})
@@ -303,6 +305,9 @@ class Program:
     def reset(self):
         self.model.reset()
         self.op(K_RESET)
+
+    def check_open_walk(self):
+        self.op(K_CHECK_OPEN, gap=8, data=int(self.model.open.walk))
 
     def write(self, out):
         self.op(K_END)
@@ -450,10 +455,12 @@ def scenario_walks(p):
     p.walk([random_rows(rng, 3), random_rows(rng, 2)], stop_early=True)
     p.read_block()
     p.op(K_WAIT_WALK)
+    p.check_open_walk()
     p.rd(rng.randrange(4))
     p.check_status()
     p.write_status(0)
     p.block(random_rows(rng, 2))
+    p.check_open_walk()
     p.read_block()
     p.check_status()
 

@@ -55,6 +55,7 @@ module tb_pds_jacc;
   localparam logic [3:0] K_CHECK_HOLD = 4'd10;
   localparam logic [3:0] K_MARK_START = 4'd11;
   localparam logic [3:0] K_MARK_END   = 4'd12;
+  localparam logic [3:0] K_CHECK_OPEN = 4'd13;
   localparam logic [3:0] K_END        = 4'hF;
 
   prog_t   prog_mem   [MAX_OPS];
@@ -109,6 +110,7 @@ module tb_pds_jacc;
   int unsigned mark_cycle;
   int unsigned mark_rows;
   int unsigned rate_cycles;
+  int unsigned open_checks;
   int unsigned rate_bound;
   logic        done;
   pending_t    pending [$];
@@ -269,6 +271,15 @@ module tb_pds_jacc;
             walk_left = walk_left + 32'(cur.count);
             issue = 1'b1;
           end
+          K_CHECK_OPEN: begin
+            if (!op.row_valid && !op.swap_valid && !status.row_hold) begin
+              if (status.open_walk !== cur.data[0]) begin
+                fail($sformatf("open bank walk rows %b, expected %b", status.open_walk, cur.data[0]));
+              end
+              open_checks++;
+              issue = 1'b1;
+            end
+          end
           K_WAIT_WALK: begin
             issue = (walk_left == 0);
           end
@@ -366,6 +377,7 @@ module tb_pds_jacc;
     skipped = 0;
     mark_cycle = 0;
     mark_rows = 0;
+    open_checks = 0;
     done = 1'b0;
     for (int group = 0; group < MAX_GROUPS; group++) begin
       for (int part = 0; part < 4; part++) begin
@@ -402,8 +414,8 @@ module tb_pds_jacc;
     cfg.wr_data = '0;
     wait (done);
     repeat (8) @(posedge clk);
-    $display("tb_pds_jacc %s: %0d records, %0d ALU rows, %0d CSR rows, %0d readouts (%0d no-block, %0d in order groups, %0d undefined skipped), row input held %0d cycles",
-             dir, pc, rows_fed, csr_next, readouts, no_block_reads, group_reads, skipped, hold_total);
+    $display("tb_pds_jacc %s: %0d records, %0d ALU rows, %0d CSR rows, %0d readouts (%0d no-block, %0d in order groups, %0d undefined skipped), row input held %0d cycles, %0d open-bank checks",
+             dir, pc, rows_fed, csr_next, readouts, no_block_reads, group_reads, skipped, hold_total, open_checks);
     if (errors == 0 && readouts != 0) begin
       $display("PASS");
     end else begin
