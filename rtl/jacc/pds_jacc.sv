@@ -183,11 +183,11 @@ module pds_jacc
     logic               block_end;
     logic               bank;
     logic [ENTRIES-1:0] nonfinite;
-  } tag_stage_t;
+  } stage_t;
 
-  tag_stage_t       in_q;
-  tag_stage_t       mul_q;
-  tag_stage_t       align_q;
+  stage_t           in_q;
+  stage_t           mul_q;
+  stage_t           align_q;
   logic [ROW_W-1:0] in_row_q;
   logic [1:0]       closed_q;
   logic             hold;
