@@ -21,7 +21,8 @@ module pds_jacc_chk
   input logic             release_ro,
   input logic             closing,
   input logic             res_valid,
-  input logic [ROWS_W-1:0] open_rows
+  input logic [ROWS_W-1:0] open_rows,
+  input acc_t [ACCS-1:0]   readout
 );
 
   localparam int unsigned RD_DEPTH = 5;   // request to result
@@ -76,6 +77,33 @@ module pds_jacc_chk
     rd_op && !ro_full |-> closed == 2'b00 && !closing
   ) else $error("pds_jacc: jacc.rd found no block while one could still close");
 
+  // READOUT CARRIES
+  // The readout register folds its deferred carries while no copy arrives, so a context
+  // save after a drain reads plain sums.
+  localparam int unsigned SETTLE = SEGS - 1;
+
+  logic [1:0]      since_copy_q;
+  logic [ACCS-1:0] carry_left;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || copy) begin
+      since_copy_q <= '0;
+    end else if (since_copy_q != 2'(SETTLE)) begin
+      since_copy_q <= since_copy_q + 2'd1;
+    end
+  end
+
+  always_comb begin
+    for (int acc = 0; acc < ACCS; acc++) begin
+      carry_left[acc] = readout[acc].carry != '0;
+    end
+  end
+
+  a_readout_settled: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ro_full && since_copy_q == 2'(SETTLE) |-> carry_left == '0
+  ) else $error("pds_jacc: readout carries left three cycles after the copy");
+
   // RESULT TIMING
   logic [RD_DEPTH-1:0] rd_shadow_q;
 
@@ -114,5 +142,6 @@ bind pds_jacc pds_jacc_chk u_pds_jacc_chk (
   .release_ro     (release_ro),
   .closing        (status.closing),
   .res_valid      (op.res_valid),
-  .open_rows      (open_rows_q)
+  .open_rows      (open_rows_q),
+  .readout        (readout)
 );
