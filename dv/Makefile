@@ -104,7 +104,7 @@ dma:
 agu:
 	$(MAKE) -C unit/agu test BUILD=$(abspath $(ROOT))/build/agu
 jacc:
-	$(MAKE) -C unit/jacc test rate
+	$(MAKE) -C unit/jacc test rate long
 jacc-sim:
 	$(MAKE) -C unit/jacc test-sim
 model:
