@@ -459,12 +459,10 @@ never a fault.
      - 2
    * - VALU class B: compares, min, max, abs, neg, shuffles, extract
      - 3
-   * - VALU class C: conversions, integer segmented ops
+   * - VALU class C: conversions
      - 4
-   * - VALU segmented fp16 ops
-     - 8
-   * - VALU segmented fp32 ops
-     - 12
+   * - VALU segmented ops, every element type
+     - 15
    * - gathers and strided loads
      - interlocked (see below)
 
@@ -1018,13 +1016,13 @@ ALU ops
    * - ``vsegsum vsegmin vsegmax``
      - 0x30 to 0x32
      - 1
-     - C, fp16 8, fp32 12
+     - 15
      - segmented reduction of va, segment ends in p(vb[2:0]); type in sub[1:0]
    * - ``vsegclr``
      - 0x33
      - 0
      - A
-     - empty the carry register
+     - empty both carry values
    * - reserved
      - 0x38 to 0x3F
      -
@@ -1043,21 +1041,91 @@ rounds in the active mode and saturates; NaN gives the largest positive value;
 out of range and NaN raise invalid, not inexact. A fp16-to-fp32 conversion is
 exact (a signalling NaN raises invalid).
 
-Segmented reductions. Bit ``i`` of the segment predicate set marks lane ``i``
-as the last lane of a segment. The ALU keeps a carry register holding the
-running value of a segment left open by the previous segmented op (or
-nothing). The result at each segment-end lane is the reduction of the
-segment's lanes, combined with the carry for the first segment of the vector.
-Only segment-end lanes (and enabled by ``pred``) are written. The carry is
-then the running value of the lanes after the last end (combined with the old
-carry when the vector has no end lane), or empty when lane 31 (element 15) is
-an end. Disabled lanes take no part. The fp order is fixed: an inclusive scan
-with distances 1, 2, 4, 8, 16 (8 for fp32), where a lane combines with the
-lane at distance ``d`` below only when no segment end lies in between, each
-step rounded; then the carry is combined into the first segment's lanes as
-``carry + x``. The carry register follows the latency rule of the op that
-wrote it. Mixing element types between segmented ops while the carry is not
-empty gives undefined results.
+Segmented reductions
+^^^^^^^^^^^^^^^^^^^^
+
+A segmented op reduces the lanes of ``va`` (the elements, for 32-bit types)
+segment by segment. Bit ``i`` of the segment predicate set marks lane ``i`` as
+the last lane of a segment, its end. Lanes disabled by ``pred`` take no part,
+but an end bit closes its segment whether or not its lane is enabled. The
+result of a segment is written to its end lane when that lane is enabled, and
+no other lane is written. The element type is in ``sub[1:0]`` (0 int16, 1
+int32, 2 fp16, 3 fp32). Integer sums wrap, integer minimum and maximum are
+signed, and fp minimum and maximum are IEEE 754 ``minimumNumber`` and
+``maximumNumber`` with -0 below +0.
+
+The lanes are reduced by a fixed binary tree, so fp results are exact
+functions of the inputs. A leaf is one lane, and a node joins two aligned
+halves of equal size. Every node holds two partial values:
+
+- its head, the reduction of its lanes up to and including its first end
+  (empty when it has no end);
+- its tail, the reduction of its lanes after its last end, or of all its
+  lanes when it has no end.
+
+A leaf that is enabled and is an end has its value as head, and one that is
+enabled and is no end has it as tail. A node forms ``x = L.tail + y``, where
+``L`` is its lower half and ``y`` is the upper half's head, or the upper
+half's tail when the upper half has no end. Then:
+
+.. list-table::
+   :header-rows: 1
+
+   * - lower half has an end
+     - upper half has an end
+     - node head
+     - node tail
+     - closed segment
+   * - yes
+     - yes
+     - lower head
+     - upper tail
+     - ``x``, at the upper half's first end
+   * - no
+     - yes
+     - ``x``
+     - upper tail
+     - none
+   * - yes
+     - no
+     - lower head
+     - ``x``
+     - none
+   * - no
+     - no
+     - empty
+     - ``x``
+     - none
+
+Here ``+`` is the op's combination (sum, minimum or maximum), with the lower
+lanes as the first operand and one rounding in the op's mode. A combination
+with one empty operand gives the other operand unchanged and raises nothing,
+and two empty operands give an empty value. Every segment that ends in the
+vector after its first end lane closes at exactly one node. The root's head is
+the vector's first segment, and it is completed by the carry.
+
+The carry holds two values, the first and the second, each empty or a
+running value. For a vector with an end lane, the first end lane takes
+``(first + head) + second`` with the root's head. Then the first value becomes
+the root's tail (empty when the last lane is an end or when no enabled lane
+follows the last end), and the second becomes empty. For a vector without an
+end lane, the first value becomes the old second, and the second becomes
+``old first + tail`` with the root's tail. ``vsegclr`` empties both. A
+segment that spans two vectors therefore gives ``tail + head``, and the second
+value is used only by segments that span more than two. The two values allow
+a new segmented op in every bundle, because no fp sum of one op has to wait
+for the sum of the op just before it.
+
+Segmented ops and ``vsegclr`` act on the carry in program order. Each sees
+the carry left by the one before it, however few bundles lie between them, so
+the carry has no latency rule. Ops that have issued are never frozen, so
+holds do not change the carry. Mixing element types between segmented ops
+while the carry is not empty gives undefined results.
+
+A segmented fp op raises the flags of every combination whose value reaches
+a lane it writes or a carry value it leaves, including the combinations
+below it in the tree. The combinations that formed the old carry values are
+not counted again.
 
 Vector memory
 -------------
