@@ -19,7 +19,7 @@ constexpr unsigned kKeyS = 0, kKeyV = 32, kKeyP = 64, kKeyAcc = 72, kKeyCarry = 
 
 // latencies in bundles
 constexpr unsigned kLatSalu = 1, kLatSmul = 3, kLatLoad = 4, kLatDmaGo = 4, kLatFma = 6;
-constexpr unsigned kLatA = 2, kLatB = 3, kLatC = 4, kLatSegH = 8, kLatSegS = 12;
+constexpr unsigned kLatA = 2, kLatB = 3, kLatC = 4, kLatSeg = 15;
 
 uint32_t bits(uint32_t value, unsigned lsb, unsigned width) {
   return (value >> lsb) & ((width >= 32) ? 0xFFFFFFFFu : ((1u << width) - 1));
@@ -137,10 +137,8 @@ unsigned alu_latency(unsigned op, unsigned sub) {
   if (op <= 0x0E || (op >= 0x10 && op <= 0x15) || op == 0x33) return kLatA;
   if (op == 0x0F || (op >= 0x18 && op <= 0x21) || (op >= 0x28 && op <= 0x2F)) return kLatB;
   if (op == 0x22) return kLatC;
-  unsigned type = sub & 3;
-  if (type == 2) return kLatSegH;
-  if (type == 3) return kLatSegS;
-  return kLatC;
+  (void)sub;
+  return kLatSeg;
 }
 
 }  // namespace
@@ -164,7 +162,7 @@ void Model::reset() {
   loops_ = {};
   streams_ = {};
   staging_ = {};
-  carry_valid_ = false;
+  carry_valid_ = {};
   for (auto& jobs : dma_jobs_) jobs.clear();
   stopped_ = true;
   fault_ = Fault::none;
@@ -1337,17 +1335,14 @@ StepResult Model::step() {
     if (op >= 0x30 && op <= 0x32) {
       const VReg& x = b.v(va);
       uint32_t ends = b.p(vb & 7);
-      b.touch(kKeyCarry, "segmented carry");
       b.reserve(kKeyV + vd, lat, kAlu, kVector, "vd");
-      b.reserve(kKeyCarry, lat, kAlu, -1, "segmented carry");
       unsigned type = sub & 3;
       bool w32 = type == 1 || type == 3;
       bool fp = type >= 2;
       if (fp) b.flag_writer(lat);
       const softfp::Format& f = w32 ? softfp::kSingle : softfp::kHalf;
       unsigned count = w32 ? 16 : 32;
-      uint32_t flags = 0;
-      auto combine = [&](uint32_t lo, uint32_t hi) -> uint32_t {
+      auto combine = [&](uint32_t lo, uint32_t hi, uint32_t& flags) -> uint32_t {
         if (fp) {
           if (op == 0x30) return softfp::add(f, lo, hi, rm, flags);
           if (op == 0x31) return softfp::minimum_number(f, lo, hi, flags);
@@ -1360,58 +1355,88 @@ StepResult Model::step() {
         if (op == 0x31) return static_cast<uint32_t>(std::min(p, q)) & mask;
         return static_cast<uint32_t>(std::max(p, q)) & mask;
       };
-      std::vector<uint32_t> val(count);
-      std::vector<bool> present(count);
+      // a partial value with the flags of the combinations that formed it
+      struct Part {
+        bool has = false;
+        uint32_t value = 0;
+        uint32_t flags = 0;
+      };
+      auto join = [&](const Part& lo, const Part& hi) {
+        if (!lo.has) return hi;
+        if (!hi.has) return lo;
+        Part r{true, 0, lo.flags | hi.flags};
+        r.value = combine(lo.value, hi.value, r.flags);
+        return r;
+      };
+      struct Node {
+        bool end = false;
+        Part head, tail;
+      };
+      auto first_end = [&](unsigned from, unsigned size) {
+        for (unsigned e = from; e < from + size; ++e)
+          if (ends >> e & 1) return e;
+        return from;
+      };
+
+      // leaves
+      std::vector<Node> level(count);
+      std::vector<Part> closed(count);
       for (unsigned e = 0; e < count; ++e) {
-        val[e] = w32 ? lane32(x, e) : lane16(x, e);
-        present[e] = (pred >> e) & 1;
+        Part leaf{(pred >> e & 1) != 0, w32 ? lane32(x, e) : lane16(x, e), 0};
+        level[e].end = ends >> e & 1;
+        (level[e].end ? level[e].head : level[e].tail) = leaf;
       }
-      // inclusive scan, a lane takes the lane d below unless an end lies in between
-      for (unsigned d = 1; d < count; d *= 2) {
-        std::vector<uint32_t> nv = val;
-        std::vector<bool> np = present;
-        for (unsigned e = d; e < count; ++e) {
-          bool blocked = false;
-          for (unsigned k = e - d; k < e; ++k)
-            if (ends >> k & 1) blocked = true;
-          if (blocked || !present[e - d]) continue;
-          if (present[e]) nv[e] = combine(val[e - d], val[e]);
-          else nv[e] = val[e - d];
-          np[e] = true;
+
+      // tree: the lower tail meets the upper head, a closed segment leaves at its end
+      for (unsigned size = 1; level.size() > 1; size *= 2) {
+        std::vector<Node> up(level.size() / 2);
+        for (unsigned k = 0; k < up.size(); ++k) {
+          const Node& lo = level[2 * k];
+          const Node& hi = level[2 * k + 1];
+          Part sum = join(lo.tail, hi.end ? hi.head : hi.tail);
+          Node& n = up[k];
+          n.end = lo.end || hi.end;
+          n.head = lo.end ? lo.head : hi.end ? sum : Part{};
+          n.tail = hi.end ? hi.tail : sum;
+          if (lo.end && hi.end) closed[first_end((2 * k + 1) * size, size)] = sum;
         }
-        val = nv;
-        present = np;
+        level = up;
       }
-      // old carry into the first segment
-      bool carry_in = carry_valid_;
-      for (unsigned e = 0; e < count && carry_in; ++e) {
-        if (present[e]) val[e] = combine(carry_value_, val[e]);
-        else val[e] = carry_value_;
-        present[e] = true;
-        if (ends >> e & 1) break;
+
+      // carry
+      const Node& root = level[0];
+      Part first{carry_valid_[0], carry_value_[0], 0};
+      Part second{carry_valid_[1], carry_value_[1], 0};
+      Part new_first, new_second;
+      uint32_t flags = 0;
+      if (root.end) {
+        closed[first_end(0, count)] = join(join(first, root.head), second);
+        new_first = root.tail;
+        flags |= root.tail.flags;
+      } else {
+        new_first = second;
+        new_second = join(first, root.tail);
+        flags |= new_second.flags;
       }
+
       VReg out{};
       uint32_t written = 0;
       for (unsigned e = 0; e < count; ++e) {
         if (!((ends >> e) & 1) || !((pred >> e) & 1)) continue;
         written |= 1u << e;
-        if (w32) set32(out, e, val[e]); else set16(out, e, val[e]);
+        flags |= closed[e].flags;
+        if (w32) set32(out, e, closed[e].value); else set16(out, e, closed[e].value);
       }
-      bool last_end = (ends >> (count - 1)) & 1;
-      bool new_valid = !last_end && present[count - 1];
-      uint32_t new_value = val[count - 1];
-      b.commits_.push_back([this, new_valid, new_value, type] {
-        carry_valid_ = new_valid;
-        carry_value_ = new_value;
-        carry_type_ = type;
+      b.commits_.push_back([this, new_first, new_second] {
+        carry_valid_ = {new_first.has, new_second.has};
+        carry_value_ = {new_first.value, new_second.value};
       });
       b.write_v(Port::alu, vd, out, w32 ? wide_lanes(written) : written, lat);
       if (fp) b.raise(flags, lat);
       continue;
     }
     if (op == 0x33) {
-      b.reserve(kKeyCarry, lat, kAlu, -1, "segmented carry");
-      b.commits_.push_back([this] { carry_valid_ = false; });
+      b.commits_.push_back([this] { carry_valid_ = {}; });
       continue;
     }
   }

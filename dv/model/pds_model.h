@@ -216,10 +216,9 @@ class Model {
   std::array<Stream, kNumStreams> streams_{};
   DmaDescriptor staging_;
 
-  // segmented carry: empty, or a value with its element type
-  bool carry_valid_ = false;
-  unsigned carry_type_ = 0;
-  uint32_t carry_value_ = 0;
+  // segmented carry: first and second value, each empty or a running value
+  std::array<bool, 2> carry_valid_{};
+  std::array<uint32_t, 2> carry_value_{};
 
   struct DmaJob {
     DmaDescriptor desc;

@@ -405,59 +405,77 @@ def compare_cases(rng, lines, count):
 
 
 # SEGMENTED REDUCTIONS
-# The carry and disabled lanes are None. A None operand takes no part.
+# Empty partial values and disabled lanes are None, and a None operand takes no
+# part. A value travels with the flags of the combinations that formed it.
 def segment(op, seg_type, rm, pred, ends, va, carry):
     wide = seg_type in (1, 3)
     fp = seg_type >= 2
     fmt = SINGLE if wide else HALF
     units = 16 if wide else 32
     bits = 32 if wide else 16
-    flags = [0]
 
     def combine(lo, hi):
         if lo is None:
             return hi
         if hi is None:
             return lo
+        (x, fx), (y, fy) = lo, hi
         if fp:
             if op == 0x30:
-                r, f = fp_add(fmt, lo, hi, rm)
+                r, f = fp_add(fmt, x, y, rm)
             else:
-                r, f = min_max_number(fmt, lo, hi, op == 0x32)
-            flags[0] |= f
-            return r
+                r, f = min_max_number(fmt, x, y, op == 0x32)
+            return r, fx | fy | f
         mask = (1 << bits) - 1
         if op == 0x30:
-            return (lo + hi) & mask
-        signed = lambda x: x - (1 << bits) if x >> (bits - 1) else x
+            return (x + y) & mask, 0
+        signed = lambda v: v - (1 << bits) if v >> (bits - 1) else v
         pick = min if op == 0x31 else max
-        return pick(signed(lo), signed(hi)) & mask
+        return pick(signed(x), signed(y)) & mask, 0
 
     units_in = elements32(va) if wide else lanes16(va)
-    scan = [units_in[k] if pred >> k & 1 else None for k in range(units)]
-    distance = 1
-    while distance < units:
-        step = list(scan)
-        for k in range(distance, units):
-            if any(ends >> m & 1 for m in range(k - distance, k)):
-                continue
-            step[k] = combine(scan[k - distance], scan[k])
-        scan = step
-        distance *= 2
-    if carry is not None:
-        for k in range(units):
-            scan[k] = combine(carry, scan[k])
-            if ends >> k & 1:
-                break
+    closed = {}
+
+    # (has end, head, tail) of lanes lo..lo+size-1
+    def node(lo, size):
+        if size == 1:
+            leaf = (units_in[lo], 0) if pred >> lo & 1 else None
+            return (True, leaf, None) if ends >> lo & 1 else (False, None, leaf)
+        half = size // 2
+        lo_end, lo_head, lo_tail = node(lo, half)
+        hi_end, hi_head, hi_tail = node(lo + half, half)
+        x = combine(lo_tail, hi_head if hi_end else hi_tail)
+        if lo_end and hi_end:
+            first = next(k for k in range(lo + half, lo + size) if ends >> k & 1)
+            closed[first] = x
+        head = lo_head if lo_end else (x if hi_end else None)
+        tail = hi_tail if hi_end else x
+        return lo_end or hi_end, head, tail
+
+    has_end, head, tail = node(0, units)
+    first_value, second_value = carry
+    flags = 0
+    if has_end:
+        first = next(k for k in range(units) if ends >> k & 1)
+        closed[first] = combine(combine(first_value, head), second_value)
+        carry_out = (tail, None)
+        flags |= tail[1] if tail else 0
+    else:
+        joined = combine(first_value, tail)
+        carry_out = (second_value, joined)
+        flags |= joined[1] if joined else 0
+    # the flags of carry values were raised by the op that made them
+    carry_out = tuple(None if c is None else (c[0], 0) for c in carry_out)
+
     written = 0
     out = [0] * units
     for k in range(units):
         if ends >> k & 1 and pred >> k & 1:
             written |= 1 << k
-            out[k] = scan[k]
-    carry_out = None if ends >> (units - 1) & 1 else scan[units - 1]
+            out[k], f = closed[k]
+            flags |= f
     result = pack32(out) if wide else pack16(out)
-    return result, written, carry_out, flags[0]
+    return result, written, carry_out, flags
 
 
 def seg_cases(rng, lines, count):
@@ -465,8 +483,8 @@ def seg_cases(rng, lines, count):
         for seg_type in range(4):
             for _ in range(count):
                 rm = rng.randrange(5)
-                vectors = 1 + rng.randrange(4)
-                carry, flags, parts = None, 0, []
+                vectors = 1 + rng.randrange(6)
+                carry, flags, parts = (None, None), 0, []
                 wide = seg_type in (1, 3)
                 units = 16 if wide else 32
                 for _ in range(vectors):
@@ -484,7 +502,7 @@ def seg_cases(rng, lines, count):
                     else:
                         va = rng.getrandbits(512)
                     ends = rng.getrandbits(units) & rng.getrandbits(units)
-                    if rng.random() < 0.2:
+                    if rng.random() < 0.35:
                         ends = 0
                     if rng.random() < 0.2:
                         ends |= 1 << (units - 1)
