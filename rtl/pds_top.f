@@ -55,6 +55,9 @@ rtl/valu/pds_valu_f2i.sv
 rtl/valu/pds_valu_i2f.sv
 rtl/valu/pds_valu_cvt.sv
 rtl/valu/pds_valu_shuf.sv
+rtl/valu/pds_valu_seg_combine.sv
+rtl/valu/pds_valu_seg_tree.sv
+rtl/valu/pds_valu_seg_join.sv
 rtl/valu/pds_valu_seg.sv
 rtl/valu/pds_valu.sv
 rtl/agu/pds_agu_stream.sv

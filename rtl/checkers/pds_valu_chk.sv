@@ -10,7 +10,6 @@ module pds_valu_chk
   input opcode_t b_code,
   input logic    c_valid,        // conversion in its write cycle
   input logic    seg_write,
-  input logic    seg_busy,
   input logic    fflags_en
 );
 
@@ -21,7 +20,6 @@ module pds_valu_chk
   logic b_preg;
   logic b_sreg;
   logic seg_start;
-  logic seg_clear;
 
   assign a_vrf     = rd_valid && code inside {[A_AND:A_BCAST]};
   assign a_preg    = rd_valid && code inside {[A_PAND:A_PFROMS]};
@@ -30,7 +28,6 @@ module pds_valu_chk
   assign b_preg    = b_valid && b_code inside {[A_FCMP_H:A_ICMP_S]};
   assign b_sreg    = b_valid && b_code == A_EXTRACT;
   assign seg_start = rd_valid && code inside {[A_SEGSUM:A_SEGMAX]};
-  assign seg_clear = rd_valid && code == A_SEGCLR;
 
   // PORT SHARING
   // The classes are separate pipelines merged at the ports, which relies on
@@ -55,17 +52,22 @@ module pds_valu_chk
     (b_valid && b_code inside {A_FCMP_H, A_FCMP_S, A_FMIN, A_FMAX}) || c_valid |-> fflags_en
   ) else $error("an ALU flag source landed without a flag report");
 
-  // CARRY REGISTER
-  // Every segmented op reads the carry, so the latency rules keep them apart.
-  a_seg_not_overlapped: assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    !(seg_start && seg_busy)
-  ) else $error("segmented op issued while another is in flight");
+  // SEGMENTED PIPELINE
+  // Segmented ops may start in every cycle, and each writes once at its fixed latency.
+  logic [LAT_SEG-2:1] seg_started_q;
 
-  a_segclr_not_overlapped: assert property (
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      seg_started_q <= '0;
+    end else begin
+      seg_started_q <= {seg_started_q[LAT_SEG-3:1], seg_start};
+    end
+  end
+
+  a_seg_write_at_latency: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !(seg_clear && (seg_busy || seg_write))
-  ) else $error("vsegclr while a segmented op is in flight");
+    seg_write == seg_started_q[LAT_SEG-2]
+  ) else $error("segmented write not at the latency of an op started before it");
 
 endmodule
 
@@ -77,7 +79,6 @@ bind pds_valu pds_valu_chk u_pds_valu_chk (
   .b_valid   (b_valid_q),
   .b_code    (b_code_q),
   .c_valid   (c_valid_q[1]),
-  .seg_write (u_seg.write),
-  .seg_busy  (u_seg.busy_q),
+  .seg_write (u_seg.wr_en_o),
   .fflags_en (fflags.en)
 );

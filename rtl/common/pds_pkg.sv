@@ -310,10 +310,9 @@ package pds_pkg;
   localparam int unsigned LAT_VFMA    = 6;
   localparam int unsigned LAT_VALU_A  = 2;   // logic, add, sub, shifts, moves, predicates
   localparam int unsigned LAT_VALU_B  = 3;   // compares, min, max, abs, neg, shuffles, extract
-  localparam int unsigned LAT_VALU_C  = 4;   // conversions, integer segmented ops
-  localparam int unsigned LAT_SEG_F16 = 8;
-  localparam int unsigned LAT_SEG_F32 = 12;
-  localparam int unsigned MAX_LAT     = 12;
+  localparam int unsigned LAT_VALU_C  = 4;   // conversions
+  localparam int unsigned LAT_SEG     = 15;  // segmented ops, every element type
+  localparam int unsigned MAX_LAT     = 15;
   localparam int unsigned BRANCH_PENALTY = 4;  // cycles of a taken branch
 
   // ---------------------------------------------------------------------------

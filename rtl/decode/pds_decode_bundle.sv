@@ -162,7 +162,7 @@ module pds_decode_bundle
 
   assign ls_info  = ls_op_info(syl[SLOT_LS][SYL_OP_LSB +: SYL_OP_W]);
   assign fma_info = fma_op_info(syl[SLOT_FMA][SYL_OP_LSB +: SYL_OP_W]);
-  assign alu_info = alu_op_info(syl[SLOT_ALU][SYL_OP_LSB +: SYL_OP_W], syl[SLOT_ALU][1:0]);
+  assign alu_info = alu_op_info(syl[SLOT_ALU][SYL_OP_LSB +: SYL_OP_W]);
   assign vinfo    = {alu_info, fma_info, ls_info};
   assign ls_op    = syl[SLOT_LS][SYL_OP_LSB +: SYL_OP_W];
   assign imm8      = syl[SLOT_LS][7:0];

@@ -250,7 +250,7 @@ package pds_decode_pkg;
     return info;
   endfunction
 
-  function automatic vop_info_t alu_op_info(input opcode_t op, input logic [1:0] sub);
+  function automatic vop_info_t alu_op_info(input opcode_t op);
     vop_info_t info;
     info     = '0;
     info.lat = lat_t'(LAT_VALU_A);
@@ -310,11 +310,7 @@ package pds_decode_pkg;
       A_SEGSUM, A_SEGMIN, A_SEGMAX: begin
         info.read_a   = 1'b1;
         info.writes_v = 1'b1;
-        unique case (sub)
-          SEG_F16: info.lat = lat_t'(LAT_SEG_F16);
-          SEG_F32: info.lat = lat_t'(LAT_SEG_F32);
-          default: info.lat = lat_t'(LAT_VALU_C);
-        endcase
+        info.lat      = lat_t'(LAT_SEG);
       end
       A_SEGCLR: ;
       [A_JACC_RSVD_LO:A_JACC_RSVD_HI]: begin

@@ -13,7 +13,7 @@ RTL := $(ROOT)/rtl/common/pds_pkg.sv \
        $(ROOT)/rtl/checkers/pds_valu_chk.sv
 
 VFLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style --assert \
-          --top-module tb_pds_valu -j 0 -CFLAGS -O0 --Mdir $(BUILD)/obj
+          --top-module tb_pds_valu -j 2 -CFLAGS -O0 --Mdir $(BUILD)/obj
 
 .PHONY: test deps clean
 

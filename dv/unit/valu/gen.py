@@ -144,26 +144,31 @@ def main():
     carry_type = 0
     busy = {}            # (port, cycle) already taken
     cycle = 0
-    seg_free = 0         # first cycle a segmented op or vsegclr may read
     stim = []
     events = []
 
+    burst = 0            # segmented ops still to come back to back
     for tag in range(args.ops):
         op = make_op(rng, tag)
+        if burst:
+            # a run of one element type, chained through the carry
+            while op['code'] not in m.SEG_OPS or op['sub'] & 3 != carry_type:
+                op = make_op(rng, tag)
+            if rng.random() < 0.4:
+                op['pb'] = 0
+            burst -= 1
+        elif op['code'] in m.SEG_OPS and rng.random() < 0.3:
+            burst = rng.randint(2, 8)
         # Mixing element types while the carry holds a value is undefined, so empty it first.
         if op['code'] in m.SEG_OPS:
-            if carry.value is not None and carry_type != op['sub'] & 3:
+            if not carry.empty() and carry_type != op['sub'] & 3:
                 op['code'] = m.A_SEGCLR
             else:
                 carry_type = op['sub'] & 3
         lat = m.latency(op['code'], op['sub'])
-        cycle += 1 + (rng.random() < 0.3) * rng.randint(0, 3)
-        if op['code'] in m.SEG_OPS + (m.A_SEGCLR,):
-            cycle = max(cycle, seg_free)
+        cycle += 1 + (not burst and rng.random() < 0.3) * rng.randint(0, 3)
         while any((p, cycle + lat - 1) in busy for p in ports(op['code'])):
             cycle += 1
-        if op['code'] in m.SEG_OPS + (m.A_SEGCLR,):
-            seg_free = cycle + lat
         land = cycle + lat - 1
         for p in ports(op['code']):
             busy[(p, land)] = True

@@ -38,7 +38,7 @@ ROUNDING = [sf.RoundingMode.NEAR_EVEN, sf.RoundingMode.MIN_MAG, sf.RoundingMode.
 def latency(code, sub):
     """Latency class of an op in bundles, from the specification's latency table."""
     if code in SEG_OPS:
-        return {0: 4, 1: 4, 2: 8, 3: 12}[sub & 3]
+        return 15
     if code == A_CVT:
         return 4
     if code in (A_EXTRACT,) or 0x18 <= code <= 0x21 or 0x28 <= code <= 0x2F:
@@ -217,73 +217,97 @@ def f32_to_f16(x, rmode):
 # SEGMENTED REDUCTIONS
 
 class Carry:
+    """The two carry values, first and second, each None when empty."""
+
     def __init__(self):
-        self.value = None
+        self.first = None
+        self.second = None
+
+    def empty(self):
+        return self.first is None and self.second is None
 
 
 def segmented(code, typ, data, enable, ends, rmode, carry):
     """Returns (vector, lane enables, flags) and updates the carry.
 
-    Disabled lanes take no part, and segment ends come from the segment
-    predicate alone. Flags are those of every operation feeding a written
-    lane or the new carry.
+    A partial value is None (empty) or a pair of value and the flags of the
+    combinations that formed it. The flags reported are those of the values
+    reaching a written lane or a carry value that the op leaves.
     """
     wide = typ & 1
     is_fp = typ >> 1
     width = 32 if wide else 16
     n = LANES32 if wide else LANES16
-    dists = [1, 2, 4, 8] if wide else [1, 2, 4, 8, 16]
     end = [(ends >> i) & 1 for i in range(n)]
-    vals = [lane(data, i, width) if (enable >> i) & 1 else None for i in range(n)]
-    fl = [0] * n
 
-    def combine(x, y):
+    def combine(lo, hi):
+        if lo is None:
+            return hi
+        if hi is None:
+            return lo
+        (x, fx), (y, fy) = lo, hi
         if is_fp:
             if code == A_SEGSUM:
-                return fp_add(x, y, width, rmode)
-            return fp_minmax(x, y, width, code == A_SEGMAX)
-        sx, sy = signed(x, width), signed(y, width)
-        if code == A_SEGSUM:
-            return (x + y) & ((1 << width) - 1), 0
-        if code == A_SEGMIN:
-            return (x if sx < sy else y), 0
-        return (y if sx < sy else x), 0
+                r, f = fp_add(x, y, width, rmode)
+            else:
+                r, f = fp_minmax(x, y, width, code == A_SEGMAX)
+        else:
+            sx, sy = signed(x, width), signed(y, width)
+            f = 0
+            if code == A_SEGSUM:
+                r = (x + y) & ((1 << width) - 1)
+            elif code == A_SEGMIN:
+                r = x if sx < sy else y
+            else:
+                r = y if sx < sy else x
+        return r, fx | fy | f
 
-    def merge(lo, lo_flags, hi, hi_flags):
-        if lo is None:
-            return hi, hi_flags
-        if hi is None:
-            return lo, lo_flags | hi_flags
-        r, f = combine(lo, hi)
-        return r, lo_flags | hi_flags | f
+    # one entry a node: [first end lane or None, head, tail]
+    nodes = []
+    for i in range(n):
+        leaf = (lane(data, i, width), 0) if (enable >> i) & 1 else None
+        nodes.append([i if end[i] else None, leaf if end[i] else None, None if end[i] else leaf])
+    results = {}
+    while len(nodes) > 1:
+        upper_level = []
+        for lo, hi in zip(nodes[0::2], nodes[1::2]):
+            x = combine(lo[2], hi[1] if hi[0] is not None else hi[2])
+            if lo[0] is not None and hi[0] is not None:
+                results[hi[0]] = x
+                upper_level.append([lo[0], lo[1], hi[2]])
+            elif hi[0] is not None:
+                upper_level.append([hi[0], x, hi[2]])
+            elif lo[0] is not None:
+                upper_level.append([lo[0], lo[1], x])
+            else:
+                upper_level.append([None, None, x])
+        nodes = upper_level
+    first_end, head, tail = nodes[0]
 
-    for d in dists:
-        new_vals, new_fl = list(vals), list(fl)
-        for i in range(d, n):
-            if any(end[k] for k in range(i - d, i)):
-                continue
-            new_vals[i], new_fl[i] = merge(vals[i - d], fl[i - d], vals[i], fl[i])
-        vals, fl = new_vals, new_fl
+    # carry values keep no flags, they were reported by the op that made them
+    def bare(v):
+        return None if v is None else (v[0], 0)
 
-    if carry.value is not None:
-        for i in range(n):
-            if any(end[k] for k in range(i)):
-                break
-            vals[i], fl[i] = merge(carry.value, 0, vals[i], fl[i])
+    total = 0
+    old_first = bare(carry.first)
+    old_second = bare(carry.second)
+    if first_end is not None:
+        results[first_end] = combine(combine(old_first, head), old_second)
+        carry.first, carry.second = tail, None
+        total |= tail[1] if tail is not None else 0
+    else:
+        joined = combine(old_first, tail)
+        carry.first, carry.second = old_second, joined
+        total |= joined[1] if joined is not None else 0
 
     out = 0
     lanes = 0
-    total = 0
     for i in range(n):
         if end[i] and (enable >> i) & 1:
-            out |= vals[i] << (width * i)
+            value, f = results[i]
+            out |= value << (width * i)
             lanes |= (3 if wide else 1) << ((2 if wide else 1) * i)
-            total |= fl[i]
-    if end[n - 1] or vals[n - 1] is None:
-        carry.value = None
-    else:
-        carry.value = vals[n - 1]
-        total |= fl[n - 1]
+            total |= f
     return out, lanes, total
 
 
@@ -433,5 +457,5 @@ def execute(op, carry):
         if typ >> 1:
             res['flags'] = fl
     elif code == A_SEGCLR:
-        carry.value = None
+        carry.first = carry.second = None
     return res
