@@ -456,6 +456,9 @@ bool Generator::fits(const Candidate& c, const std::vector<Candidate>& chosen) c
   unsigned reads = c.vreads;
   for (const Candidate& other : chosen) reads += other.vreads;
   if (reads > 5) return false;
+  unsigned exts = c.syl.has_ext;
+  for (const Candidate& other : chosen) exts += other.syl.has_ext;
+  if (exts > 2) return false;
   if (c.memory != kNone && t_.sched_store) return false;
   if ((c.memory == kFixedStore || c.memory == kSchedStore) && t_.sched_load) return false;
   return true;
