@@ -541,6 +541,32 @@ void segmented_cases() {
   check_eq(lane(m.vreg(3), 1), 0, "segsum fp16: a lane that is not an end is not written");
 }
 
+// SEGMENTED SUM OVER FOUR VECTORS, BACK TO BACK
+void segmented_chain_cases() {
+  // Only lane 0 is enabled. Three vectors without an end hold 2048, 1 and 1,
+  // and the fourth ends at lane 0 with 1. The carry goes (-, 2048), (2048, 1),
+  // (1, 2048 + 1 = 2048), and the end lane takes (1 + 1) + 2048 = 2050 (0x6801).
+  // Adding in vector order would round to 2048 at every step.
+  Model m;
+  m.set_vreg(1, vector_of([](unsigned) { return 0x6800; }));
+  m.set_vreg(2, vector_of([](unsigned) { return 0x3C00; }));
+  m.set_preg(1, 1u);
+  m.set_preg(2, 0u);
+  Program p;
+  p.alu(vsegclr()).end();
+  p.alu(vsegsum(v3, v1, p2, 2).pred(p1)).end();
+  p.alu(vsegsum(v4, v2, p2, 2).pred(p1)).end();
+  p.alu(vsegsum(v5, v2, p2, 2).pred(p1)).end();
+  p.alu(vsegsum(v6, v2, p1, 2).pred(p1)).end();
+  p.alu(vsegsum(v7, v2, p1, 2).pred(p1)).end();
+  nops(p, 15);
+  run(m, p);
+  check(m.program_errors().empty(), "segsum chain: no latency errors", errors(m));
+  check_eq(lane(m.vreg(6), 0), 0x6801, "segsum chain: (first + head) + second");
+  check_eq(lane(m.vreg(7), 0), 0x3C00, "segsum chain: the closing op left the carry empty");
+  check_eq(m.fp_status() & 1u, 1u, "segsum chain: the rounded carry add raises inexact");
+}
+
 // FAULT PRIORITY
 unsigned cause_of(const std::function<void(Program&)>& build) {
   Model m;
@@ -604,6 +630,7 @@ int main() {
   convert_cases();
   rounding_cases();
   segmented_cases();
+  segmented_chain_cases();
   fault_priority_cases();
   start_cases();
   std::printf("hand: %u passed, %u failed\n", passed, failed);
