@@ -74,7 +74,7 @@ module pds_valu
   assign sreg.addr   = (op.op inside {A_SLL, A_SRL, A_SRA}) ? op.vb : op.va;
 
   logic   rd_valid_q;
-  logic   rd_seg_q;       // segmented op, decoded a cycle early for the scan muxes
+  logic   rd_seg_q;       // segmented op, decoded a cycle early for the reduction pipeline
   opcode_t rd_code_q;
   ridx_t  rd_vd_q;
   ridx_t  rd_vb_q;

@@ -31,6 +31,10 @@ module pds_valu_seg
   localparam int unsigned JOIN     = LAST - 3;
   localparam int unsigned WIDE_LAG = 2;          // the 32-bit tree has one level fewer
 
+  if (JOIN != 1 + 2 * $clog2(LANES16)) begin : g_depth_check
+    $error("LAT_SEG does not match the depth of the segmented pipeline");
+  end
+
   typedef struct packed {
     logic    valid;
     logic    clear;
