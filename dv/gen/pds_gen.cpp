@@ -450,7 +450,7 @@ Candidate Generator::alu_op() {
     case 40: case 41: case 42: {
       // one element type while the carry may hold a value
       int type = t_.carry_type >= 0 ? t_.carry_type : static_cast<int>(pick(4));
-      unsigned lat = type == 2 ? 8 : type == 3 ? 12 : 4;
+      unsigned lat = 15;
       P ends{static_cast<uint8_t>(psrc())};
       Syl (*fn)(V, V, P, unsigned) = pick(3) == 0 ? vsegsum : pick(2) ? vsegmin : vsegmax;
       c.syl = fn(vd, va, ends, static_cast<unsigned>(type));
@@ -487,6 +487,9 @@ bool Generator::fits(const Candidate& c, const std::vector<Candidate>& chosen) c
   unsigned reads = c.vreads;
   for (const Candidate& other : chosen) reads += other.vreads;
   if (reads > 5) return false;
+  unsigned exts = c.syl.has_ext;
+  for (const Candidate& other : chosen) exts += other.syl.has_ext;
+  if (exts > 2) return false;
   if (c.memory != kNone && t_.sched_store) return false;
   if ((c.memory == kFixedStore || c.memory == kSchedStore) && t_.sched_load) return false;
   return true;
