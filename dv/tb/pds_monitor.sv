@@ -82,6 +82,12 @@ module pds_monitor
         pds_mon_store(32'(trace.store_tag), 32'(trace.store_addr), store_data_flat,
                       trace.store_be);
       end
+      for (int k = 0; k < VM_BANKS * VM_COLS; k++) begin
+        if (trace.sched_store[k]) begin
+          pds_mon_store(32'(trace.sched_store_tag[k]), 32'({trace.sched_store_row[k], 6'(k), 1'b0}),
+                        VLEN'(trace.sched_store_data[k]), 64'h3);
+        end
+      end
 
       // ISSUE
       if (trace.issue) begin

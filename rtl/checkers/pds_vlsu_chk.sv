@@ -1,4 +1,4 @@
-// Checker for pds_vlsu: bank ownership, scheduler capacity and the bounded wait and aging of DMA and host.
+// Checker for pds_vlsu: bank ownership, scheduler occupancy and order, and the bounded wait and aging of DMA and host.
 module pds_vlsu_chk
   import pds_pkg::*;
 #(
@@ -28,12 +28,14 @@ module pds_vlsu_chk
   input logic [1:0][NCOLS-1:0]           merge_use,
 
   input logic                            sched_accept,
+  input logic                            sched_load,
+  input tag_t                            sched_tag,
   input logic                            sched_full,
   input logic                            sched_empty,
+  input logic                            sched_retire,
   input logic                            fixed_vrf_we,
   input logic                            sched_vrf_we,
-  input logic                            fixed_trace,
-  input logic                            sched_trace
+  input tag_t                            sched_vrf_tag
 );
 
   // BOUNDED WAIT
@@ -125,6 +127,10 @@ module pds_vlsu_chk
   ) else $error("scheduler used a blocked column");
 
   // SCHEDULER
+  localparam int unsigned SCHED_OPS = 4;
+  localparam int unsigned CNT_W     = $clog2(SCHED_OPS + 1);
+  localparam int unsigned PTR_W     = $clog2(SCHED_OPS);
+
   a_no_fifth_op: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     sched_accept |-> !sched_full
@@ -140,37 +146,81 @@ module pds_vlsu_chk
     !(fixed_vrf_we && sched_vrf_we)
   ) else $error("gather write in a fixed-path load cycle");
 
-  a_trace_port: assert property (
+  // OCCUPANCY AND ORDER
+  // Ops are counted here from accept and retire, and their tags kept in
+  // issue order, so a retire is checked against the oldest op.
+  logic [CNT_W-1:0]               ops_q;
+  logic [PTR_W-1:0]               oldest_q;
+  logic [PTR_W-1:0]               newest_q;
+  tag_t [SCHED_OPS-1:0]           op_tag_q;
+  logic [SCHED_OPS-1:0]           op_load_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ops_q    <= '0;
+      oldest_q <= '0;
+      newest_q <= '0;
+    end else begin
+      if (sched_accept && !sched_full) begin
+        op_tag_q[newest_q]  <= sched_tag;
+        op_load_q[newest_q] <= sched_load;
+        newest_q            <= newest_q + PTR_W'(1);
+      end
+      if (sched_retire) begin
+        oldest_q <= oldest_q + PTR_W'(1);
+      end
+      ops_q <= ops_q + CNT_W'(sched_accept && !sched_full) - CNT_W'(sched_retire);
+    end
+  end
+
+  a_sched_count: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !(fixed_trace && sched_trace)
-  ) else $error("scheduler store in a fixed-path store cycle");
+    ops_q <= CNT_W'(SCHED_OPS) && sched_empty == (ops_q == '0) && sched_full == (ops_q == CNT_W'(SCHED_OPS))
+  ) else $error("scheduler status does not match %0d ops in flight", ops_q);
+
+  a_retire_held: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    sched_retire |-> ops_q != '0
+  ) else $error("scheduler retire with no op in flight");
+
+  a_gather_retires: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    sched_retire |-> (sched_vrf_we == op_load_q[oldest_q])
+  ) else $error("scheduler retire without its gather write, or a gather write without a retire");
+
+  a_gather_in_order: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    sched_vrf_we |-> sched_retire && sched_vrf_tag == op_tag_q[oldest_q]
+  ) else $error("gather tag %0d written out of issue order", sched_vrf_tag);
 
 endmodule
 
 bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
-  .clk_i        (clk_i),
-  .rst_ni       (rst_ni),
-  .dma_req      (dma_port.req),
-  .dma_gnt      (dma_port.gnt),
-  .host_req     (host_port.req),
-  .host_gnt     (host_port.gnt),
-  .age_hold     (status.age_hold),
-  .client_aged  (client_aged),
-  .client_hold  (client_age_hold),
-  .fixed_use    (fixed_use),
-  .fixed_row    (fixed_row),
-  .sched_use    (sched_use),
-  .sched_block  (sched_block),
-  .ram_ce       (ram_ce),
-  .ram_addr     (ram_addr),
-  .client_need  (client_need),
-  .client_grant (client_grant),
-  .merge_use    (merge_use),
-  .sched_accept (sched_op),
-  .sched_full   (status.sched_full),
-  .sched_empty  (status.sched_empty),
-  .fixed_vrf_we (fixed_vrf_we),
-  .sched_vrf_we (sched_vrf_we),
-  .fixed_trace  (fixed_store),
-  .sched_trace  (sched_store)
+  .clk_i         (clk_i),
+  .rst_ni        (rst_ni),
+  .dma_req       (dma_port.req),
+  .dma_gnt       (dma_port.gnt),
+  .host_req      (host_port.req),
+  .host_gnt      (host_port.gnt),
+  .age_hold      (status.age_hold),
+  .client_aged   (client_aged),
+  .client_hold   (client_age_hold),
+  .fixed_use     (fixed_use),
+  .fixed_row     (fixed_row),
+  .sched_use     (sched_use),
+  .sched_block   (sched_block),
+  .ram_ce        (ram_ce),
+  .ram_addr      (ram_addr),
+  .client_need   (client_need),
+  .client_grant  (client_grant),
+  .merge_use     (merge_use),
+  .sched_accept  (sched_op),
+  .sched_load    (sched_load),
+  .sched_tag     (op.tag),
+  .sched_full    (status.sched_full),
+  .sched_empty   (status.sched_empty),
+  .sched_retire  (status.sched_retire),
+  .fixed_vrf_we  (fixed_vrf_we),
+  .sched_vrf_we  (sched_vrf_we),
+  .sched_vrf_tag (sched_vrf_tag)
 );

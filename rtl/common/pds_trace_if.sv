@@ -8,12 +8,18 @@ interface pds_trace_if;
   pc_t                 issue_pc;
   logic [2:0]          issue_nwords;
 
-  // STORE (VLSU, the cycle a fixed-path or scheduler store writes the banks)
+  // FIXED-PATH STORE (VLSU, the cycle it writes the banks)
   logic                store;
   tag_t                store_tag;
   vmaddr_t             store_addr;      // address of byte 0 of the 64-byte window
   logic [VBYTES-1:0][7:0] store_data;
   logic [VBYTES-1:0]   store_be;        // byte i is at store_addr + i, wrapping
+
+  // SCHEDULER STORES (VLSU, one event for every bank column written in the cycle)
+  logic [VM_BANKS*VM_COLS-1:0]                sched_store;
+  tag_t [VM_BANKS*VM_COLS-1:0]                sched_store_tag;
+  logic [VM_BANKS*VM_COLS-1:0][VM_ROW_W-1:0]  sched_store_row;   // column k is bytes 2k, 2k+1 of the row
+  logic [VM_BANKS*VM_COLS-1:0][VM_COL_W-1:0]  sched_store_data;
 
   // SCALAR REGISTER WRITES (pds_scalar, every write port: S0, S1, LS, ALU)
   logic  [3:0]         sreg_we;
@@ -45,7 +51,11 @@ interface pds_trace_if;
     output store_tag,
     output store_addr,
     output store_data,
-    output store_be
+    output store_be,
+    output sched_store,
+    output sched_store_tag,
+    output sched_store_row,
+    output sched_store_data
   );
 
   modport scalar (
@@ -76,6 +86,10 @@ interface pds_trace_if;
     input  store_addr,
     input  store_data,
     input  store_be,
+    input  sched_store,
+    input  sched_store_tag,
+    input  sched_store_row,
+    input  sched_store_data,
     input  sreg_we,
     input  sreg_addr,
     input  sreg_data,

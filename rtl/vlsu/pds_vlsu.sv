@@ -127,14 +127,10 @@ module pds_vlsu
   // SCHEDULER
   logic [NCOLS-1:0]                sched_block;
   logic [NCOLS-1:0]                sched_use;
-  logic                            sched_we;
+  logic [NCOLS-1:0]                sched_we;
   logic [NCOLS-1:0][VM_ROW_W-1:0]  sched_row;
   logic [NCOLS-1:0][VM_COL_W-1:0]  sched_wdata;
-  logic                            sched_store;
-  tag_t                            sched_trace_tag;
-  vmaddr_t                         sched_trace_addr;
-  logic [VBYTES-1:0][7:0]          sched_trace_data;
-  logic [VBYTES-1:0]               sched_trace_be;
+  tag_t [NCOLS-1:0]                sched_tag;
   logic                            sched_vrf_we;
   ridx_t                           sched_vrf_addr;
   vreg_t                           sched_vrf_data;
@@ -161,13 +157,8 @@ module pds_vlsu
     .we_o          (sched_we),
     .row_o         (sched_row),
     .wdata_o       (sched_wdata),
+    .tag_o         (sched_tag),
     .col_rdata_i   (ram_rdata),
-    .trace_busy_i  (fixed_store),
-    .trace_store_o (sched_store),
-    .trace_tag_o   (sched_trace_tag),
-    .trace_addr_o  (sched_trace_addr),
-    .trace_data_o  (sched_trace_data),
-    .trace_be_o    (sched_trace_be),
     .vrf_busy_i    (fixed_vrf_we),
     .vrf_we_o      (sched_vrf_we),
     .vrf_addr_o    (sched_vrf_addr),
@@ -260,6 +251,18 @@ module pds_vlsu
 
   assign status.age_hold = |client_age_hold;
 
+  // CSR PREFETCH PORT
+  // The CSR engine of a later release reads through this port. It is idle
+  // until that engine is connected.
+  logic [NCOLS-1:0]                csr_need;
+  logic [NCOLS-1:0][VM_ROW_W-1:0]  csr_row;
+  /* verilator lint_off UNUSEDSIGNAL */ // no reader until the CSR engine is connected
+  logic                            csr_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign csr_need = '0;
+  assign csr_row  = '0;
+
   // ARBITER
   pds_vlsu_arb #(
     .NCLIENTS (NCLIENTS),
@@ -287,6 +290,9 @@ module pds_vlsu
     .sched_we_i    (sched_we),
     .sched_row_i   (sched_row),
     .sched_wdata_i (sched_wdata),
+    .csr_need_i    (csr_need),
+    .csr_row_i     (csr_row),
+    .csr_grant_o   (csr_grant),
     .ram_ce_o      (ram_ce),
     .ram_we_o      (ram_we),
     .ram_addr_o    (ram_addr),
@@ -294,7 +300,8 @@ module pds_vlsu
   );
 
   // LS WRITE PORT AND STORE TRACE
-  // Gathers take the VRF port only in cycles without a fixed-path load result.
+  // Gathers take the VRF port only in cycles without a fixed-path load
+  // result. Every column the scheduler writes is one store trace event.
   always_comb begin
     vrf_wr.en      = fixed_vrf_we || sched_vrf_we;
     vrf_wr.addr    = fixed_vrf_we ? fixed_vrf_addr    : sched_vrf_addr;
@@ -302,11 +309,16 @@ module pds_vlsu
     vrf_wr.lane_en = fixed_vrf_we ? fixed_vrf_lane_en : sched_vrf_lane_en;
     vrf_wr.tag     = fixed_vrf_we ? fixed_vrf_tag     : sched_vrf_tag;
 
-    trace.store      = fixed_store || sched_store;
-    trace.store_tag  = fixed_store ? fixed_trace_tag  : sched_trace_tag;
-    trace.store_addr = fixed_store ? fixed_trace_addr : sched_trace_addr;
-    trace.store_data = fixed_store ? fixed_trace_data : sched_trace_data;
-    trace.store_be   = fixed_store ? fixed_trace_be   : sched_trace_be;
+    trace.store      = fixed_store;
+    trace.store_tag  = fixed_trace_tag;
+    trace.store_addr = fixed_trace_addr;
+    trace.store_data = fixed_trace_data;
+    trace.store_be   = fixed_trace_be;
+
+    trace.sched_store      = sched_use & sched_we;
+    trace.sched_store_tag  = sched_tag;
+    trace.sched_store_row  = sched_row;
+    trace.sched_store_data = sched_wdata;
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Per-column bank arbiter: fixed path, merge writes, aged clients, scheduler, then DMA and host.
+// Per-column bank arbiter: fixed path, merge writes, aged clients, scheduler, CSR prefetch, then DMA and host.
 module pds_vlsu_arb
   import pds_pkg::*;
 #(
@@ -30,9 +30,14 @@ module pds_vlsu_arb
   // scheduler
   output logic [NCOLS-1:0]                              sched_block_o,
   input  logic [NCOLS-1:0]                              sched_use_i,
-  input  logic                                          sched_we_i,
+  input  logic [NCOLS-1:0]                              sched_we_i,
   input  logic [NCOLS-1:0][VM_ROW_W-1:0]                sched_row_i,
   input  logic [NCOLS-1:0][VM_COL_W-1:0]                sched_wdata_i,
+
+  // CSR prefetch reads, all columns of a request or none
+  input  logic [NCOLS-1:0]                              csr_need_i,
+  input  logic [NCOLS-1:0][VM_ROW_W-1:0]                csr_row_i,
+  output logic                                          csr_grant_o,
 
   // bank columns
   output logic [NCOLS-1:0]                              ram_ce_o,
@@ -93,18 +98,23 @@ module pds_vlsu_arb
 
   assign sched_block_o = taken_aged;
 
-  // CLIENTS IN ARRIVAL ORDER
+  // CSR PREFETCH
   logic [NCOLS-1:0] taken_sched;
+  logic [NCOLS-1:0] taken_csr;
 
   assign taken_sched = taken_aged | sched_use_i;
+  assign csr_grant_o = csr_need_i != '0 && (csr_need_i & taken_sched) == '0;
+  assign taken_csr   = csr_grant_o ? (taken_sched | csr_need_i) : taken_sched;
+
+  // CLIENTS IN ARRIVAL ORDER
 
   always_comb begin
     for (int x = 0; x < NCLIENTS; x++) begin
       logic win;
-      win = ready[x] && !aged_i[x] && (need_i[x] & taken_sched) == '0;
+      win = ready[x] && !aged_i[x] && (need_i[x] & taken_csr) == '0;
       for (int y = 0; y < NCLIENTS; y++) begin
         if (y != x && ready[y] && !aged_i[y] && (need_i[x] & need_i[y]) != '0
-            && (need_i[y] & taken_sched) == '0 && first(y, x, wait_i)) begin
+            && (need_i[y] & taken_csr) == '0 && first(y, x, wait_i)) begin
           win = 1'b0;
         end
       end
@@ -129,9 +139,14 @@ module pds_vlsu_arb
         end
       end
 
+      if (csr_grant_o && csr_need_i[k]) begin
+        ram_ce_o[k]    = 1'b1;
+        ram_addr_o[k]  = csr_row_i[k];
+      end
+
       if (sched_use_i[k]) begin
         ram_ce_o[k]    = 1'b1;
-        ram_we_o[k]    = sched_we_i;
+        ram_we_o[k]    = sched_we_i[k];
         ram_addr_o[k]  = sched_row_i[k];
         ram_wdata_o[k] = sched_wdata_i[k];
       end

@@ -1,4 +1,4 @@
-// Element scheduler for strided, indexed and circular accesses, completing ops in issue order.
+// Element scheduler for strided, indexed and circular accesses, four ops in flight, completing in issue order.
 module pds_vlsu_sched
   import pds_pkg::*;
 #(
@@ -21,21 +21,14 @@ module pds_vlsu_sched
   input  vreg_t                           index_i,      // 16-bit element index of each lane
   input  vreg_t                           data_i,
 
-  // bank columns
+  // bank columns, one registered request each
   input  logic [NCOLS-1:0]                block_i,
   output logic [NCOLS-1:0]                use_o,
-  output logic                            we_o,
+  output logic [NCOLS-1:0]                we_o,
   output logic [NCOLS-1:0][VM_ROW_W-1:0]  row_o,
   output logic [NCOLS-1:0][VM_COL_W-1:0]  wdata_o,
+  output tag_t [NCOLS-1:0]                tag_o,        // op of each column access, for the store trace
   input  logic [NCOLS-1:0][VM_COL_W-1:0]  col_rdata_i,
-  input  logic                            trace_busy_i, // fixed-path store trace this cycle
-
-  // store trace
-  output logic                            trace_store_o,
-  output tag_t                            trace_tag_o,
-  output vmaddr_t                         trace_addr_o,
-  output logic [VBYTES-1:0][7:0]          trace_data_o,
-  output logic [VBYTES-1:0]               trace_be_o,
 
   // gather result
   input  logic                            vrf_busy_i,   // fixed-path load writes the port this cycle
@@ -53,19 +46,11 @@ module pds_vlsu_sched
   output logic                            retire_o
 );
 
-  localparam int unsigned PTR_W    = $clog2(SCHED_OPS);
-  localparam int unsigned CNT_W    = $clog2(SCHED_OPS + 1);
-  localparam int unsigned HADDR_W  = VM_ADDR_W - 1;   // halfword address
-  localparam int unsigned GROUP    = 8;               // strided lanes per prep cycle
-  localparam int unsigned GROUPS   = LANES16 / GROUP;
-  localparam int unsigned STEP_W   = $clog2(GROUPS + 1);
-
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_PREP,
-    ST_RUN,
-    ST_WRITE
-  } state_e;
+  localparam int unsigned PTR_W   = $clog2(SCHED_OPS);
+  localparam int unsigned CNT_W   = $clog2(SCHED_OPS + 1);
+  localparam int unsigned HADDR_W = VM_ADDR_W - 1;   // halfword address
+  localparam int unsigned GROUP   = 8;               // lanes of one stride group
+  localparam int unsigned GROUPS  = LANES16 / GROUP;
 
   // OP QUEUE
   logic    [SCHED_OPS-1:0] ent_valid_q;
@@ -131,222 +116,229 @@ module pds_vlsu_sched
       gather_busy_o[e] = ent_valid_q[e] && ent_load_q[e];
       gather_vd_o[e]   = ent_vd_q[e];
     end
-    full_o  = count_q == CNT_W'(SCHED_OPS);
-    empty_o = count_q == '0;
+    full_o   = count_q == CNT_W'(SCHED_OPS);
+    empty_o  = count_q == '0;
     retire_o = retire;
   end
 
-  // HEAD OP
-  logic    head_load;
-  logic    head_strided;
-  pmask_t  head_mask;
-  vmaddr_t head_base;
-  vmaddr_t head_stride;
-  vreg_t   head_index;
-  vreg_t   head_data;
+  // ADDRESS PREPARATION
+  // Ops are prepared in issue order, one at a time, while older ops use the
+  // banks. An indexed op takes one cycle. A strided op takes three, building
+  // base + (8g + j) * stride from tables of j * stride and 8g * stride, so
+  // every cycle holds one add per address and no multiplier.
+  typedef enum logic [1:0] {
+    PREP_FIRST,
+    PREP_GROUPS,
+    PREP_LANES
+  } prep_e;
 
-  assign head_load    = ent_load_q[head_q];
-  assign head_strided = ent_strided_q[head_q];
-  assign head_mask    = ent_mask_q[head_q];
-  assign head_base    = ent_base_q[head_q];
-  assign head_stride  = ent_stride_q[head_q];
-  assign head_index   = ent_index_q[head_q];
-  assign head_data    = ent_data_q[head_q];
+  logic [PTR_W-1:0]                   prep_ptr_q;
+  prep_e                              prep_step_q;
+  vmaddr_t [GROUP-1:0]                lane_step_q;     // j * stride
+  vmaddr_t [GROUPS-1:0]               group_step_q;    // 8g * stride
+  vmaddr_t [GROUPS-1:0]               group_base_q;
+  logic    [SCHED_OPS-1:0]            ready_q;         // lane addresses known
+  logic [SCHED_OPS-1:0][LANES16-1:0][HADDR_W-1:0] lane_half_q;
+  logic                               prep_go;
+  logic                               prep_done;
+  vmaddr_t                            prep_base;
+  vmaddr_t                            prep_stride;
+  vreg_t                              prep_index;
+  logic                               prep_strided;
 
-  // LANE ADDRESSES
-  // Strided addresses are built eight lanes a cycle from a table of j*stride,
-  // so every prep cycle holds one add per lane and no multiplier.
-  state_e                            state_q;
-  logic [STEP_W-1:0]                 step_q;
-  vmaddr_t [GROUP-1:0]               table_q;
-  vmaddr_t                           group_base_q;
-  logic [LANES16-1:0][HADDR_W-1:0]   lane_half_q;
-  pmask_t                            pending_q;
-  pmask_t                            reading_q;
-  vreg_t                             gdata_q;
-  logic                              prep_done;
-  pmask_t                            grant_lanes;
-
-  assign prep_done = !head_strided || step_q == STEP_W'(GROUPS);
+  assign prep_base    = ent_base_q[prep_ptr_q];
+  assign prep_stride  = ent_stride_q[prep_ptr_q];
+  assign prep_index   = ent_index_q[prep_ptr_q];
+  assign prep_strided = ent_strided_q[prep_ptr_q];
+  assign prep_go      = ent_valid_q[prep_ptr_q] && !ready_q[prep_ptr_q];
+  assign prep_done    = prep_go && (!prep_strided || prep_step_q == PREP_LANES);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q   <= ST_IDLE;
-      step_q    <= '0;
-      pending_q <= '0;
-      reading_q <= '0;
-    end else begin
-      unique case (state_q)
-        ST_IDLE: begin
-          if (ent_valid_q[head_q]) begin
-            state_q <= ST_PREP;
-            step_q  <= '0;
-          end
-        end
-
-        ST_PREP: begin
-          step_q <= step_q + STEP_W'(1);
-          if (prep_done) begin
-            state_q   <= ST_RUN;
-            pending_q <= head_mask;
-          end
-        end
-
-        ST_RUN: begin
-          pending_q <= pending_q & ~grant_lanes;
-          reading_q <= head_load ? grant_lanes : '0;
-          if (pending_q == '0 && reading_q == '0) begin
-            state_q <= head_load ? ST_WRITE : ST_IDLE;
-          end
-        end
-
-        ST_WRITE: begin
-          if (!vrf_busy_i) begin
-            state_q <= ST_IDLE;
-          end
-        end
-
-        default: state_q <= ST_IDLE;
-      endcase
+      prep_ptr_q  <= '0;
+      prep_step_q <= PREP_FIRST;
+    end else if (prep_done) begin
+      prep_ptr_q  <= prep_ptr_q + PTR_W'(1);
+      prep_step_q <= PREP_FIRST;
+    end else if (prep_go) begin
+      prep_step_q <= (prep_step_q == PREP_FIRST) ? PREP_GROUPS : PREP_LANES;
     end
   end
 
-  assign retire = (state_q == ST_RUN && !head_load && pending_q == '0)
-               || (state_q == ST_WRITE && !vrf_busy_i);
+  always_ff @(posedge clk_i) begin
+    if (prep_go && prep_step_q == PREP_FIRST) begin
+      lane_step_q[0]  <= '0;
+      lane_step_q[1]  <= prep_stride;
+      lane_step_q[2]  <= prep_stride << 1;
+      lane_step_q[3]  <= prep_stride + (prep_stride << 1);
+      lane_step_q[4]  <= prep_stride << 2;
+      lane_step_q[5]  <= prep_stride + (prep_stride << 2);
+      lane_step_q[6]  <= (prep_stride << 1) + (prep_stride << 2);
+      lane_step_q[7]  <= (prep_stride << 3) - prep_stride;
+      group_step_q[0] <= '0;
+      group_step_q[1] <= prep_stride << 3;
+      group_step_q[2] <= prep_stride << 4;
+      group_step_q[3] <= (prep_stride << 3) + (prep_stride << 4);
+    end
+    if (prep_go && prep_step_q == PREP_GROUPS) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        group_base_q[g] <= prep_base + group_step_q[g];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_PREP) begin
-      if (!head_strided) begin
-        for (int i = 0; i < LANES16; i++) begin
-          lane_half_q[i] <= head_base[VM_ADDR_W-1:1] + HADDR_W'(head_index[i*VM_COL_W +: VM_COL_W]);
-        end
-      end else if (step_q == '0) begin
-        table_q[0]   <= '0;
-        table_q[1]   <= head_stride;
-        table_q[2]   <= head_stride << 1;
-        table_q[3]   <= head_stride + (head_stride << 1);
-        table_q[4]   <= head_stride << 2;
-        table_q[5]   <= head_stride + (head_stride << 2);
-        table_q[6]   <= (head_stride << 1) + (head_stride << 2);
-        table_q[7]   <= (head_stride << 3) - head_stride;
-        group_base_q <= head_base;
-      end else begin
+    if (prep_go && !prep_strided) begin
+      for (int i = 0; i < LANES16; i++) begin
+        lane_half_q[prep_ptr_q][i] <= prep_base[VM_ADDR_W-1:1] + HADDR_W'(prep_index[i*VM_COL_W +: VM_COL_W]);
+      end
+    end else if (prep_go && prep_step_q == PREP_LANES) begin
+      for (int g = 0; g < GROUPS; g++) begin
         for (int j = 0; j < GROUP; j++) begin
           /* verilator lint_off UNUSEDSIGNAL */ // element accesses ignore bit 0
           vmaddr_t lane_addr;
           /* verilator lint_on UNUSEDSIGNAL */
-          lane_addr = group_base_q + table_q[j];
-          lane_half_q[(32'(step_q) - 1) * GROUP + j] <= lane_addr[VM_ADDR_W-1:1];
+          lane_addr = group_base_q[g] + lane_step_q[j];
+          lane_half_q[prep_ptr_q][g*GROUP + j] <= lane_addr[VM_ADDR_W-1:1];
         end
-        group_base_q <= group_base_q + (head_stride << 3);
       end
     end
   end
 
-  // LANE FIELDS
-  logic [LANES16-1:0][COL_IDX-1:0]       lane_col;
-  logic [LANES16-1:0][VM_BANK_IDX_W-1:0] lane_bank;
-  logic [LANES16-1:0][VM_ROW_W-1:0]      lane_row;
-  pmask_t                                avail;
+  // LANE STATE
+  // A lane waits until it is picked into its column's request register, is
+  // in flight until that request is granted, and a gather lane then reads
+  // its data from the bank in the next cycle.
+  pmask_t [SCHED_OPS-1:0]             wait_q;
+  pmask_t [SCHED_OPS-1:0]             flight_q;
+  pmask_t [SCHED_OPS-1:0]             reading_q;
+  vreg_t  [SCHED_OPS-1:0]             gdata_q;
+  logic [NCOLS-1:0]                   req_q;
+  logic [NCOLS-1:0]                   req_we_q;
+  logic [NCOLS-1:0][PTR_W-1:0]        req_op_q;
+  logic [NCOLS-1:0][VM_ROW_W-1:0]     req_row_q;
+  logic [NCOLS-1:0][VM_COL_W-1:0]     req_wdata_q;
+  logic [NCOLS-1:0]                   granted;
+  logic [NCOLS-1:0]                   col_load;
+  pmask_t [SCHED_OPS-1:0]             taken;
+  pmask_t [SCHED_OPS-1:0]             served;
 
+  logic [NCOLS-1:0]                   pick_valid;
+  logic [NCOLS-1:0][PTR_W-1:0]        pick_op;
+  logic [NCOLS-1:0]                   pick_we;
+  logic [NCOLS-1:0][VM_ROW_W-1:0]     pick_row;
+  logic [NCOLS-1:0][VM_COL_W-1:0]     pick_wdata;
+  pmask_t [SCHED_OPS-1:0]             pick_lanes;
+
+  pds_vlsu_pick #(
+    .SCHED_OPS (SCHED_OPS),
+    .NCOLS     (NCOLS)
+  ) u_pick (
+    .head_i      (head_q),
+    .load_i      (ent_load_q),
+    .wait_i      (wait_q),
+    .lane_half_i (lane_half_q),
+    .data_i      (ent_data_q),
+    .valid_o     (pick_valid),
+    .op_o        (pick_op),
+    .we_o        (pick_we),
+    .row_o       (pick_row),
+    .wdata_o     (pick_wdata),
+    .lanes_o     (pick_lanes)
+  );
+
+  // A refused request holds its register, and the pick for that column is
+  // dropped, so a column never lets a younger op pass an older one.
   always_comb begin
-    for (int i = 0; i < LANES16; i++) begin
-      lane_col[i]  = lane_half_q[i][COL_IDX-1:0];
-      lane_bank[i] = lane_half_q[i][COL_IDX-1:2];
-      lane_row[i]  = lane_half_q[i][HADDR_W-1:COL_IDX];
-      avail[i]     = state_q == ST_RUN && pending_q[i] && !block_i[lane_col[i]];
-    end
-  end
-
-  // ROW OF EACH BANK
-  // Every bank serves the row of its lowest waiting lane, and every waiting
-  // lane on that row is served with it, which merges equal addresses.
-  logic [VM_BANKS-1:0]                bank_any;
-  logic [VM_BANKS-1:0][VM_ROW_W-1:0]  bank_row;
-  pmask_t                             served;
-
-  always_comb begin
-    bank_any = '0;
-    bank_row = '0;
-    for (int i = LANES16 - 1; i >= 0; i--) begin
-      if (avail[i]) begin
-        bank_any[lane_bank[i]] = 1'b1;
-        bank_row[lane_bank[i]] = lane_row[i];
+    granted  = req_q & ~block_i;
+    col_load = ~req_q | ~block_i;
+    for (int e = 0; e < SCHED_OPS; e++) begin
+      for (int i = 0; i < LANES16; i++) begin
+        logic [COL_IDX-1:0] k;
+        k = lane_half_q[e][i][COL_IDX-1:0];
+        taken[e][i]  = pick_lanes[e][i] && col_load[k];
+        served[e][i] = flight_q[e][i] && granted[k];
       end
     end
-
-    for (int i = 0; i < LANES16; i++) begin
-      served[i] = avail[i] && lane_row[i] == bank_row[lane_bank[i]];
-    end
   end
 
-  // STORE BANK
-  // Stores write one bank a cycle, so that each write fits one store trace
-  // event, and never in a cycle with a fixed-path store trace.
-  logic [VM_BANK_IDX_W-1:0] store_bank;
-  logic                     store_go;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ready_q   <= '0;
+      wait_q    <= '0;
+      flight_q  <= '0;
+      reading_q <= '0;
+      req_q     <= '0;
+    end else begin
+      for (int e = 0; e < SCHED_OPS; e++) begin
+        wait_q[e]    <= wait_q[e] & ~taken[e];
+        flight_q[e]  <= (flight_q[e] & ~served[e]) | taken[e];
+        reading_q[e] <= ent_load_q[e] ? served[e] : '0;
+      end
 
-  always_comb begin
-    store_bank = '0;
-    for (int b = VM_BANKS - 1; b >= 0; b--) begin
-      if (bank_any[b]) begin
-        store_bank = VM_BANK_IDX_W'(b);
+      if (prep_done) begin
+        ready_q[prep_ptr_q] <= 1'b1;
+        wait_q[prep_ptr_q]  <= ent_mask_q[prep_ptr_q];
+      end
+
+      if (retire) begin
+        ready_q[head_q] <= 1'b0;
+      end
+
+      for (int k = 0; k < NCOLS; k++) begin
+        if (col_load[k]) begin
+          req_q[k] <= pick_valid[k];
+        end
       end
     end
-    store_go = !head_load && bank_any != '0 && !trace_busy_i;
-
-    for (int i = 0; i < LANES16; i++) begin
-      grant_lanes[i] = served[i] && (head_load || (store_go && lane_bank[i] == store_bank));
-    end
   end
 
-  // BANK REQUESTS
-  // With equal addresses in one store, the highest lane is written last and wins.
-  always_comb begin
-    use_o   = '0;
-    wdata_o = '0;
-    we_o    = !head_load;
+  always_ff @(posedge clk_i) begin
     for (int k = 0; k < NCOLS; k++) begin
-      row_o[k] = bank_row[k >> 2];
-    end
-
-    for (int i = 0; i < LANES16; i++) begin
-      if (grant_lanes[i]) begin
-        use_o[lane_col[i]]   = 1'b1;
-        wdata_o[lane_col[i]] = head_data[i*VM_COL_W +: VM_COL_W];
+      if (col_load[k] && pick_valid[k]) begin
+        req_we_q[k]    <= pick_we[k];
+        req_op_q[k]    <= pick_op[k];
+        req_row_q[k]   <= pick_row[k];
+        req_wdata_q[k] <= pick_wdata[k];
       end
     end
   end
 
-  // STORE TRACE
   always_comb begin
-    trace_store_o = store_go;
-    trace_tag_o   = ent_tag_q[head_q];
-    trace_addr_o  = {bank_row[store_bank], store_bank, 3'b000};
-    trace_data_o  = '0;
-    trace_be_o    = '0;
-    for (int c = 0; c < VM_COLS; c++) begin
-      trace_data_o[2*c]   = wdata_o[{store_bank, 2'(c)}][7:0];
-      trace_data_o[2*c+1] = wdata_o[{store_bank, 2'(c)}][15:8];
-      trace_be_o[2*c]     = use_o[{store_bank, 2'(c)}];
-      trace_be_o[2*c+1]   = use_o[{store_bank, 2'(c)}];
+    use_o   = granted;
+    we_o    = req_we_q;
+    row_o   = req_row_q;
+    wdata_o = req_wdata_q;
+    for (int k = 0; k < NCOLS; k++) begin
+      tag_o[k] = ent_tag_q[req_op_q[k]];
     end
   end
 
   // GATHER DATA
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < LANES16; i++) begin
-      if (reading_q[i]) begin
-        gdata_q[i*VM_COL_W +: VM_COL_W] <= col_rdata_i[lane_col[i]];
+    for (int e = 0; e < SCHED_OPS; e++) begin
+      for (int i = 0; i < LANES16; i++) begin
+        if (reading_q[e][i]) begin
+          gdata_q[e][i*VM_COL_W +: VM_COL_W] <= col_rdata_i[lane_half_q[e][i][COL_IDX-1:0]];
+        end
       end
     end
   end
 
+  // RETIRE IN ISSUE ORDER
+  // The head retires once all its lanes are done. A gather writes its whole
+  // destination at that point, in a cycle without a fixed-path load result.
+  logic head_done;
+
+  assign head_done = ent_valid_q[head_q] && ready_q[head_q] && wait_q[head_q] == '0
+                     && flight_q[head_q] == '0 && reading_q[head_q] == '0;
+  assign retire    = head_done && !(ent_load_q[head_q] && vrf_busy_i);
+
   always_comb begin
-    vrf_we_o      = state_q == ST_WRITE && !vrf_busy_i;
+    vrf_we_o      = head_done && ent_load_q[head_q] && !vrf_busy_i;
     vrf_addr_o    = ent_vd_q[head_q];
-    vrf_data_o    = gdata_q;
-    vrf_lane_en_o = head_mask;
+    vrf_data_o    = gdata_q[head_q];
+    vrf_lane_en_o = ent_mask_q[head_q];
     vrf_tag_o     = ent_tag_q[head_q];
   end
 

@@ -34,11 +34,12 @@ BLOCKS  := pds_vlsu_fixed pds_vlsu_port pds_vlsu_arb pds_vlsu_sched pds_vlsu_ban
 COMMON  := $(ROOT)/rtl/common/pds_pkg.sv $(ROOT)/rtl/macros/fakeram7_2048x39.sv \
            $(ROOT)/rtl/common/pds_ram_vmcol.sv
 WAIVERS := $(ROOT)/rtl/lint_waivers.vlt
+PICK    := $(ROOT)/rtl/vlsu/pds_vlsu_pick.sv
 
 lint:
 	set -e; for m in $(BLOCKS); do \
-	  verilator --lint-only -Wall $(WAIVERS) --top-module $$m $(COMMON) $(ROOT)/rtl/vlsu/$$m.sv; \
-	  slang --top $$m $(COMMON) $(ROOT)/rtl/vlsu/$$m.sv; \
+	  verilator --lint-only -Wall $(WAIVERS) --top-module $$m $(COMMON) $(PICK) $(ROOT)/rtl/vlsu/$$m.sv; \
+	  slang --top $$m $(COMMON) $(PICK) $(ROOT)/rtl/vlsu/$$m.sv; \
 	done
 	verilator --lint-only -Wall $(WAIVERS) --top-module pds_vlsu_chk $(ROOT)/rtl/common/pds_pkg.sv \
 	  $(ROOT)/rtl/checkers/pds_vlsu_chk.sv

@@ -15,6 +15,7 @@ rtl/vlsu/pds_vlsu_bank.sv
 rtl/vlsu/pds_vlsu_fixed.sv
 rtl/vlsu/pds_vlsu_port.sv
 rtl/vlsu/pds_vlsu_arb.sv
+rtl/vlsu/pds_vlsu_pick.sv
 rtl/vlsu/pds_vlsu_sched.sv
 rtl/vlsu/pds_vlsu.sv
 rtl/checkers/pds_vlsu_chk.sv

@@ -171,6 +171,7 @@ module tb_pds_vlsu;
 
   int unsigned age_hold_cycles;
   int unsigned partial_writes;
+  int unsigned sched_col_writes;
 
   always @(posedge clk) begin
     if (rst_n && status.age_hold) begin
@@ -490,15 +491,25 @@ module tb_pds_vlsu;
         check(ok, $sformatf("fixed store trace, tag %0d", trace.store_tag));
         exp_trace.delete(trace.store_tag);
       end else begin
-        for (int i = 0; i < VBYTES; i++) begin
-          if (trace.store_be[i]) begin
+        check(1'b0, $sformatf("unexpected fixed store trace, tag %0d", trace.store_tag));
+      end
+    end
+
+    // Each scheduler byte is expected exactly once, so a lost or repeated
+    // column write shows up here or at the end.
+    if (rst_n) begin
+      for (int k = 0; k < VM_BANKS * VM_COLS; k++) begin
+        if (trace.sched_store[k]) begin
+          vmaddr_t a;
+          a = {trace.sched_store_row[k], 6'(k), 1'b0};
+          for (int b = 0; b < 2; b++) begin
             logic [TAG_W+VM_ADDR_W-1:0] key;
-            key = {trace.store_tag, trace.store_addr + vmaddr_t'(i)};
-            check(exp_sched_bytes.exists(key) && exp_sched_bytes[key] == trace.store_data[i],
-                  $sformatf("scheduler store byte %h, tag %0d", trace.store_addr + vmaddr_t'(i),
-                            trace.store_tag));
+            key = {trace.sched_store_tag[k], a + vmaddr_t'(b)};
+            check(exp_sched_bytes.exists(key) && exp_sched_bytes[key] == trace.sched_store_data[k][8*b +: 8],
+                  $sformatf("scheduler store byte %h, tag %0d", a + vmaddr_t'(b), trace.sched_store_tag[k]));
             exp_sched_bytes.delete(key);
           end
+          sched_col_writes++;
         end
       end
     end
@@ -780,7 +791,7 @@ module tb_pds_vlsu;
     repeat (40) begin
       @(negedge clk);
       #1;
-      check(!vrf_wr.en && !sreg_wr.en && !trace.store && !vm_dma.rvalid, "quiet after reset");
+      check(!vrf_wr.en && !sreg_wr.en && !trace.store && trace.sched_store == '0 && !vm_dma.rvalid, "quiet after reset");
     end
   endtask
 
