@@ -171,7 +171,6 @@ module tb_pds_vlsu;
 
   int unsigned age_hold_cycles;
   int unsigned partial_writes;
-  int unsigned sched_col_writes;
 
   always @(posedge clk) begin
     if (rst_n && status.age_hold) begin
@@ -509,10 +508,94 @@ module tb_pds_vlsu;
                   $sformatf("scheduler store byte %h, tag %0d", a + vmaddr_t'(b), trace.sched_store_tag[k]));
             exp_sched_bytes.delete(key);
           end
-          sched_col_writes++;
         end
       end
     end
+  end
+
+  // SCHEDULER OCCUPANCY
+  // Ops are counted from the bus and from sched_retire. Two further counts
+  // come from inside the scheduler: cycles in which lanes of two or more ops
+  // used the banks, and cycles in which an op was being prepared while
+  // another used the banks.
+  int unsigned sched_accepted;
+  int unsigned sched_retired;
+  int unsigned in_flight;
+  int unsigned max_in_flight;
+  int unsigned shared_cycles;
+  int unsigned prep_overlap_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight     <= 0;
+      sched_accepted = sched_retired;
+    end else begin
+      logic [3:0] ops_on_banks;
+      int unsigned next;
+      next = in_flight + ((issue.op.valid && is_sched(issue.op.op)) ? 1 : 0) - (status.sched_retire ? 1 : 0);
+      in_flight <= next;
+      if (next > max_in_flight) max_in_flight = next;
+      if (issue.op.valid && is_sched(issue.op.op)) sched_accepted++;
+      if (status.sched_retire) sched_retired++;
+
+      ops_on_banks = '0;
+      for (int k = 0; k < VM_BANKS * VM_COLS; k++) begin
+        if (u_dut.sched_use[k]) ops_on_banks[u_dut.u_sched.req_op_q[k]] = 1'b1;
+      end
+      if ($countones(ops_on_banks) > 1) shared_cycles++;
+      if (ops_on_banks != '0 && u_dut.u_sched.prep_go) prep_overlap_cycles++;
+    end
+  end
+
+  a_in_flight: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    in_flight <= 4 && status.sched_empty == (in_flight == 0) && status.sched_full == (in_flight == 4)
+  ) else $error("scheduler status does not match %0d ops in flight", in_flight);
+
+  // AGING BOUND
+  // A DMA or host request is granted within WAIT_BOUND cycles, and a client
+  // that has waited AGE_LIMIT cycles within AGED_BOUND more, given the holes
+  // asked for.
+  localparam int unsigned AGED_BOUND = WAIT_BOUND - AGE_LIMIT;
+
+  int unsigned dma_waited;
+  int unsigned host_waited;
+
+  always @(posedge clk) begin
+    dma_waited  <= (!rst_n || !vm_dma.req || vm_dma.gnt) ? 0 : dma_waited + 1;
+    host_waited <= (!rst_n || !vm_host.req || vm_host.gnt) ? 0 : host_waited + 1;
+  end
+
+  a_dma_bound: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    vm_dma.req |-> ##[0:WAIT_BOUND] vm_dma.gnt
+  ) else begin
+    failed++;
+    $error("DMA request not granted within %0d cycles", WAIT_BOUND);
+  end
+
+  a_host_bound: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    vm_host.req |-> ##[0:WAIT_BOUND] vm_host.gnt
+  ) else begin
+    failed++;
+    $error("host request not granted within %0d cycles", WAIT_BOUND);
+  end
+
+  a_dma_aged_bound: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (vm_dma.req && !vm_dma.gnt && dma_waited == AGE_LIMIT) |-> ##[1:AGED_BOUND] vm_dma.gnt
+  ) else begin
+    failed++;
+    $error("aged DMA request not granted within %0d cycles", AGED_BOUND);
+  end
+
+  a_host_aged_bound: assert property (
+    @(posedge clk) disable iff (!rst_n)
+    (vm_host.req && !vm_host.gnt && host_waited == AGE_LIMIT) |-> ##[1:AGED_BOUND] vm_host.gnt
+  ) else begin
+    failed++;
+    $error("aged host request not granted within %0d cycles", AGED_BOUND);
   end
 
   // DMA AND HOST DRIVERS
@@ -734,6 +817,11 @@ module tb_pds_vlsu;
     check(cycles < 16, $sformatf("scatter to one address took %0d cycles", cycles));
     timed_op(K_STRIDED, 1'b1, 2, '0, cycles);
     check(cycles < 16, $sformatf("unit-stride gather took %0d cycles", cycles));
+    for (int i = 0; i < LANES16; i++) same[i*16 +: 16] = 16'(i % 4);
+    timed_op(K_INDEXED, 1'b0, 0, same, cycles);
+    check(cycles < 16, $sformatf("scatter to one 64-bit word took %0d cycles", cycles));
+    timed_op(K_INDEXED, 1'b1, 0, same, cycles);
+    check(cycles < 16, $sformatf("gather of one 64-bit word took %0d cycles", cycles));
     timed_op(K_STRIDED, 1'b1, 128, '0, cycles);
     check(cycles >= 32, $sformatf("gather of 32 rows in one bank took only %0d cycles", cycles));
     $display("  one-bank gather of 32 rows: %0d cycles", cycles);
@@ -767,21 +855,27 @@ module tb_pds_vlsu;
     join
   endtask
 
-  // Reset with gathers and fixed loads still in flight. Only loads are in
-  // flight, so the memory model holds across the reset. The DMA is idle, as
-  // the specification requires for a reset of the core alone.
+  // Reset with gathers, scatters and fixed loads still in flight. The
+  // scatters write a scratch area, which is written again from the model
+  // through the DMA port after the reset, since a reset may cut a scatter
+  // short. The DMA is idle at the reset, as the specification requires for a
+  // reset of the core alone.
   task automatic test_reset();
+    int unsigned scratch;
+    scratch = REGION_SCHED + 32'hC000;
     for (int n = 0; n < 4; n++) begin
-      sched_op(K_STRIDED, 1'b1, REGION_SCHED + 8 * n, 128, '0, '0, '1, 5'(20 + n));
+      sched_op(K_STRIDED, n % 2 == 0, (n % 2 == 0) ? REGION_SCHED + 8 * n : scratch + 8 * n, 128, '0, random_vec(),
+               '1, 5'(20 + n));
     end
     fixed_vload(REGION_FIXED + 64, '1, 5'd1, 1'b0);
     fixed_vload(REGION_FIXED + 128, '1, 5'd2, 1'b0);
     @(negedge clk);
-    check(!status.sched_empty, "scheduler busy when reset is applied");
+    check(status.sched_full, "four scheduler ops in flight when reset is applied");
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     exp_vrf.delete();
     exp_sreg.delete();
+    exp_sched_bytes.delete();
     gather_order.delete();
     holes.delete();
     rst_n = 1'b1;
@@ -791,8 +885,88 @@ module tb_pds_vlsu;
     repeat (40) begin
       @(negedge clk);
       #1;
-      check(!vrf_wr.en && !sreg_wr.en && !trace.store && trace.sched_store == '0 && !vm_dma.rvalid, "quiet after reset");
+      check(!vrf_wr.en && !sreg_wr.en && !trace.store && trace.sched_store == '0 && !vm_dma.rvalid,
+            "quiet after reset");
     end
+    for (int unsigned a = scratch; a < scratch + 32'h1000; a += 16) begin
+      logic [127:0] line;
+      for (int i = 0; i < 16; i++) line[8*i +: 8] = model[a + i];
+      @(negedge clk);
+      vm_dma.req   = 1'b1;
+      vm_dma.we    = 1'b1;
+      vm_dma.addr  = vmaddr_t'(a);
+      vm_dma.wdata = line;
+      vm_dma.wstrb = '1;
+      #1;
+      while (!vm_dma.gnt) begin
+        @(negedge clk);
+        #1;
+      end
+    end
+    @(negedge clk);
+    vm_dma.req = 1'b0;
+  endtask
+
+  // OVERLAP AND ORDER
+  // Scheduler ops follow each other with no vsync on 1 KiB, so most pairs
+  // share addresses: store after load, load after store and store after
+  // store. The model takes every op whole at issue, so a later op passing an
+  // earlier one on an address shows as a wrong gather lane, a wrong byte in
+  // the read-back, or a scheduler byte written twice.
+  task automatic test_overlap(input int unsigned count, input int unsigned span);
+    int unsigned base;
+    base = REGION_SCHED + 32'h8000;
+    repeat (count) begin
+      sched_kind_e kind;
+      logic        is_load;
+      vreg_t       index;
+      int unsigned stride;
+      int unsigned pick;
+      pick    = below(8);
+      kind    = (pick < 2) ? K_STRIDED : (pick < 7) ? K_INDEXED : K_CIRCULAR;
+      is_load = (kind == K_CIRCULAR) || below(2) == 0;
+      stride  = (below(2) == 0) ? 2 * below(4) : 128;
+      for (int i = 0; i < LANES16; i++) begin
+        index[i*16 +: 16] = 16'(below(span / 2));
+      end
+      sched_op(kind, is_load, base + 2 * below(16), stride, index, random_vec(),
+               (below(4) == 0) ? pmask_t'(draw()) : '1, 5'(16 + below(16)));
+    end
+    vsync();
+  endtask
+
+  // Lanes of a later op use columns that earlier ops leave idle in the same
+  // cycle. A stream of random gathers over all banks reports its rate.
+  task automatic test_stream(input int unsigned ops, input logic conflict_free, input logic mixed);
+    int unsigned start;
+    int unsigned cycles;
+    vsync();
+    start = cyc;
+    for (int n = 0; n < ops; n++) begin
+      vreg_t       index;
+      logic        is_load;
+      int unsigned columns [64];
+      for (int c = 0; c < 64; c++) columns[c] = c;
+      for (int c = 63; c > 0; c--) begin
+        int unsigned other;
+        int unsigned held;
+        other          = below(c + 1);
+        held           = columns[c];
+        columns[c]     = columns[other];
+        columns[other] = held;
+      end
+      for (int i = 0; i < LANES16; i++) begin
+        index[i*16 +: 16] = conflict_free ? 16'(64 * below(128) + columns[i]) : 16'(below(8192));
+      end
+      is_load = !mixed || n % 2 == 0;
+      sched_op(K_INDEXED, is_load, is_load ? REGION_SCHED : REGION_SCHED + 32'h4000, 0, index, random_vec(), '1,
+               5'(16 + n % 8));
+    end
+    vsync();
+    cycles = cyc - start;
+    $display("  %0d %s: %0d cycles, %0d.%02d elements per cycle", ops,
+             mixed ? "mixed gathers and scatters" : conflict_free ? "conflict-free gathers" : "random gathers",
+             cycles, 32 * ops / cycles, (3200 * ops / cycles) % 100);
   endtask
 
   // Every byte of memory read back through the fixed path.
@@ -855,6 +1029,19 @@ module tb_pds_vlsu;
     $display("gathers and scatters");
     test_sched(400);
     test_combine();
+    $display("back-to-back scheduler ops on overlapping addresses");
+    test_overlap(300, 64);
+    test_overlap(300, 1024);
+    test_overlap(200, 16384);
+    check(max_in_flight == 4, $sformatf("at most %0d scheduler ops in flight", max_in_flight));
+    check(shared_cycles > 0, "no cycle with lanes of two ops on the banks");
+    check(prep_overlap_cycles > 0, "no address preparation beside bank cycles of another op");
+    $display("  %0d ops in flight at most, %0d cycles with two or more ops on the banks, %0d with preparation beside them",
+             max_in_flight, shared_cycles, prep_overlap_cycles);
+    $display("streams");
+    test_stream(256, 1'b0, 1'b0);
+    test_stream(256, 1'b1, 1'b0);
+    test_stream(256, 1'b0, 1'b1);
     $display("DMA and host under a one-bank strided loop");
     max_wait = '{0, 0};
     test_hammer(5, 60, 0);
@@ -885,6 +1072,9 @@ module tb_pds_vlsu;
     check(exp_sreg.size() == 0, $sformatf("%0d scalar writes missing", exp_sreg.size()));
     check(exp_trace.size() == 0, $sformatf("%0d fixed store traces missing", exp_trace.size()));
     check(exp_sched_bytes.size() == 0, $sformatf("%0d scheduler store bytes missing", exp_sched_bytes.size()));
+    check(gather_order.size() == 0, $sformatf("%0d gathers never written", gather_order.size()));
+    check(sched_accepted == sched_retired, $sformatf("%0d scheduler ops accepted, %0d retired", sched_accepted,
+                                                     sched_retired));
     $display("vlsu: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "vlsu unit test failed");
