@@ -37,7 +37,7 @@ UNIT_SDC     := syn/pds_unit.sdc
 UNIT_SOURCES  = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv)) \
                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
 
-.PHONY: lint lint-verilator lint-slang test elab synth synth-units clean
+.PHONY: lint lint-verilator lint-slang test elab synth synth-units perf-gather clean
 
 lint: lint-verilator lint-slang
 
@@ -73,6 +73,16 @@ synth-unit-%:
 	@mkdir -p $(BUILD)/synth_units/$*
 	@printf '%s\n' $(call UNIT_SOURCES,$*) > $(BUILD)/synth_units/$*/files.f
 	@$(call synth_run,pds_$*,$(BUILD)/synth_units/$*/files.f,$(UNIT_SDC),$(BUILD)/synth_units/$*,$(SLOW_LIBS),$(DONT_USE))
+
+# GATHER THROUGHPUT
+# Elements per cycle of three scheduler streams, checked in lock-step with the model
+perf-gather:
+	$(MAKE) -C dv/top build BUILD_JOBS=2
+	@mkdir -p $(BUILD)/perf
+	@$(BUILD)/top/vl/pds_top_tb --test perf_gather --seed 1 > $(BUILD)/perf/perf_gather.log 2>&1; \
+	  status=$$?; grep '^perf_gather:' $(BUILD)/perf/perf_gather.log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS$$' $(BUILD)/perf/perf_gather.log; then \
+	    grep -m1 -E '^(FAIL|%Error)' $(BUILD)/perf/perf_gather.log; exit 1; fi
 
 # Only the folders that these targets write, so that other work under build/ survives
 CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units
