@@ -252,16 +252,18 @@ module pds_vlsu
   assign status.age_hold = |client_age_hold;
 
   // CSR PREFETCH PORT
-  // The CSR engine of a later release reads through this port. It is idle
-  // until that engine is connected.
+  // The CSR walk reads through this port once it is connected, keeping its
+  // own wait count and hole request like the DMA and host ports.
   logic [NCOLS-1:0]                csr_need;
   logic [NCOLS-1:0][VM_ROW_W-1:0]  csr_row;
-  /* verilator lint_off UNUSEDSIGNAL */ // no reader until the CSR engine is connected
+  logic                            csr_aged;
+  /* verilator lint_off UNUSEDSIGNAL */ // no reader until the CSR walk is connected
   logic                            csr_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign csr_need = '0;
   assign csr_row  = '0;
+  assign csr_aged = 1'b0;
 
   // ARBITER
   pds_vlsu_arb #(
@@ -292,6 +294,7 @@ module pds_vlsu
     .sched_wdata_i (sched_wdata),
     .csr_need_i    (csr_need),
     .csr_row_i     (csr_row),
+    .csr_aged_i    (csr_aged),
     .csr_grant_o   (csr_grant),
     .ram_ce_o      (ram_ce),
     .ram_we_o      (ram_we),

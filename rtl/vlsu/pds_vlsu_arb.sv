@@ -37,6 +37,7 @@ module pds_vlsu_arb
   // CSR prefetch reads, all columns of a request or none
   input  logic [NCOLS-1:0]                              csr_need_i,
   input  logic [NCOLS-1:0][VM_ROW_W-1:0]                csr_row_i,
+  input  logic                                          csr_aged_i,     // waited the age limit
   output logic                                          csr_grant_o,
 
   // bank columns
@@ -96,14 +97,22 @@ module pds_vlsu_arb
     end
   end
 
-  assign sched_block_o = taken_aged;
+  // An aged CSR read goes after aged DMA and host requests on its columns,
+  // and ahead of the scheduler like them.
+  logic             csr_grant_aged;
+  logic [NCOLS-1:0] taken_csr_aged;
+
+  assign csr_grant_aged = csr_aged_i && csr_need_i != '0 && (csr_need_i & taken_aged) == '0;
+  assign taken_csr_aged = csr_grant_aged ? (taken_aged | csr_need_i) : taken_aged;
+  assign sched_block_o  = taken_csr_aged;
 
   // CSR PREFETCH
   logic [NCOLS-1:0] taken_sched;
   logic [NCOLS-1:0] taken_csr;
 
-  assign taken_sched = taken_aged | sched_use_i;
-  assign csr_grant_o = csr_need_i != '0 && (csr_need_i & taken_sched) == '0;
+  assign taken_sched = taken_csr_aged | sched_use_i;
+  assign csr_grant_o = csr_grant_aged
+                       || (!csr_aged_i && csr_need_i != '0 && (csr_need_i & taken_sched) == '0);
   assign taken_csr   = csr_grant_o ? (taken_sched | csr_need_i) : taken_sched;
 
   // CLIENTS IN ARRIVAL ORDER
