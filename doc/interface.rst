@@ -1076,7 +1076,9 @@ Ordering rules:
   earlier bundles. A fixed-path access of a later bundle may pass it. A program
   uses ``vsync`` between a scatter and a later access to the same bytes, and
   between a gather and a later store to the bytes it reads.
-- Scheduler ops complete in issue order among themselves.
+- Scheduler ops complete in issue order among themselves, and their accesses
+  to one address keep issue order, so two scheduler ops need no ``vsync``
+  between them.
 - There is no order between DMA and the core except through ``dma.wait`` and
   window ownership, and none between host-window accesses and the core or the
   DMA.
