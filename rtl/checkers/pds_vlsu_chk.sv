@@ -14,6 +14,7 @@ module pds_vlsu_chk
   input logic                            host_req,
   input logic                            host_gnt,
   input logic                            age_hold,
+  input logic                            sched_hold,    // age_hold of a gather kept off the write port
   input logic [1:0]                      client_aged,
   input logic [1:0]                      client_hold,   // age_hold of each client
 
@@ -35,7 +36,8 @@ module pds_vlsu_chk
   input logic                            sched_retire,
   input logic                            fixed_vrf_we,
   input logic                            sched_vrf_we,
-  input tag_t                            sched_vrf_tag
+  input tag_t                            sched_vrf_tag,
+  input logic                            sched_wb_stalled  // finished gather waiting for the port
 );
 
   // BOUNDED WAIT
@@ -56,7 +58,7 @@ module pds_vlsu_chk
 
   a_age_hold_waiting: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    age_hold |-> (dma_req && !dma_gnt) || (host_req && !host_gnt)
+    age_hold |-> (dma_req && !dma_gnt) || (host_req && !host_gnt) || sched_hold
   ) else $error("age_hold with no client waiting");
 
   // AGING
@@ -188,6 +190,11 @@ module pds_vlsu_chk
     sched_retire |-> (sched_vrf_we == op_load_q[oldest_q])
   ) else $error("scheduler retire without its gather write, or a gather write without a retire");
 
+  a_gather_port_bound: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    sched_wb_stalled |-> ##[0:WAIT_BOUND] sched_vrf_we
+  ) else $error("finished gather kept off the LS port for %0d cycles", WAIT_BOUND);
+
   a_gather_in_order: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     sched_vrf_we |-> sched_retire && sched_vrf_tag == op_tag_q[oldest_q]
@@ -196,31 +203,33 @@ module pds_vlsu_chk
 endmodule
 
 bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
-  .clk_i         (clk_i),
-  .rst_ni        (rst_ni),
-  .dma_req       (dma_port.req),
-  .dma_gnt       (dma_port.gnt),
-  .host_req      (host_port.req),
-  .host_gnt      (host_port.gnt),
-  .age_hold      (status.age_hold),
-  .client_aged   (client_aged),
-  .client_hold   (client_age_hold),
-  .fixed_use     (fixed_use),
-  .fixed_row     (fixed_row),
-  .sched_use     (sched_use),
-  .sched_block   (sched_block),
-  .ram_ce        (ram_ce),
-  .ram_addr      (ram_addr),
-  .client_need   (client_need),
-  .client_grant  (client_grant),
-  .merge_use     (merge_use),
-  .sched_accept  (sched_op),
-  .sched_load    (sched_load),
-  .sched_tag     (op.tag),
-  .sched_full    (status.sched_full),
-  .sched_empty   (status.sched_empty),
-  .sched_retire  (status.sched_retire),
-  .fixed_vrf_we  (fixed_vrf_we),
-  .sched_vrf_we  (sched_vrf_we),
-  .sched_vrf_tag (sched_vrf_tag)
+  .clk_i            (clk_i),
+  .rst_ni           (rst_ni),
+  .dma_req          (dma_port.req),
+  .dma_gnt          (dma_port.gnt),
+  .host_req         (host_port.req),
+  .host_gnt         (host_port.gnt),
+  .age_hold         (status.age_hold),
+  .sched_hold       (sched_age_hold),
+  .client_aged      (client_aged),
+  .client_hold      (client_age_hold),
+  .fixed_use        (fixed_use),
+  .fixed_row        (fixed_row),
+  .sched_use        (sched_use),
+  .sched_block      (sched_block),
+  .ram_ce           (ram_ce),
+  .ram_addr         (ram_addr),
+  .client_need      (client_need),
+  .client_grant     (client_grant),
+  .merge_use        (merge_use),
+  .sched_accept     (sched_op),
+  .sched_load       (sched_load),
+  .sched_tag        (op.tag),
+  .sched_full       (status.sched_full),
+  .sched_empty      (status.sched_empty),
+  .sched_retire     (status.sched_retire),
+  .fixed_vrf_we     (fixed_vrf_we),
+  .sched_vrf_we     (sched_vrf_we),
+  .sched_vrf_tag    (sched_vrf_tag),
+  .sched_wb_stalled (u_sched.wb_stalled)
 );

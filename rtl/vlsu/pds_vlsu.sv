@@ -136,9 +136,12 @@ module pds_vlsu
   vreg_t                           sched_vrf_data;
   pmask_t                          sched_vrf_lane_en;
   tag_t                            sched_vrf_tag;
+  logic                            sched_age_hold;
 
   pds_vlsu_sched #(
-    .SCHED_OPS (SCHED_OPS)
+    .SCHED_OPS (SCHED_OPS),
+    .AGE_LIMIT (AGE_LIMIT),
+    .WAIT_W    (WAIT_W)
   ) u_sched (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -165,6 +168,7 @@ module pds_vlsu
     .vrf_data_o    (sched_vrf_data),
     .vrf_lane_en_o (sched_vrf_lane_en),
     .vrf_tag_o     (sched_vrf_tag),
+    .age_hold_o    (sched_age_hold),
     .gather_busy_o (status.gather_busy),
     .gather_vd_o   (status.gather_vd),
     .full_o        (status.sched_full),
@@ -249,7 +253,7 @@ module pds_vlsu
     .age_hold_o    (client_age_hold[1])
   );
 
-  assign status.age_hold = |client_age_hold;
+  assign status.age_hold = |client_age_hold || sched_age_hold;
 
   // CSR PREFETCH PORT
   // The CSR walk reads through this port once it is connected, keeping its

@@ -3,6 +3,9 @@ module pds_vlsu_sched
   import pds_pkg::*;
 #(
   parameter int unsigned SCHED_OPS = 4,
+  parameter int unsigned AGE_LIMIT = 16,
+  parameter int unsigned AGE_RETRY = 8,
+  parameter int unsigned WAIT_W    = 7,
   parameter int unsigned NCOLS     = VM_BANKS * VM_COLS,
   parameter int unsigned COL_IDX   = $clog2(NCOLS)
 ) (
@@ -37,6 +40,7 @@ module pds_vlsu_sched
   output vreg_t                           vrf_data_o,
   output pmask_t                          vrf_lane_en_o,
   output tag_t                            vrf_tag_o,
+  output logic                            age_hold_o,   // write-back kept off the port too long
 
   // status
   output logic [SCHED_OPS-1:0]            gather_busy_o,
@@ -333,6 +337,24 @@ module pds_vlsu_sched
   assign head_done = ent_valid_q[head_q] && ready_q[head_q] && wait_q[head_q] == '0
                      && flight_q[head_q] == '0 && reading_q[head_q] == '0;
   assign retire    = head_done && !(ent_load_q[head_q] && vrf_busy_i);
+
+  // A gather kept off the port by fixed-path loads asks decode for a hole
+  // after AGE_LIMIT cycles and again every AGE_RETRY, like an aged client.
+  logic [WAIT_W-1:0] wb_wait_q;
+  logic              wb_stalled;
+
+  assign wb_stalled = head_done && ent_load_q[head_q] && vrf_busy_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !wb_stalled) begin
+      wb_wait_q <= '0;
+    end else if (wb_wait_q != '1) begin
+      wb_wait_q <= wb_wait_q + WAIT_W'(1);
+    end
+  end
+
+  assign age_hold_o = wb_stalled && wb_wait_q >= WAIT_W'(AGE_LIMIT)
+                      && ((wb_wait_q - WAIT_W'(AGE_LIMIT)) & WAIT_W'(AGE_RETRY - 1)) == '0;
 
   always_comb begin
     vrf_we_o      = head_done && ent_load_q[head_q] && !vrf_busy_i;

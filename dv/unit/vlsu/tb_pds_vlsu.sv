@@ -969,6 +969,18 @@ module tb_pds_vlsu;
              cycles, 32 * ops / cycles, (3200 * ops / cycles) % 100);
   endtask
 
+  // A finished gather behind a fixed-path load in every cycle asks for a
+  // hole after AGE_LIMIT cycles, so it is written while the loads go on.
+  task automatic test_port_starve();
+    vsync();
+    sched_op(K_STRIDED, 1'b1, REGION_SCHED + 2 * below(1024), 2, '0, '0, '1, 5'd31);
+    repeat (80) begin
+      fixed_vload(REGION_FIXED + 2 * below(4096), '1, 5'(below(16)), 1'b0);
+    end
+    check(gather_order.size() == 0, "gather kept off the LS port by a stream of fixed-path loads");
+    vsync();
+  endtask
+
   // Every byte of memory read back through the fixed path.
   task automatic sweep();
     for (int unsigned a = 0; a < MEM_BYTES; a += 64) begin
@@ -1038,6 +1050,8 @@ module tb_pds_vlsu;
     check(prep_overlap_cycles > 0, "no address preparation beside bank cycles of another op");
     $display("  %0d ops in flight at most, %0d cycles with two or more ops on the banks, %0d with preparation beside them",
              max_in_flight, shared_cycles, prep_overlap_cycles);
+    $display("gather write-back behind fixed-path loads");
+    test_port_starve();
     $display("streams");
     test_stream(256, 1'b0, 1'b0);
     test_stream(256, 1'b1, 1'b0);
