@@ -104,6 +104,8 @@ bool perf_gather(Harness& h) {
   };
 
   if (!h.load_program(0, 0, program)) return false;
+  // The dry run steps a copy of the model, which runs only once started.
+  h.model().start(0, 0);
   if (!check_program(h, 20000)) return false;
   if (!h.write32(kRegIrqStatus, 0x7F) || !h.write32(kRegIrqEnable, kIrqDone | kIrqFault)) return false;
   if (!h.start_kernel(0, 0)) return false;

@@ -105,6 +105,8 @@ std::vector<uint32_t> build_overlap(unsigned passes) {
 
 bool run_kernel(Harness& h, const std::vector<uint32_t>& program, uint64_t limit) {
   if (!h.load_program(0, 0, program)) return false;
+  // The dry run steps a copy of the model, which runs only once started.
+  h.model().start(0, 0);
   if (!check_program(h, 20000)) return false;
   if (!h.write32(kRegIrqStatus, 0x7F) || !h.write32(kRegIrqEnable, kIrqDone | kIrqFault)) return false;
   if (!h.start_kernel(0, 0)) return false;
@@ -166,6 +168,8 @@ bool sched_aging(Harness& h) {
   }
 
   if (!h.load_program(0, 0, build_aging(40))) return false;
+  // The dry run steps a copy of the model, which runs only once started.
+  h.model().start(0, 0);
   if (!check_program(h, 20000)) return false;
   if (!h.write32(kRegIrqStatus, 0x7F) || !h.write32(kRegIrqEnable, kIrqDone | kIrqFault)) return false;
   if (!h.start_kernel(0, 0)) return false;

@@ -36,17 +36,42 @@ module pds_vlsu_pick
   end
 
   // LOWEST WAITING LANE OF EACH OP ON EACH COLUMN
-  logic [SCHED_OPS-1:0][NCOLS-1:0]                  op_any;
-  logic [SCHED_OPS-1:0][NCOLS-1:0][VM_ROW_W-1:0]    op_row;
+  // The priority picks below are written as prefix ORs and AND-OR selects,
+  // so their depth grows with the log of the lane count.
+  function automatic pmask_t lanes_below(input pmask_t lanes);
+    pmask_t seen;
+    seen = lanes << 1;
+    for (int step = 1; step < LANES16; step *= 2) begin
+      seen |= seen << step;
+    end
+    return seen;
+  endfunction
+
+  function automatic pmask_t lanes_above(input pmask_t lanes);
+    pmask_t seen;
+    seen = lanes >> 1;
+    for (int step = 1; step < LANES16; step *= 2) begin
+      seen |= seen >> step;
+    end
+    return seen;
+  endfunction
+
+  pmask_t [SCHED_OPS-1:0][NCOLS-1:0]                hit;
+  logic   [SCHED_OPS-1:0][NCOLS-1:0]                op_any;
+  logic   [SCHED_OPS-1:0][NCOLS-1:0][VM_ROW_W-1:0]  op_row;
 
   always_comb begin
-    op_any = '0;
-    op_row = '0;
     for (int e = 0; e < SCHED_OPS; e++) begin
-      for (int i = LANES16 - 1; i >= 0; i--) begin
-        if (wait_i[e][i]) begin
-          op_any[e][lane_col[e][i]] = 1'b1;
-          op_row[e][lane_col[e][i]] = lane_row[e][i];
+      for (int k = 0; k < NCOLS; k++) begin
+        pmask_t first;
+        for (int i = 0; i < LANES16; i++) begin
+          hit[e][k][i] = wait_i[e][i] && lane_col[e][i] == COL_IDX'(k);
+        end
+        first        = hit[e][k] & ~lanes_below(hit[e][k]);
+        op_any[e][k] = hit[e][k] != '0;
+        op_row[e][k] = '0;
+        for (int i = 0; i < LANES16; i++) begin
+          op_row[e][k] |= first[i] ? lane_row[e][i] : '0;
         end
       end
     end
@@ -55,37 +80,51 @@ module pds_vlsu_pick
   // OLDEST OP ON EACH COLUMN
   // Every access to one address goes through one column, so serving each
   // column in op order keeps loads and stores to an address in issue order.
+  logic [SCHED_OPS-1:0][PTR_W-1:0]  age;
+  logic [SCHED_OPS-1:0][NCOLS-1:0]  win;
+
   always_comb begin
+    for (int e = 0; e < SCHED_OPS; e++) begin
+      age[e] = PTR_W'(e) - head_i;
+    end
+
     valid_o = '0;
     op_o    = '0;
     row_o   = '0;
     we_o    = '0;
-    for (int age = SCHED_OPS - 1; age >= 0; age--) begin
-      logic [PTR_W-1:0] e;
-      e = head_i + PTR_W'(age);
-      for (int k = 0; k < NCOLS; k++) begin
-        if (op_any[e][k]) begin
-          valid_o[k] = 1'b1;
-          op_o[k]    = e;
-          row_o[k]   = op_row[e][k];
-          we_o[k]    = !load_i[e];
+    for (int k = 0; k < NCOLS; k++) begin
+      for (int e = 0; e < SCHED_OPS; e++) begin
+        win[e][k] = op_any[e][k];
+        for (int older = 0; older < SCHED_OPS; older++) begin
+          if (op_any[older][k] && age[older] < age[e]) begin
+            win[e][k] = 1'b0;
+          end
         end
+        valid_o[k] |= win[e][k];
+        op_o[k]    |= win[e][k] ? PTR_W'(e) : '0;
+        row_o[k]   |= win[e][k] ? op_row[e][k] : '0;
+        we_o[k]    |= win[e][k] && !load_i[e];
       end
     end
   end
 
   // SERVED LANES AND STORE DATA
-  // Lanes of the picked op on the picked row share one address and one
+  // Lanes of the winning op on the picked row share one address and one
   // access. A store writes the data of its highest such lane.
   always_comb begin
+    lanes_o = '0;
     wdata_o = '0;
     for (int e = 0; e < SCHED_OPS; e++) begin
-      for (int i = 0; i < LANES16; i++) begin
-        logic [COL_IDX-1:0] k;
-        k = lane_col[e][i];
-        lanes_o[e][i] = wait_i[e][i] && op_o[k] == PTR_W'(e) && row_o[k] == lane_row[e][i];
-        if (lanes_o[e][i]) begin
-          wdata_o[k] = data_i[e][i*VM_COL_W +: VM_COL_W];
+      for (int k = 0; k < NCOLS; k++) begin
+        pmask_t served;
+        pmask_t top;
+        for (int i = 0; i < LANES16; i++) begin
+          served[i] = hit[e][k][i] && win[e][k] && lane_row[e][i] == op_row[e][k];
+        end
+        top         = served & ~lanes_above(served);
+        lanes_o[e] |= served;
+        for (int i = 0; i < LANES16; i++) begin
+          wdata_o[k] |= top[i] ? data_i[e][i*VM_COL_W +: VM_COL_W] : '0;
         end
       end
     end
