@@ -1413,7 +1413,9 @@ Ordering rules:
   earlier bundles. A fixed-path access of a later bundle may pass it. A program
   uses ``vsync`` between a scatter and a later access to the same bytes, and
   between a gather and a later store to the bytes it reads.
-- Scheduler ops complete in issue order among themselves.
+- Scheduler ops complete in issue order among themselves, and their accesses
+  to one address keep issue order, so two scheduler ops need no ``vsync``
+  between them.
 - The CSR walk reads its arrays at any time while it runs, so neither the
   kernel nor DMA may write them until the walk has ended.
 - There is no order between DMA and the core except through ``dma.wait`` and

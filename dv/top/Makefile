@@ -20,7 +20,9 @@ RUNS := main_path:1 \
         strided_bank_starvation:1 \
         port_collision_hold:1 port_collision_hold:2 \
         frm_kernel:1 \
-        seg_chain:1 seg_chain:2 seg_chain:3
+        seg_chain:1 seg_chain:2 seg_chain:3 \
+        sched_overlap:1 sched_overlap:2 sched_aging:1 sched_reset:1 \
+        perf_gather:1
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
