@@ -276,11 +276,16 @@ bool Harness::compare_axi() {
   return true;
 }
 
-std::string Harness::dry_run(uint64_t max_bundles) const {
+std::string Harness::dry_run(uint64_t max_bundles, unsigned slot, uint32_t entry_pc) const {
   pds::Model copy = *model_;
   copy.set_axi({[this](uint32_t address) { return reference_image.read(address); }, [](uint32_t, uint8_t) {},
                 [this](uint32_t address) { return axi.error_at(address); }, [](uint32_t) {}});
-  for (uint64_t k = 0; k < max_bundles && !copy.stopped() && !copy.next_needs_dma_result(); ++k) copy.step();
+
+  // The copy is taken before the kernel starts, so it is started here as START will.
+  if (copy.stopped()) copy.start(slot, entry_pc);
+  uint64_t executed = 0;
+  for (; executed < max_bundles && !copy.stopped() && !copy.next_needs_dma_result(); ++executed) copy.step();
+  if (executed == 0) return "no bundle ran in the dry run";
   if (copy.program_errors().empty()) return "";
   const pds::ProgramError& error = copy.program_errors().front();
   return "rule " + std::to_string(error.rule) + " at pc " + hex(error.pc) + ": " + error.text;

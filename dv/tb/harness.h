@@ -141,7 +141,7 @@ class Harness {
   // Runs a copy of the reference model from its current state, without AXI
   // writes, and returns the first latency-rule error as text (empty if
   // none). Stops at done, a fault, an unresolved dma.go result or the limit.
-  std::string dry_run(uint64_t max_bundles) const;
+  std::string dry_run(uint64_t max_bundles, unsigned slot, uint32_t entry_pc) const;
 
  private:
   void check_reset_outputs();

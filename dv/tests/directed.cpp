@@ -34,8 +34,8 @@ bool wait_status(Harness& h, uint32_t mask, uint32_t value, uint64_t limit, uint
   }
 }
 
-bool check_program(Harness& h, uint64_t max_bundles) {
-  std::string error = h.dry_run(max_bundles);
+bool check_program(Harness& h, uint64_t max_bundles, unsigned slot, uint32_t entry_pc) {
+  std::string error = h.dry_run(max_bundles, slot, entry_pc);
   if (!error.empty()) return h.fail("program error (test bug), " + error);
   return true;
 }

@@ -38,7 +38,7 @@ void stage_descriptor(pds::assembler::Program& program, const DmaDescriptor& des
 bool wait_status(Harness& harness, uint32_t mask, uint32_t value, uint64_t limit, uint32_t& status);
 
 // Fails with the model's first latency-rule error for the loaded program.
-bool check_program(Harness& harness, uint64_t max_bundles);
+bool check_program(Harness& harness, uint64_t max_bundles, unsigned slot = 0, uint32_t entry_pc = 0);
 
 // Fills vector memory through the host window, keeping the model in step.
 bool fill_vm(Harness& harness, uint32_t address, uint32_t bytes);

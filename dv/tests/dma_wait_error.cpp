@@ -183,7 +183,7 @@ bool dma_wait_error(Harness& h) {
   h.new_reference();
   h.done_events = 0;
   if (!h.load_program(0, kEntryAfter, build_kernel_after_clear())) return false;
-  if (!check_program(h, 1000)) return false;
+  if (!check_program(h, 1000, 0, kEntryAfter)) return false;
   if (!h.write32(kRegIrqStatus, 0x7F)) return false;
   if (!h.start_kernel(0, kEntryAfter)) return false;
   if (!h.wait_irq(20000)) return false;

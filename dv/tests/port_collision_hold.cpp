@@ -11,13 +11,18 @@ namespace {
 
 // Legal pairs on the ALU vector port whose landings meet in cycles once a
 // stall of the given length separates them (first latency minus second
-// latency minus one).
+// latency minus one). Latencies are those of the specification: class A 2,
+// class C 4, segmented ops 15.
 struct Pair {
   const char* name;
   unsigned stall;
 };
-const Pair kPairs[] = {{"vcvt then vadd", 1}, {"fp16 vsegsum then vcvt", 3}, {"fp16 vsegsum then vadd", 5},
-                       {"fp32 vsegsum then vcvt", 7}, {"fp32 vsegsum then vadd", 9}};
+constexpr unsigned kLatClassA = 2, kLatClassC = 4, kLatSegmented = 15;
+const Pair kPairs[] = {{"vcvt then vadd", kLatClassC - kLatClassA - 1},
+                       {"fp16 vsegsum then vcvt", kLatSegmented - kLatClassC - 1},
+                       {"fp16 vsegsum then vadd", kLatSegmented - kLatClassA - 1},
+                       {"fp32 vsegsum then vcvt", kLatSegmented - kLatClassC - 1},
+                       {"fp32 vsegsum then vadd", kLatSegmented - kLatClassA - 1}};
 
 enum class Hold { none, branch_not_taken, branch_taken, loop_setup, byte_store, vsync, dma_wait };
 const char* const kHoldNames[] = {"none", "branch not taken", "branch taken", "loop set-up", "sb", "vsync", "dma.wait"};
@@ -91,7 +96,7 @@ std::vector<uint32_t> build(std::vector<Case>& cases) {
     d.s1(addi(sum, r6, 1));
     if (c.hold == Hold::vsync) d.ls(vsync());
     c.second_pc = d.alu(second_op(c.pair, second)).end();
-    pad(p, 13);
+    pad(p, kLatSegmented + 1);
   }
   p.s0(done()).end();
   p.finish();
@@ -106,7 +111,10 @@ bool port_collision_hold(Harness& h) {
       cases.push_back({hold, pair, 0, false});
     // Longer leads leave the scheduler op nearly finished, for short stalls.
     for (unsigned lead = 0; lead < 12; ++lead) cases.push_back({Hold::vsync, pair, lead, false});
-    for (unsigned lead : {0u, 30u, 33u, 36u, 39u}) cases.push_back({Hold::vsync, pair, lead, true});
+    // A one-bank strided load keeps the scheduler busy for some 40 cycles, so
+    // leads across that span give every stall length from zero to about 15.
+    cases.push_back({Hold::vsync, pair, 0, true});
+    for (unsigned lead = 24; lead <= 40; ++lead) cases.push_back({Hold::vsync, pair, lead, true});
     for (unsigned lead = 1; lead <= 4; ++lead) {
       cases.push_back({Hold::dma_wait, pair, lead, false});
       cases.push_back({Hold::dma_wait, pair, lead, false});
