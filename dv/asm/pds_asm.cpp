@@ -218,6 +218,8 @@ Syl rdcfg(R rd, unsigned group, unsigned field_index) {
 Syl dma_go(R rd, unsigned channel) { return scalar_r(0x38, rd.n, 0, 0, channel); }
 Syl dma_wait(R rd, unsigned channel) { return scalar_r(0x39, rd.n, 0, 0, channel); }
 Syl done() { return make(S0, 0x3C, 0); }
+Syl csr_pop(R rd) { return scalar_r(0x3D, rd.n, 0, 0); }
+Syl commit() { return make(S0, 0x3E, 0); }
 
 // LS OPS
 Syl vld(V vd, R rs, int32_t imm) {
@@ -256,6 +258,8 @@ Syl lw(R rd, R rs, int32_t imm) { return mem(0x14, rd.n, rs.n, imm); }
 Syl sb(R rt, R rs, int32_t imm) { return mem(0x18, rt.n, rs.n, imm); }
 Syl sh(R rt, R rs, int32_t imm) { return mem(0x19, rt.n, rs.n, imm); }
 Syl sw(R rt, R rs, int32_t imm) { return mem(0x1A, rt.n, rs.n, imm); }
+Syl vgather_csr(V vd, R rs) { return vec(LS, 0x30, vd.n, rs.n, 0, 0); }
+Syl vscatter_csr(V vd, R rs) { return vec(LS, 0x31, vd.n, rs.n, 0, 0); }
 
 // FMA OPS
 Syl fma_h(V vd, V va, V vb) { return vec(FMA, 0x01, vd.n, va.n, vb.n, 0); }
@@ -329,6 +333,10 @@ Syl vsegsum(V vd, V va, P ends, unsigned type) { return vec(ALU, 0x30, vd.n, va.
 Syl vsegmin(V vd, V va, P ends, unsigned type) { return vec(ALU, 0x31, vd.n, va.n, ends.n, type & 3); }
 Syl vsegmax(V vd, V va, P ends, unsigned type) { return vec(ALU, 0x32, vd.n, va.n, ends.n, type & 3); }
 Syl vsegclr() { return make(ALU, 0x33, 0); }
+Syl csr_val(V vd, P pd) { return vec(ALU, 0x38, vd.n, 0, pd.n << 2, 0); }
+Syl jacc_row(V va) { return vec(ALU, 0x39, 0, va.n, 0, 0); }
+Syl jacc_swap() { return make(ALU, 0x3A, 0); }
+Syl jacc_rd(V vd, unsigned part) { return vec(ALU, 0x3B, vd.n, 0, 0, part & 3); }
 
 Syl raw(uint8_t slot, uint8_t op, uint32_t args) { return make(slot, op, args); }
 
@@ -418,14 +426,13 @@ const char* mnemonic(unsigned slot, unsigned op) {
       "slti", "sltiu", "lui", nullptr, nullptr, nullptr, nullptr, "mul", "mulh", "mulhu", "mulhsu",
       nullptr, nullptr, nullptr, nullptr, "beq", "bne", "blt", "bge", "bltu", "bgeu", "jal", "jr",
       "loop", "loopi", nullptr, nullptr, "cfg", "cfgi", "rdcfg", nullptr, "dma.go", "dma.wait",
-      nullptr, nullptr, "done", "csr.rsvd", "csr.rsvd", "csr.rsvd"};
+      nullptr, nullptr, "done", "csr.pop", "commit", "reserved"};
   static const char* ls[64] = {
       "nop", "vld", "vst", "vld.s", "vst.s", "vlds", "vsts", "vgather", "vscatter", "vldc", "vsync",
       nullptr, nullptr, nullptr, nullptr, nullptr, "lb", "lbu", "lh", "lhu", "lw", nullptr, nullptr,
       nullptr, "sb", "sh", "sw", nullptr, nullptr, nullptr, nullptr, nullptr, nullptr, nullptr,
       nullptr, nullptr, nullptr, nullptr, nullptr, nullptr, nullptr, nullptr, nullptr, nullptr,
-      nullptr, nullptr, nullptr, nullptr, "vgather.csr", "vgather.csr", "vscatter.csr",
-      "vscatter.csr"};
+      nullptr, nullptr, nullptr, nullptr, "vgather.csr", "vscatter.csr", "reserved", "reserved"};
   static const char* fmaops[64] = {
       "nop", "fma.h", "fms.h", "fnma.h", "fnms.h", "fmul.h", "fadd.h", "fsub.h", nullptr, "fma.s",
       "fms.s", "fnma.s", "fnms.s", "fmul.s", "fadd.s", "fsub.s", "fwiden", nullptr, nullptr,
@@ -437,8 +444,8 @@ const char* mnemonic(unsigned slot, unsigned op) {
       nullptr, nullptr, "vfcmp.h", "vfcmp.s", "vicmp.h", "vicmp.s", "vfmin", "vfmax", "vimin",
       "vimax", "vfabs", "vfneg", "vcvt", nullptr, nullptr, nullptr, nullptr, nullptr, "vperm",
       "vblane", "vrot", "vslide", "vziplo", "vziphi", "vunzipe", "vunzipo", "vsegsum", "vsegmin",
-      "vsegmax", "vsegclr", nullptr, nullptr, nullptr, nullptr, "jacc.rsvd", "jacc.rsvd",
-      "jacc.rsvd", "jacc.rsvd", "jacc.rsvd", "jacc.rsvd", "jacc.rsvd", "jacc.rsvd"};
+      "vsegmax", "vsegclr", nullptr, nullptr, nullptr, nullptr, "csr.val", "jacc.row",
+      "jacc.swap", "jacc.rd", "reserved", "reserved", "reserved", "reserved"};
   if (op >= 64) return nullptr;
   switch (slot) {
     case S0:

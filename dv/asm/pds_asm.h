@@ -112,6 +112,8 @@ Syl rdcfg(R rd, unsigned group, unsigned field);
 Syl dma_go(R rd, unsigned channel);
 Syl dma_wait(R rd, unsigned channel);
 Syl done();
+Syl csr_pop(R rd);
+Syl commit();
 
 // LS OPS
 Syl vld(V vd, R rs, int32_t imm);       // imm in 16-bit elements, or ext bytes
@@ -134,6 +136,8 @@ Syl lw(R rd, R rs, int32_t imm);
 Syl sb(R rt, R rs, int32_t imm);
 Syl sh(R rt, R rs, int32_t imm);
 Syl sw(R rt, R rs, int32_t imm);
+Syl vgather_csr(V vd, R rs);
+Syl vscatter_csr(V vd, R rs);
 
 // FMA OPS
 Syl fma_h(V vd, V va, V vb);
@@ -205,6 +209,10 @@ Syl vsegsum(V vd, V va, P ends, unsigned type);
 Syl vsegmin(V vd, V va, P ends, unsigned type);
 Syl vsegmax(V vd, V va, P ends, unsigned type);
 Syl vsegclr();
+Syl csr_val(V vd, P pd);
+Syl jacc_row(V va);
+Syl jacc_swap();
+Syl jacc_rd(V vd, unsigned part);
 
 // Any slot, opcode and argument bits, for illegal bundles.
 Syl raw(uint8_t slot, uint8_t op, uint32_t args);

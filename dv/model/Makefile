@@ -10,16 +10,17 @@ SEEDS    ?= 40
 REPLAYS  ?= 10
 REF_SCALE ?= 40
 
-LIB_SRC := $(DV)/model/pds_model.cpp $(DV)/model/lockstep.cpp $(DV)/model/softfp.cpp \
+LIB_SRC := $(DV)/model/pds_model.cpp $(DV)/model/pds_units.cpp $(DV)/model/lockstep.cpp $(DV)/model/softfp.cpp \
            $(DV)/asm/pds_asm.cpp $(DV)/gen/pds_gen.cpp
 LIB_OBJ := $(patsubst $(DV)/%.cpp,$(BUILD)/%.o,$(LIB_SRC))
 HEADERS := $(wildcard $(DV)/model/*.h $(DV)/asm/*.h $(DV)/gen/*.h $(DV)/model/test/*.h)
 
-.PHONY: all test softfp-test isa-test hand-test ref-test gen-test clean
+.PHONY: all test softfp-test isa-test hand-test ref-test gen-test sparse-test clean
 
-all: $(BUILD)/pds_gen $(BUILD)/softfp_test $(BUILD)/isa_test $(BUILD)/hand_test $(BUILD)/ref_test $(BUILD)/gen_test
+all: $(BUILD)/pds_gen $(BUILD)/softfp_test $(BUILD)/isa_test $(BUILD)/hand_test $(BUILD)/ref_test $(BUILD)/gen_test \
+     $(BUILD)/sparse_test
 
-test: softfp-test isa-test hand-test ref-test gen-test
+test: softfp-test isa-test hand-test ref-test gen-test sparse-test
 
 $(BUILD)/%.o: $(DV)/%.cpp $(HEADERS)
 	@mkdir -p $(dir $@)
@@ -57,6 +58,12 @@ hand-test: $(BUILD)/hand_test
 
 ref-test: $(BUILD)/ref_test $(BUILD)/ref_vectors.txt
 	$(BUILD)/ref_test $(BUILD)/ref_vectors.txt
+
+# Hand-worked CSR and JACC cases, then the SpMV kernel against SciPy and
+# JACC readouts against exact sums in Python
+sparse-test: $(BUILD)/sparse_test
+	$(BUILD)/sparse_test $(BUILD)/spmv.txt
+	$(PYTHON) $(DV)/model/test/spmv_check.py $(BUILD)/spmv.txt
 
 gen-test: $(BUILD)/gen_test
 	$(BUILD)/gen_test $(SEEDS) $(REPLAYS)

@@ -165,6 +165,14 @@ void Model::reset() {
   streams_ = {};
   staging_ = {};
   carry_valid_ = false;
+  walk_ = CsrWalk();
+  jacc_ = Jacc();
+  page_ = {};
+  err_status_ = 0;
+  image_valid_.fill(false);
+  image_ = {};
+  next_queued_ = false;
+  staging_defined_ = 0x7F;
   for (auto& jobs : dma_jobs_) jobs.clear();
   dma_stopped_.fill(false);
   stopped_ = true;
@@ -186,11 +194,9 @@ void Model::load_bank(unsigned bank, uint32_t word_address, const std::vector<ui
 }
 
 void Model::start(unsigned slot, uint32_t entry_pc) {
-  slot_ = slot & 1;
-  pc_ = entry_pc % kBankWords;
-  loops_ = {};
-  stopped_ = false;
-  fault_ = Fault::none;
+  set_entry(slot, entry_pc);
+  stopped_ = true;
+  start_kernel(slot, false);
 }
 
 uint32_t Model::program_word(uint32_t pc) const { return bank_[slot_][pc % kBankWords]; }
@@ -256,23 +262,23 @@ Model::Decoded Model::decode(uint32_t pc) const {
     switch (s.slot) {
       case kS0:
       case kS1:
-        if (s.op >= 0x3D) raise(Fault::reserved);
-        else if (!scalar_defined(s.op)) raise(Fault::bad_opcode);
-        else if (s.slot == kS1 && scalar_control(s.op)) raise(Fault::s1_control);
+        if (s.op == 0x3F || (base_core_ && s.op >= 0x3D)) raise(Fault::reserved);
+        else if (!scalar_defined(s.op) && s.op != 0x3D && s.op != 0x3E) raise(Fault::bad_opcode);
+        else if (s.slot == kS1 && (scalar_control(s.op) || s.op == 0x3D || s.op == 0x3E)) raise(Fault::s1_control);
         break;
       case kLs:
-        if (ls_reserved(s.op)) raise(Fault::reserved);
-        else if (!ls_defined(s.op)) raise(Fault::bad_opcode);
-        else reads += ls_reads(s.op);
+        if (ls_reserved(s.op) && (base_core_ || s.op >= 0x32)) raise(Fault::reserved);
+        else if (!ls_defined(s.op) && !ls_reserved(s.op)) raise(Fault::bad_opcode);
+        else reads += s.op == 0x31 ? 1 : ls_reads(s.op);
         break;
       case kFma:
         if (!fma_defined(s.op)) raise(Fault::bad_opcode);
         else reads += fma_reads(s.op);
         break;
       case kAlu:
-        if (alu_reserved(s.op)) raise(Fault::reserved);
-        else if (!alu_defined(s.op)) raise(Fault::bad_opcode);
-        else reads += alu_reads(s.op);
+        if (alu_reserved(s.op) && (base_core_ || s.op >= 0x3C)) raise(Fault::reserved);
+        else if (!alu_defined(s.op) && !alu_reserved(s.op)) raise(Fault::bad_opcode);
+        else reads += s.op == 0x39 ? 1 : alu_reads(s.op);
         break;
       default:
         raise(Fault::bad_slot);
@@ -297,18 +303,21 @@ Model::Decoded Model::decode(uint32_t pc) const {
     switch (s.slot) {
       case kS0:
       case kS1:
+        if (s.op == 0x3D && !base_core_) clash = add_dest(kScalar, bits(s.args, 12, 5), s.slot);
         if (!scalar_defined(s.op)) break;
         if (s.op == 0x36) clash = add_dest(kScalar, bits(s.args, 7, 5), s.slot);
         else if (scalar_writes_rd(s.op)) clash = add_dest(kScalar, bits(s.args, 12, 5), s.slot);
         break;
       case kLs:
-        if (ls_loads_vector(s.op)) clash = add_dest(kVector, bits(s.args, 13, 5), s.slot);
+        if (ls_loads_vector(s.op) || (s.op == 0x30 && !base_core_)) clash = add_dest(kVector, bits(s.args, 13, 5), s.slot);
         if (ls_loads_scalar(s.op)) clash = add_dest(kScalar, bits(s.args, 13, 5), s.slot);
         break;
       case kFma:
         if (fma_writes_vreg(s.op)) clash = add_dest(kVector, bits(s.args, 13, 5), s.slot);
         break;
       case kAlu:
+        if (!base_core_ && (s.op == 0x38 || s.op == 0x3B)) clash = add_dest(kVector, bits(s.args, 13, 5), s.slot);
+        if (!base_core_ && s.op == 0x38) clash = add_dest(kPredicate, bits(s.args, 5, 3), s.slot) || clash;
         if (!alu_defined(s.op)) break;
         if (alu_writes_vreg(s.op)) clash = add_dest(kVector, bits(s.args, 13, 5), s.slot);
         if (alu_writes_sreg(s.op)) clash = clash || add_dest(kScalar, bits(s.args, 13, 5), s.slot);
@@ -573,6 +582,7 @@ class Model::Bundle {
   uint64_t flag_lands_ = 0;
 
   // control results
+  bool commit_page = false;
   bool taken = false;
   uint32_t target = 0;
   bool done = false;
@@ -592,6 +602,7 @@ uint32_t stream_address(const Stream& st) {
 }
 
 void stream_step(Stream& st) {
+  ++st.uses;
   if (st.mode == 1) {
     uint32_t b = st.length ? st.length : 1;
     st.pointer += st.step_reduced;
@@ -615,6 +626,123 @@ void stream_restart(Stream& st, uint32_t pointer) {
 }
 
 }  // namespace
+
+// ---------------------------------------------------------------------------
+// CONFIGURATION
+// ---------------------------------------------------------------------------
+void Model::reset_configuration() {
+  rmode_ = 0;
+  fp_status_ = 0;
+  streams_ = {};
+  staging_ = {};
+  staging_defined_ = 0x7F;
+  walk_ = CsrWalk();
+  jacc_.shape = 0;
+  jacc_.status = 0;
+}
+
+void Model::cfg_write(unsigned group, unsigned fieldno, uint32_t value) {
+  if (group == 0 && fieldno == 0) {
+    rmode_ = value & 7;
+  } else if (group == 0 && fieldno == 1) {
+    fp_status_ = value & 0xF;
+  } else if (group >= 1 && group <= 4 && fieldno <= 10) {
+    Stream& st = streams_[group - 1];
+    switch (fieldno) {
+      case 0: st.mode = value & 1; break;
+      case 1: st.base = value; break;
+      case 2: st.count[0] = value; break;
+      case 3: st.stride[0] = static_cast<int32_t>(value); break;
+      case 4: st.count[1] = value; break;
+      case 5: st.stride[1] = static_cast<int32_t>(value); break;
+      case 6: st.count[2] = value; break;
+      case 7: st.stride[2] = static_cast<int32_t>(value); break;
+      case 8: st.length = value & 0xFFFF; break;
+      case 9: st.step = value; break;
+      case 10: st.pointer_cfg = value; break;
+    }
+    stream_restart(st, st.pointer_cfg);
+    st.configured = true;
+    st.uses = 0;
+  } else if (group == 5 && fieldno <= 6) {
+    uint32_t* f[7] = {&staging_.axi_addr, &staging_.vm_addr, &staging_.row_len, &staging_.rows,
+                      &staging_.axi_pitch, &staging_.vm_pitch, &staging_.flags};
+    *f[fieldno] = value;
+    staging_defined_ |= static_cast<uint8_t>(1u << fieldno);
+  } else if (group == 7 && fieldno <= 5 && !base_core_) {
+    if (fieldno == 0) {
+      uint32_t mode = value & 3;
+      walk_.mode = mode == 3 ? 0 : mode;
+      walk_.started = walk_.mode != 0;
+      walk_.ended_seen = false;
+      walk_.position = {};
+      walk_.blocks_fed = 0;
+      return;
+    }
+    if (walk_may_run()) note_error(6, "CSR walk descriptor written while the walk may run");
+    uint32_t* f[6] = {nullptr, &walk_.rp_base, &walk_.col_base, &walk_.val_base, &walk_.first, &walk_.end};
+    *f[fieldno] = fieldno >= 4 ? value & 0xFFFF : value;
+  } else if (group == 8 && fieldno <= 1 && !base_core_) {
+    if (fieldno == 0) jacc_.shape = value & 3;
+    else jacc_.status = value & 3;
+  }
+}
+
+bool Model::cfg_read(unsigned group, unsigned fieldno, uint32_t& v) {
+  v = 0;
+  if (group == 0 && fieldno == 0) v = rmode_;
+  else if (group == 0 && fieldno == 1) v = fp_status_;
+  else if (group >= 1 && group <= 4) {
+    const Stream& st = streams_[group - 1];
+    switch (fieldno) {
+      case 0: v = st.mode; break;
+      case 1: v = st.base; break;
+      case 2: v = st.count[0]; break;
+      case 3: v = static_cast<uint32_t>(st.stride[0]); break;
+      case 4: v = st.count[1]; break;
+      case 5: v = static_cast<uint32_t>(st.stride[1]); break;
+      case 6: v = st.count[2]; break;
+      case 7: v = static_cast<uint32_t>(st.stride[2]); break;
+      case 8: v = st.length; break;
+      case 9: v = st.step; break;
+      case 10: v = st.pointer; break;
+      case 11: v = stream_address(st); break;
+    }
+  } else if (group == 5 && fieldno <= 6) {
+    const uint32_t f[7] = {staging_.axi_addr, staging_.vm_addr, staging_.row_len, staging_.rows,
+                           staging_.axi_pitch, staging_.vm_pitch, staging_.flags};
+    v = f[fieldno];
+  } else if (group == 6 && fieldno == 0) {
+    v = slot_;
+  } else if (group == 7 && !base_core_) {
+    switch (fieldno) {
+      case 0: v = walk_.mode; break;
+      case 1: v = walk_.rp_base; break;
+      case 2: v = walk_.col_base; break;
+      case 3: v = walk_.val_base; break;
+      case 4: v = walk_.first; break;
+      case 5: v = walk_.end; break;
+      case 6:
+        // Whether a started walk has ended is known only once a pop has
+        // completed after its end.
+        if (!walk_.started) break;
+        if (!walk_.ended_seen) {
+          note_error(6, "CSR walk status read before a pop completed after the end");
+          v = 1;
+          break;
+        }
+        v = 2 | (walk_layout().error ? 4 : 0);
+        break;
+      case 7: case 8: case 9: v = walk_.position[fieldno - 7]; break;
+    }
+  } else if (group == 8 && !base_core_) {
+    if (fieldno == 0) v = jacc_.shape;
+    else if (fieldno == 1) v = jacc_.status;
+  } else {
+    return false;
+  }
+  return true;
+}
 
 // ---------------------------------------------------------------------------
 // STEP
@@ -763,9 +891,7 @@ StepResult Model::step() {
         uint32_t value = op == 0x34 ? b.s(rs1) : s.ext;
         if (group == 0 && fieldno == 1) b.reserve(kKeyFlags, kLatSalu, s.slot, -1, "FP status");
         if (!go) continue;
-        if (group == 0 && fieldno == 0) {
-          b.commits_.push_back([this, value] { rmode_ = value & 7; });
-        } else if (group == 0 && fieldno == 1) {
+        if (group == 0 && fieldno == 1) {
           uint32_t flags = value & 0xF;
           flag_events_.push_back({bundle_ + kLatSalu, true, flags});
           Write w;
@@ -774,33 +900,9 @@ StepResult Model::step() {
           w.visible_at = bundle_ + 1;
           w.op = b.op_;
           r.writes.push_back(w);
-          b.commits_.push_back([this, flags] { fp_status_ = flags; });
-        } else if (group >= 1 && group <= 4 && fieldno <= 10) {
-          unsigned k = group - 1;
-          b.commits_.push_back([this, k, fieldno, value] {
-            Stream& st = streams_[k];
-            switch (fieldno) {
-              case 0: st.mode = value & 1; break;
-              case 1: st.base = value; break;
-              case 2: st.count[0] = value; break;
-              case 3: st.stride[0] = static_cast<int32_t>(value); break;
-              case 4: st.count[1] = value; break;
-              case 5: st.stride[1] = static_cast<int32_t>(value); break;
-              case 6: st.count[2] = value; break;
-              case 7: st.stride[2] = static_cast<int32_t>(value); break;
-              case 8: st.length = value & 0xFFFF; break;
-              case 9: st.step = value; break;
-              case 10: st.pointer_cfg = value; break;
-            }
-            stream_restart(st, st.pointer_cfg);
-          });
-        } else if (group == 5 && fieldno <= 6) {
-          b.commits_.push_back([this, fieldno, value] {
-            uint32_t* f[7] = {&staging_.axi_addr, &staging_.vm_addr, &staging_.row_len, &staging_.rows,
-                              &staging_.axi_pitch, &staging_.vm_pitch, &staging_.flags};
-            *f[fieldno] = value;
-          });
         }
+        if (group == 7 && fieldno == 0 && !base_core_) jacc_stop_walk("a write of the walk mode");
+        b.commits_.push_back([this, group, fieldno, value] { cfg_write(group, fieldno, value); });
         continue;
       }
       if (op == 0x36) {
@@ -809,37 +911,16 @@ StepResult Model::step() {
         if (dest) b.reserve(kKeyS + dest, kLatSalu, s.slot, kScalar, "rd");
         if (!go) continue;
         uint32_t v = 0;
-        if (group == 0 && fieldno == 0) v = rmode_;
-        else if (group == 0 && fieldno == 1) v = fp_status_;
-        else if (group >= 1 && group <= 4) {
-          const Stream& st = streams_[group - 1];
-          switch (fieldno) {
-            case 0: v = st.mode; break;
-            case 1: v = st.base; break;
-            case 2: v = st.count[0]; break;
-            case 3: v = static_cast<uint32_t>(st.stride[0]); break;
-            case 4: v = st.count[1]; break;
-            case 5: v = static_cast<uint32_t>(st.stride[1]); break;
-            case 6: v = st.count[2]; break;
-            case 7: v = static_cast<uint32_t>(st.stride[2]); break;
-            case 8: v = st.length; break;
-            case 9: v = st.step; break;
-            case 10: v = st.pointer; break;
-            case 11: v = stream_address(st); break;
-          }
-        } else if (group == 5 && fieldno <= 6) {
-          const uint32_t f[7] = {staging_.axi_addr, staging_.vm_addr, staging_.row_len, staging_.rows,
-                                 staging_.axi_pitch, staging_.vm_pitch, staging_.flags};
-          v = f[fieldno];
-        } else if (group == 6 && fieldno == 0) {
-          v = slot_;
-        }
+        cfg_read(group, fieldno, v);
         b.write_s(port, dest, v, kLatSalu);
         continue;
       }
       if (op == 0x38) {
         rrd(kLatDmaGo);
         if (!go) continue;
+        if (staging_defined_ != 0x7F) {
+          note_error(6, "dma.go with staging fields not written since the kernel resumed");
+        }
         unsigned channel = aux;
         const DmaDescriptor& desc = staging_;
         uint64_t end = uint64_t(desc.vm_addr) + uint64_t(desc.rows ? desc.rows - 1 : 0) * desc.vm_pitch +
@@ -909,6 +990,16 @@ StepResult Model::step() {
       }
       if (op == 0x3C) {
         if (go) b.done = true;
+        continue;
+      }
+      if (op == 0x3D) {
+        rrd(kLatSalu);
+        if (!go) continue;
+        b.write_s(port, rd, pop_row_number(), kLatSalu);
+        continue;
+      }
+      if (op == 0x3E) {
+        if (go) b.commit_page = true;
         continue;
       }
       continue;   // nop
@@ -1032,6 +1123,34 @@ StepResult Model::step() {
           }
           break;
         }
+        case 0x30: {
+          uint32_t base = b.s(rs);
+          b.reserve(kKeyV + vd, 0, kLs, kVector, "vd", true);
+          check_walk_op(b.op_);
+          Chunk chunk = pop_chunk(0);
+          VReg x{};
+          for (unsigned i = 0; i < chunk.count; ++i) {
+            uint32_t column = b.mem16(walk_.col_base + 2 * chunk.k[i]);
+            set16(x, i, b.mem16((base + 2 * column) & ~1u));
+          }
+          b.write_v(Port::ls, vd, x, pred, 1, true);
+          break;
+        }
+        case 0x31: {
+          uint32_t base = b.s(rs);
+          const VReg& x = b.v(vd);
+          check_walk_op(b.op_);
+          Chunk chunk = pop_chunk(2);
+          std::vector<std::pair<uint32_t, uint8_t>> bytes;
+          for (unsigned i = 0; i < kLanes; ++i) {
+            if (!(chunk.row_ends >> i & 1) || !(pred >> i & 1)) continue;
+            uint32_t address = (base + 2 * chunk.row[i]) & ~1u;
+            bytes.push_back({address % kVmBytes, x[2 * i]});
+            bytes.push_back({(address + 1) % kVmBytes, x[2 * i + 1]});
+          }
+          if (!bytes.empty()) b.store_bytes(bytes[0].first, bytes);
+          break;
+        }
         default:
           break;   // nop, vsync
       }
@@ -1140,6 +1259,52 @@ StepResult Model::step() {
 
     // ALU SLOT
     if (op == 0) continue;
+
+    // CSR VALUES AND JACC
+    if (op == 0x38) {
+      unsigned pd = bits(a, 5, 3);
+      b.reserve(kKeyV + vd, kLatA, kAlu, kVector, "vd");
+      if (pd) b.reserve(kKeyP + pd, kLatA, kAlu, kPredicate, "pd");
+      check_walk_op(b.op_);
+      Chunk chunk = pop_chunk(1);
+      VReg x{};
+      for (unsigned i = 0; i < chunk.count; ++i) set16(x, i, b.mem16(walk_.val_base + 2 * chunk.k[i]));
+      b.write_v(Port::alu, vd, x, pred, kLatA);
+      b.write_p(pd, chunk.row_ends, pred, kLatA);
+      continue;
+    }
+    if (op == 0x39) {
+      const VReg& x = b.v(va);
+      if (walk_.mode == 2 && walk_.started && walk_.blocks_fed < walk_layout().block_ends.size()) {
+        note_error(5, "jacc.row while a JACC-mode walk has rows left to send");
+      }
+      std::array<uint16_t, 10> row{};
+      for (unsigned i = 0; i < 10; ++i) row[i] = lane16(x, i);
+      jacc_feed_row(row);
+      continue;
+    }
+    if (op == 0x3A) {
+      if (walk_.mode == 2 && walk_.started && walk_.blocks_fed < walk_layout().block_ends.size()) {
+        note_error(6, "jacc.swap while a JACC-mode walk has rows left to send");
+      }
+      jacc_block_end();
+      continue;
+    }
+    if (op == 0x3B) {
+      const unsigned latency = 6;
+      b.reserve(kKeyV + vd, latency, kAlu, kVector, "vd");
+      b.flag_writer(latency);
+      VReg out{};
+      uint32_t flags = 0;
+      bool any = false;
+      if (jacc_read(sub & 3, rm_field, pred & 0xFFFF, out, flags, any)) {
+        b.commits_.push_back([this] { jacc_release(); });
+      }
+      b.write_v(Port::alu, vd, out, wide_lanes(pred), latency);
+      if (any && !r.writes.empty() && r.writes.back().kind == WriteKind::vreg) r.writes.back().any_data = true;
+      b.raise(flags, latency);
+      continue;
+    }
     bool wide = sub & 1;
     unsigned lat = alu_latency(op, sub);
     uint32_t lanes = wide ? wide_lanes(pred) : pred;
@@ -1443,6 +1608,7 @@ StepResult Model::step() {
   }
 
   b.commit();
+  if (b.commit_page) apply_page(slot_, true);
 
   // NEXT PC: taken branch, then loop ends, then loop set-up
   uint32_t next = fall;
@@ -1487,7 +1653,14 @@ StepResult Model::step() {
   r.status = b.done ? StepResult::Status::done : StepResult::Status::issued;
   pc_ = next;
   ++bundle_;
-  if (b.done) stopped_ = true;
+  if (b.done) {
+    stopped_ = true;
+    if (next_queued_ && !base_core_) {
+      next_queued_ = false;
+      begin_kernel(next_slot_, false);
+      r.next_started = true;
+    }
+  }
   return r;
 }
 

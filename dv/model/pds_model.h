@@ -2,7 +2,9 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <functional>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -19,6 +21,10 @@ constexpr uint32_t kBankWords = 8192;
 constexpr unsigned kNumLoops = 3;
 constexpr unsigned kNumStreams = 4;
 constexpr unsigned kDmaChannels = 4;
+constexpr unsigned kCfgGroups = 9;
+constexpr unsigned kJaccSums = 54;          // 45 JtJ entries, then 9 Jtr
+constexpr uint32_t kContextBase = 0x3C000;
+constexpr uint32_t kContextBytes = 0x2000;
 
 using VReg = std::array<uint8_t, kVectorBytes>;     // little-endian lanes
 using AccReg = std::array<int64_t, kLanes>;         // 40-bit values, sign-extended
@@ -56,13 +62,16 @@ struct Write {
   bool interlocked = false;    // gathers and strided loads
   bool dma_result = false;     // dma.go result, see allowed_codes
   uint8_t allowed_codes = 0;   // bit k set: result code k is acceptable
+  bool any_data = false;       // vreg: values the specification leaves undefined
   std::string op;              // mnemonic of the writing op
 };
 
 // A latency rule broken by the program. It is a program error, never a
 // design mismatch.
 struct ProgramError {
-  unsigned rule;               // 1, 2 or 3 of the latency rules, 4 for a read of undefined bytes
+  unsigned rule;               // 1, 2 or 3 of the latency rules, 4 for a read of undefined bytes,
+                               // 5 for an op the specification leaves undefined, 6 for a result
+                               // that depends on timing
   uint64_t bundle;
   uint32_t pc;
   std::string text;
@@ -75,6 +84,7 @@ struct StepResult {
   unsigned nwords = 0;
   uint64_t bundle = 0;         // index of this bundle in issue order
   uint32_t next_pc = 0;
+  bool next_started = false;   // done started the slot queued in NEXT
   Fault cause = Fault::none;
   std::vector<Write> writes;
   std::vector<std::string> ops;   // mnemonics by slot, for reports
@@ -103,6 +113,74 @@ struct Stream {
   uint32_t pointer_cfg = 0;     // pointer as written
   uint32_t pointer = 0;
   std::array<uint32_t, 3> index{};
+  bool configured = false;     // a field written since the kernel started
+  uint64_t uses = 0;           // uses since the last restart, for the live check
+};
+
+// CSR walk descriptor and queue positions (configuration group 7). The
+// nonzeros themselves are read from memory when a chunk is popped.
+struct CsrWalk {
+  uint32_t mode = 0;           // 0 off, 1 SpMV, 2 JACC
+  uint32_t rp_base = 0;
+  uint32_t col_base = 0;
+  uint32_t val_base = 0;
+  uint32_t first = 0;
+  uint32_t end = 0;
+  bool started = false;
+  bool ended_seen = false;     // a pop completed after the end, so the walk has ended
+  std::array<uint32_t, 3> position{};   // index, value and row-number queues
+  uint32_t blocks_fed = 0;     // JACC mode: non-empty blocks sent to JACC
+};
+
+// One CSR walk read from memory: its nonzeros in walk order and whether it
+// stops on a row_ptr error.
+struct CsrNonzero {
+  uint32_t k;                  // index into col_idx and the value array
+  uint32_t row;
+  bool row_end;
+};
+struct CsrLayout {
+  std::vector<CsrNonzero> nonzeros;
+  std::vector<uint32_t> block_ends;     // JACC mode: walk index of each block's last row
+  bool error = false;
+  uint32_t error_row = 0;
+};
+
+// JACC accumulators hold sums in units of 2^-48.
+struct JaccBlock {
+  std::array<__int128, kJaccSums> sums{};
+  uint64_t rows = 0;
+  bool invalid = false;        // a row had an infinite or NaN entry
+};
+
+struct Jacc {
+  JaccBlock open;
+  std::deque<JaccBlock> closed;          // closed banks waiting for the readout register
+  bool readout_full = false;
+  JaccBlock readout;
+  uint32_t readout_shape = 0;
+  uint32_t shape = 0;                    // group 8 field 0
+  uint32_t status = 0;                   // group 8 field 1: bit 0 no block, bit 1 overflow
+};
+
+// Shadow configuration page of one kernel slot.
+struct ShadowPage {
+  std::array<std::array<uint32_t, 11>, kCfgGroups> field{};
+  std::array<uint16_t, kCfgGroups> field_written{};   // per field, in field order
+  bool armed = false;
+  uint32_t outcome = 0;        // 0 none, 1 applied, 2 withdrawn
+  uint32_t refused = 0;        // groups refused as live at the last apply
+  uint32_t written_groups() const;
+  uint32_t status() const;     // PAGE_STATUS
+};
+
+enum class HostResult : uint8_t { okay, refused_armed, refused_live, unmapped };
+
+// Outcome of a host write as the model sees it. Where the walk may or may
+// not have ended, either outcome is possible and the design's is taken.
+struct HostPrediction {
+  HostResult result = HostResult::okay;
+  bool either = false;         // refused_live or okay, depending on timing
 };
 
 struct DmaDescriptor {
@@ -139,6 +217,40 @@ class Model {
   // Left open by a DMA error until the core or a DMA writes the byte again.
   bool vm_undefined(uint32_t address) const { return vm_undefined_[address % kVmBytes]; }
   std::vector<uint8_t>& vmem() { return vmem_; }
+
+  // Decode and start as the core did before the CSR walk, JACC and kernel
+  // switching were added: their opcodes are reserved, and START keeps the
+  // configuration.
+  void set_base_core(bool base) { base_core_ = base; }
+  bool base_core() const { return base_core_; }
+
+  // KERNEL SLOTS
+  // START (fresh: bit 1), entry PCs, NEXT and a preemption that takes
+  // effect at the current bundle boundary. The switch saves the running
+  // slot and resumes or starts the other one. Returns false where the
+  // specification refuses the request.
+  void set_entry(unsigned slot, uint32_t entry_pc) { entry_[slot & 1] = entry_pc % kBankWords; }
+  bool start_kernel(unsigned slot, bool fresh);
+  bool queue_next(unsigned slot, bool queued);
+  bool preempt();
+  bool running() const { return !stopped_; }
+  unsigned active_slot() const { return slot_; }
+  bool image_valid(unsigned slot) const { return image_valid_[slot & 1]; }
+  bool next_queued() const { return next_queued_; }
+
+  // SHADOW PAGES
+  // Host access at a page offset of a slot's page.
+  HostPrediction predict_page_write(unsigned slot, uint32_t offset) const;
+  HostResult page_write(unsigned slot, uint32_t offset, uint32_t value, bool refused_live = false);
+  bool page_read(unsigned slot, uint32_t offset, uint32_t& value) const;
+  const ShadowPage& page(unsigned slot) const { return page_[slot & 1]; }
+  uint32_t err_status() const { return err_status_; }   // bits 3 and 4 only
+
+  // CSR WALK AND JACC
+  const CsrWalk& walk() const { return walk_; }
+  CsrLayout walk_layout() const;
+  const Jacc& jacc() const { return jacc_; }
+  bool walk_error_seen() const;
 
   // EXECUTION
   // Runs the bundle at the PC atomically and returns its writes. After done
@@ -219,6 +331,45 @@ class Model {
   void move_dma(const DmaDescriptor& d);
   void note_error(unsigned rule, const std::string& text);
 
+  // CONFIGURATION WRITES (cfg, cfgi and page applies)
+  void cfg_write(unsigned group, unsigned fieldno, uint32_t value);
+  bool cfg_read(unsigned group, unsigned fieldno, uint32_t& value);
+  void reset_configuration();
+  bool group_live(unsigned group) const;
+  bool walk_may_run() const;
+  void apply_page(unsigned slot, bool at_commit);
+
+  // CSR QUEUES
+  struct Chunk {
+    unsigned count = 0;
+    std::array<uint32_t, kLanes> k{};
+    std::array<uint32_t, kLanes> row{};
+    uint32_t row_ends = 0;
+    bool after_end = false;
+  };
+  Chunk pop_chunk(unsigned queue);
+  uint32_t pop_row_number();
+  void check_walk_op(const char* op);
+
+  // JACC
+  void jacc_feed_row(const std::array<uint16_t, 10>& row);
+  void jacc_block_end();
+  void jacc_feed_walk_block();
+  void jacc_walk_until(uint32_t blocks);
+  bool jacc_fill_readout();
+  void jacc_stop_walk(const char* why);
+  bool jacc_read(unsigned part, uint32_t rmode, uint32_t elements, VReg& out, uint32_t& flags,
+                 bool& undefined_values);
+  void jacc_release();
+
+  // KERNEL SWITCHING
+  struct Context;
+  void save_context(Context& context) const;
+  void load_context(const Context& context);
+  void fresh_state();
+  void settle_latencies();
+  void begin_kernel(unsigned slot, bool fresh);
+
   std::vector<uint32_t> bank_[2];
   std::vector<uint8_t> vmem_;
   std::vector<bool> vm_undefined_;
@@ -249,6 +400,18 @@ class Model {
   };
   std::array<std::vector<DmaJob>, kDmaChannels> dma_jobs_;
   std::array<bool, kDmaChannels> dma_stopped_{};
+
+  CsrWalk walk_;
+  Jacc jacc_;
+  std::array<ShadowPage, 2> page_{};
+  uint32_t err_status_ = 0;
+  std::array<uint32_t, 2> entry_{};
+  std::array<bool, 2> image_valid_{};
+  std::array<std::shared_ptr<Context>, 2> image_;
+  bool next_queued_ = false;
+  unsigned next_slot_ = 0;
+  bool base_core_ = false;
+  uint8_t staging_defined_ = 0x7F;   // group 5 fields holding a value of this kernel
 
   unsigned slot_ = 0;
   uint32_t pc_ = 0;

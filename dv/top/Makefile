@@ -41,7 +41,7 @@ CHECKERS    := $(patsubst $(ROOT)/%,%,$(wildcard $(RTL_DIR)/checkers/*.sv))
 SV_SRCS     := $(RTL_SRCS) $(MACROS) $(CHECKERS) dv/tb/pds_monitor.sv
 
 CPP_SRCS := $(wildcard $(ROOT)/dv/tb/*.cpp) $(wildcard $(ROOT)/dv/tests/*.cpp) \
-            $(addprefix $(ROOT)/dv/model/,pds_model.cpp lockstep.cpp softfp.cpp) \
+            $(addprefix $(ROOT)/dv/model/,pds_model.cpp pds_units.cpp lockstep.cpp softfp.cpp) \
             $(ROOT)/dv/asm/pds_asm.cpp $(ROOT)/dv/gen/pds_gen.cpp
 CPP_SRCS := $(patsubst $(ROOT)/%,%,$(CPP_SRCS))
 INCLUDES := $(addprefix -I$(abspath $(ROOT))/dv/,tb tests model asm gen)

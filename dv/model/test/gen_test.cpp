@@ -75,7 +75,11 @@ int main(int argc, char** argv) {
   for (unsigned slot = 0; slot < 5; ++slot)
     for (unsigned op = 0; op < 64; ++op) {
       const char* name = assembler::mnemonic(slot, op);
-      if (!name || std::string(name).find("rsvd") != std::string::npos || std::string(name).find(".csr") != std::string::npos) continue;
+      if (!name) continue;
+      std::string text = name;
+      bool later = text == "reserved" || text == "commit" || text.find("csr") != std::string::npos ||
+                   text.rfind("jacc.", 0) == 0;
+      if (later) continue;
       if (!used.count(name)) missing.insert(name);
     }
   std::string list;

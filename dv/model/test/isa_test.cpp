@@ -202,9 +202,21 @@ void fault_cases() {
   fault_case("slot field", 2, [](Program& p) { p.bundle().put(raw(6, 0, 0)).end(); });
   fault_case("undefined scalar", 3, [](Program& p) { p.bundle().put(raw(S0, 0x10, 0)).end(); });
   fault_case("undefined fma", 3, [](Program& p) { p.bundle().put(raw(FMA, 0x08, 0)).end(); });
-  fault_case("reserved scalar", 4, [](Program& p) { p.bundle().put(raw(S0, 0x3E, 0)).end(); });
-  fault_case("reserved ls", 4, [](Program& p) { p.bundle().put(raw(LS, 0x31, 0)).end(); });
-  fault_case("reserved alu", 4, [](Program& p) { p.bundle().put(raw(ALU, 0x3A, 0)).end(); });
+  fault_case("reserved scalar", 4, [](Program& p) { p.bundle().put(raw(S0, 0x3F, 0)).end(); });
+  fault_case("reserved ls 0x32", 4, [](Program& p) { p.bundle().put(raw(LS, 0x32, 0)).end(); });
+  fault_case("reserved ls 0x33", 4, [](Program& p) { p.bundle().put(raw(LS, 0x33, 0)).end(); });
+  for (uint8_t op = 0x3C; op <= 0x3F; ++op)
+    fault_case("reserved alu " + std::to_string(op), 4, [op](Program& p) { p.bundle().put(raw(ALU, op, 0)).end(); });
+  fault_case("csr.pop in S1", 5, [](Program& p) { p.s0(nop()).s1(csr_pop(r2)).end(); });
+  fault_case("commit in S1", 5, [](Program& p) { p.s0(nop()).s1(commit()).end(); });
+  fault_case("csr.pop and S1 on one register", 7, [](Program& p) { p.s0(csr_pop(r4)).s1(addi(r4, r0, 1)).end(); });
+  fault_case("vld and csr.val on one register", 7, [](Program& p) { p.ls(vld(v5, r0, 0)).alu(csr_val(v5, p2)).end(); });
+  fault_case("vgather.csr and jacc.rd on one register", 7, [](Program& p) {
+    p.ls(vgather_csr(v9, r1)).alu(jacc_rd(v9, 0)).end();
+  });
+  fault_case("jacc.row and five FMA and LS reads", 6, [](Program& p) {
+    p.ls(vscatter(v1, r1, v2)).fma(fma_h(v3, v4, v5)).alu(jacc_row(v6)).end();
+  });
   fault_case("done in S1", 5, [](Program& p) { p.s1(done()).end(); });
   fault_case("cfg in S1", 5, [](Program& p) { p.s0(nop()).s1(cfg(0, 0, r1)).end(); });
   fault_case("six reads", 6, [](Program& p) {

@@ -1,0 +1,552 @@
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+
+#include "pds_model.h"
+
+namespace pds {
+
+namespace {
+
+uint32_t word_at(const std::vector<uint8_t>& memory, uint64_t address) {
+  uint32_t value = 0;
+  for (unsigned b = 0; b < 4; ++b) value |= uint32_t(memory[(address + b) % kVmBytes]) << (8 * b);
+  return value;
+}
+
+uint16_t half_at(const std::vector<uint8_t>& memory, uint64_t address) {
+  address &= ~uint64_t(1);
+  return static_cast<uint16_t>(memory[address % kVmBytes] | memory[(address + 1) % kVmBytes] << 8);
+}
+
+// fp16 as an integer in units of 2^-24
+int64_t half_units(uint16_t h) {
+  unsigned exponent = h >> 10 & 0x1F;
+  int64_t mantissa = h & 0x3FF;
+  int64_t magnitude = exponent ? (mantissa | 0x400) << (exponent - 1) : mantissa;
+  return (h & 0x8000) ? -magnitude : magnitude;
+}
+
+unsigned jtj_index(unsigned i, unsigned j) {
+  unsigned index = 0;
+  for (unsigned a = 0; a < i; ++a) index += 9 - a;
+  return index + (j - i);
+}
+
+// Sum positions of the readout layout of a block shape.
+std::vector<unsigned> layout_of(uint32_t shape) {
+  unsigned low = 0, high = 8;
+  if (shape == 1) high = 5;
+  if (shape == 2) low = 6;
+  std::vector<unsigned> order;
+  for (unsigned i = low; i <= high; ++i)
+    for (unsigned j = i; j <= high; ++j) order.push_back(jtj_index(i, j));
+  for (unsigned i = low; i <= high; ++i) order.push_back(45 + i);
+  return order;
+}
+
+unsigned parts_of(uint32_t shape) { return shape == 0 ? 4 : shape == 1 ? 2 : 1; }
+
+uint32_t effective_shape(uint32_t shape) { return (shape & 3) == 3 ? 0 : shape & 3; }
+
+}  // namespace
+
+// Rounds a sum in units of 2^-48 once to binary32. Every such sum is a
+// normal number or zero, so only the inexact flag can arise.
+uint32_t round_jacc_sum(__int128 sum, uint32_t rmode, bool& inexact) {
+  inexact = false;
+  if (sum == 0) return 0;
+  bool negative = sum < 0;
+  unsigned __int128 magnitude = negative ? -static_cast<unsigned __int128>(sum) : static_cast<unsigned __int128>(sum);
+  int top = 127;
+  while (!(magnitude >> top & 1)) --top;
+  int shift = top - 23;
+  unsigned __int128 q;
+  if (shift <= 0) {
+    q = magnitude << -shift;
+  } else {
+    q = magnitude >> shift;
+    unsigned __int128 rest = magnitude & ((static_cast<unsigned __int128>(1) << shift) - 1);
+    unsigned __int128 half = static_cast<unsigned __int128>(1) << (shift - 1);
+    inexact = rest != 0;
+    bool up = false;
+    switch (rmode > 4 ? 0 : rmode) {
+      case 0: up = rest > half || (rest == half && (q & 1)); break;
+      case 1: up = false; break;
+      case 2: up = negative && rest != 0; break;
+      case 3: up = !negative && rest != 0; break;
+      case 4: up = rest >= half; break;
+    }
+    if (up) ++q;
+    if (q >> 24) {
+      q >>= 1;
+      ++shift;
+    }
+  }
+  uint32_t exponent = static_cast<uint32_t>(shift - 48 + 23 + 127);
+  return (negative ? 0x80000000u : 0) | exponent << 23 | (static_cast<uint32_t>(q) & 0x7FFFFF);
+}
+
+// ---------------------------------------------------------------------------
+// CSR WALK
+// ---------------------------------------------------------------------------
+CsrLayout Model::walk_layout() const {
+  CsrLayout layout;
+  if (!walk_.started || walk_.mode == 0) return layout;
+  const uint64_t rp = walk_.rp_base;
+  uint32_t previous = word_at(vmem_, rp + 4ull * walk_.first);
+  for (uint32_t row = walk_.first; row < walk_.end; ++row) {
+    uint32_t next = word_at(vmem_, rp + 4ull * (row + 1));
+    bool bad = next < previous || rp + 4ull * (row + 1) + 4 > kVmBytes;
+    if (walk_.mode == 1) {
+      bad = bad || walk_.col_base + 2ull * next > kVmBytes || walk_.val_base + 2ull * next > kVmBytes;
+    } else {
+      bad = bad || walk_.val_base + 20ull * next > kVmBytes;
+    }
+    if (bad) {
+      layout.error = true;
+      layout.error_row = row;
+      break;
+    }
+    for (uint32_t k = previous; k < next; ++k) layout.nonzeros.push_back({k, row, k + 1 == next});
+    if (walk_.mode == 2 && next > previous) {
+      layout.block_ends.push_back(static_cast<uint32_t>(layout.nonzeros.size() - 1));
+    }
+    previous = next;
+  }
+  return layout;
+}
+
+bool Model::walk_error_seen() const { return walk_.started && walk_.ended_seen && walk_layout().error; }
+
+bool Model::walk_may_run() const { return walk_.started && walk_.mode != 0 && !walk_.ended_seen; }
+
+void Model::check_walk_op(const char* op) {
+  if (!walk_.started) note_error(5, std::string(op) + " with no CSR walk started");
+  else if (walk_.mode == 2) note_error(5, std::string(op) + " in JACC mode");
+}
+
+Model::Chunk Model::pop_chunk(unsigned queue) {
+  Chunk chunk;
+  CsrLayout layout = walk_layout();
+  uint32_t total = static_cast<uint32_t>((layout.nonzeros.size() + 31) / 32);
+  uint32_t& position = walk_.position[queue];
+  if (!walk_.started || position >= total) {
+    chunk.after_end = true;
+    if (walk_.started) walk_.ended_seen = true;
+    return chunk;
+  }
+  for (unsigned i = 0; i < kLanes; ++i) {
+    size_t index = 32ull * position + i;
+    if (index >= layout.nonzeros.size()) break;
+    const CsrNonzero& nz = layout.nonzeros[index];
+    chunk.k[i] = nz.k;
+    chunk.row[i] = nz.row;
+    if (nz.row_end) chunk.row_ends |= 1u << i;
+    ++chunk.count;
+  }
+  ++position;
+  return chunk;
+}
+
+uint32_t Model::pop_row_number() {
+  if (!walk_.started) {
+    note_error(5, "csr.pop with no CSR walk started");
+    return 0xFFFFFFFFu;
+  }
+  if (walk_.mode == 1) {
+    Chunk chunk = pop_chunk(2);
+    return chunk.after_end ? 0xFFFFFFFFu : static_cast<uint32_t>(__builtin_popcount(chunk.row_ends));
+  }
+  CsrLayout layout = walk_layout();
+  uint32_t& position = walk_.position[2];
+  if (position >= layout.block_ends.size()) {
+    walk_.ended_seen = true;
+    return 0xFFFFFFFFu;
+  }
+  jacc_walk_until(position + 1);
+  return layout.nonzeros[layout.block_ends[position++]].row;
+}
+
+// ---------------------------------------------------------------------------
+// JACC
+// ---------------------------------------------------------------------------
+// Rows of a JACC-mode walk reach JACC at the bundle that pops the block's
+// row number, or at a jacc.rd that waits for the block, whichever is first.
+void Model::jacc_feed_row(const std::array<uint16_t, 10>& row) {
+  if (jacc_.closed.size() >= 2) {
+    note_error(6, "JACC row while both banks wait for the readout register");
+  }
+  JaccBlock& block = jacc_.open;
+  std::array<int64_t, 10> units{};
+  for (unsigned i = 0; i < 10; ++i) {
+    if ((row[i] & 0x7C00) == 0x7C00) block.invalid = true;
+    units[i] = half_units(row[i]);
+  }
+  unsigned index = 0;
+  for (unsigned i = 0; i < 9; ++i)
+    for (unsigned j = i; j < 9; ++j) block.sums[index++] += static_cast<__int128>(units[i]) * units[j];
+  for (unsigned i = 0; i < 9; ++i) block.sums[45 + i] += static_cast<__int128>(units[i]) * units[9];
+  if (++block.rows > 65536) jacc_.status |= 2;
+}
+
+void Model::jacc_block_end() {
+  if (jacc_.closed.size() >= 2) {
+    note_error(6, "JACC block end while both banks wait for the readout register");
+  }
+  jacc_.closed.push_back(jacc_.open);
+  jacc_.open = JaccBlock();
+  if (!jacc_.readout_full) {
+    jacc_.readout = jacc_.closed.front();
+    jacc_.closed.pop_front();
+    jacc_.readout_shape = effective_shape(jacc_.shape);
+    jacc_.readout_full = true;
+  }
+}
+
+void Model::jacc_feed_walk_block() {
+  CsrLayout layout = walk_layout();
+  uint32_t block = walk_.blocks_fed;
+  if (block >= layout.block_ends.size()) return;
+  uint32_t begin = block == 0 ? 0 : layout.block_ends[block - 1] + 1;
+  for (uint32_t index = begin; index <= layout.block_ends[block]; ++index) {
+    std::array<uint16_t, 10> row{};
+    uint64_t address = walk_.val_base + 20ull * layout.nonzeros[index].k;
+    for (unsigned e = 0; e < 10; ++e) row[e] = half_at(vmem_, address + 2 * e);
+    jacc_feed_row(row);
+  }
+  jacc_block_end();
+  ++walk_.blocks_fed;
+}
+
+void Model::jacc_walk_until(uint32_t blocks) {
+  while (walk_.mode == 2 && walk_.started && walk_.blocks_fed < blocks) {
+    uint32_t before = walk_.blocks_fed;
+    jacc_feed_walk_block();
+    if (walk_.blocks_fed == before) break;
+  }
+}
+
+bool Model::jacc_fill_readout() {
+  if (jacc_.readout_full) return true;
+  if (walk_.mode == 2 && walk_.started) jacc_walk_until(walk_.blocks_fed + 1);
+  return jacc_.readout_full;
+}
+
+void Model::jacc_stop_walk(const char* why) {
+  if (walk_.mode != 2 || !walk_.started) return;
+  if (walk_.blocks_fed < walk_layout().block_ends.size()) {
+    note_error(6, std::string(why) + " while a JACC-mode walk has rows left: how many reached JACC depends on timing");
+  }
+}
+
+bool Model::jacc_read(unsigned part, uint32_t rmode, uint32_t elements, VReg& out, uint32_t& flags,
+                      bool& undefined_values) {
+  out.fill(0);
+  undefined_values = false;
+  if (!jacc_fill_readout()) {
+    jacc_.status |= 1;
+    return false;
+  }
+  const JaccBlock& block = jacc_.readout;
+  std::vector<unsigned> order = layout_of(jacc_.readout_shape);
+  undefined_values = block.rows > 65536;
+  for (unsigned j = 0; j < 16; ++j) {
+    unsigned position = 16 * part + j;
+    if (position >= order.size()) continue;
+    bool enabled = elements >> j & 1;
+    uint32_t value;
+    if (block.invalid) {
+      value = 0x7FC00000u;
+      if (enabled) flags |= 8;
+    } else {
+      bool inexact = false;
+      value = round_jacc_sum(block.sums[order[position]], rmode, inexact);
+      if (enabled && inexact) flags |= 1;
+    }
+    for (unsigned b = 0; b < 4; ++b) out[4 * j + b] = static_cast<uint8_t>(value >> (8 * b));
+  }
+  return part == parts_of(jacc_.readout_shape) - 1;
+}
+
+void Model::jacc_release() {
+  jacc_.readout_full = false;
+  if (jacc_.closed.empty()) return;
+  jacc_.readout = jacc_.closed.front();
+  jacc_.closed.pop_front();
+  jacc_.readout_shape = effective_shape(jacc_.shape);
+  jacc_.readout_full = true;
+}
+
+// ---------------------------------------------------------------------------
+// SHADOW PAGES
+// ---------------------------------------------------------------------------
+namespace {
+
+bool page_field(uint32_t offset, unsigned& group, unsigned& fieldno) {
+  if (offset >= 0xF00 || offset % 4) return false;
+  group = offset / 0x80;
+  fieldno = (offset % 0x80) / 4;
+  switch (group) {
+    case 0: return fieldno <= 1;
+    case 1: case 2: case 3: case 4: return fieldno <= 10;
+    case 7: return fieldno <= 5;
+    case 8: return fieldno <= 1;
+    default: return false;
+  }
+}
+
+}  // namespace
+
+uint32_t ShadowPage::written_groups() const {
+  uint32_t groups = 0;
+  for (unsigned g = 0; g < kCfgGroups; ++g)
+    if (field_written[g]) groups |= 1u << g;
+  return groups;
+}
+
+uint32_t ShadowPage::status() const { return written_groups() | outcome << 16 | refused << 20; }
+
+bool Model::group_live(unsigned group) const {
+  if (group >= 1 && group <= 4) {
+    const Stream& st = streams_[group - 1];
+    if (!st.configured) return false;
+    if (st.mode == 1) return true;
+    uint64_t total = 1;
+    for (unsigned k = 0; k < 3; ++k) total *= st.count[k] ? st.count[k] : 1;
+    return st.uses < total;
+  }
+  if (group == 7) return walk_may_run();
+  return false;
+}
+
+HostPrediction Model::predict_page_write(unsigned slot, uint32_t offset) const {
+  HostPrediction prediction;
+  unsigned group = 0, fieldno = 0;
+  if (offset == 0xF00 || offset == 0xF04) return prediction;
+  if (!page_field(offset, group, fieldno)) {
+    prediction.result = HostResult::unmapped;
+    return prediction;
+  }
+  if (page_[slot & 1].armed) {
+    prediction.result = HostResult::refused_armed;
+    return prediction;
+  }
+  if (!stopped_ && slot_ == (slot & 1) && group_live(group)) {
+    prediction.result = HostResult::refused_live;
+    prediction.either = group == 7;
+  }
+  return prediction;
+}
+
+HostResult Model::page_write(unsigned slot, uint32_t offset, uint32_t value, bool refused_live) {
+  ShadowPage& page = page_[slot & 1];
+  HostPrediction prediction = predict_page_write(slot, offset);
+  HostResult result = prediction.result;
+  if (prediction.either) result = refused_live ? HostResult::refused_live : HostResult::okay;
+  switch (result) {
+    case HostResult::unmapped:
+      return result;
+    case HostResult::refused_armed:
+      err_status_ |= 1u << 3;
+      return result;
+    case HostResult::refused_live:
+      err_status_ |= 1u << 4;
+      return result;
+    case HostResult::okay:
+      break;
+  }
+  if (offset == 0xF04) return result;
+  if (offset == 0xF00) {
+    if ((value & 2) && page.armed) {
+      page.armed = false;
+      page.field_written.fill(0);
+      page.outcome = 2;
+    } else if (value & 1) {
+      page.armed = true;
+      page.outcome = 0;
+      page.refused = 0;
+    }
+    return result;
+  }
+  unsigned group = 0, fieldno = 0;
+  page_field(offset, group, fieldno);
+  page.field[group][fieldno] = value;
+  page.field_written[group] |= static_cast<uint16_t>(1u << fieldno);
+  return result;
+}
+
+bool Model::page_read(unsigned slot, uint32_t offset, uint32_t& value) const {
+  const ShadowPage& page = page_[slot & 1];
+  unsigned group = 0, fieldno = 0;
+  if (offset == 0xF00) value = page.armed ? 1 : 0;
+  else if (offset == 0xF04) value = page.status();
+  else if (page_field(offset, group, fieldno)) value = page.field[group][fieldno];
+  else return false;
+  return true;
+}
+
+// Written groups in group order, each as cfg writes of its written fields in
+// field order. A group live at this point is refused as a whole.
+void Model::apply_page(unsigned slot, bool at_commit) {
+  ShadowPage& page = page_[slot & 1];
+  if (!page.armed) return;
+  uint64_t lands = at_commit ? bundle_ + 1 : bundle_;
+  uint32_t refused = 0;
+  for (unsigned g = 0; g < kCfgGroups; ++g) {
+    if (!page.field_written[g]) continue;
+    if (g == 7 && walk_may_run() && !walk_.ended_seen) {
+      note_error(6, "shadow page applied with a CSR group while the walk may still run");
+    }
+    if (group_live(g)) {
+      refused |= 1u << g;
+      err_status_ |= 1u << 4;
+      continue;
+    }
+    for (unsigned f = 0; f < 11; ++f) {
+      if (!(page.field_written[g] >> f & 1)) continue;
+      if (g == 7 && f == 0) jacc_stop_walk("a shadow page write of the walk mode");
+      if (g == 0 && f == 1) flag_events_.push_back({lands, true, page.field[g][f] & 0xF});
+      cfg_write(g, f, page.field[g][f]);
+    }
+  }
+  page.armed = false;
+  page.field_written.fill(0);
+  page.outcome = 1;
+  page.refused = refused;
+}
+
+// ---------------------------------------------------------------------------
+// KERNEL SLOTS AND SWITCHING
+// ---------------------------------------------------------------------------
+struct Model::Context {
+  std::array<uint32_t, kNumSregs> sreg;
+  std::array<VReg, kNumVregs> vreg;
+  std::array<uint32_t, kNumPregs> preg;
+  std::array<AccReg, 2> acc;
+  uint32_t fp_status;
+  uint32_t rmode;
+  std::array<LoopLevel, kNumLoops> loops;
+  std::array<Stream, kNumStreams> streams;
+  bool carry_valid;
+  unsigned carry_type;
+  uint32_t carry_value;
+  CsrWalk walk;
+  Jacc jacc;
+  uint32_t pc;
+  std::array<bool, kKeys> written;
+};
+
+void Model::save_context(Context& context) const {
+  context.sreg = sreg_;
+  context.vreg = vreg_;
+  context.preg = preg_;
+  context.acc = acc_;
+  context.fp_status = fp_status_;
+  context.rmode = rmode_;
+  context.loops = loops_;
+  context.streams = streams_;
+  context.carry_valid = carry_valid_;
+  context.carry_type = carry_type_;
+  context.carry_value = carry_value_;
+  context.walk = walk_;
+  context.jacc = jacc_;
+  context.pc = pc_;
+  context.written = written_;
+}
+
+void Model::load_context(const Context& context) {
+  sreg_ = context.sreg;
+  vreg_ = context.vreg;
+  preg_ = context.preg;
+  acc_ = context.acc;
+  fp_status_ = context.fp_status;
+  rmode_ = context.rmode;
+  loops_ = context.loops;
+  streams_ = context.streams;
+  carry_valid_ = context.carry_valid;
+  carry_type_ = context.carry_type;
+  carry_value_ = context.carry_value;
+  walk_ = context.walk;
+  jacc_ = context.jacc;
+  pc_ = context.pc;
+  written_ = context.written;
+}
+
+void Model::fresh_state() {
+  reset_configuration();
+  for (auto& a : acc_) a.fill(0);
+  carry_valid_ = false;
+  loops_ = {};
+  jacc_ = Jacc();
+}
+
+// Every issued op finishes before a switch, so every result has landed.
+void Model::settle_latencies() {
+  for (unsigned k = 0; k < kKeys; ++k) {
+    ready_[k] = std::min(ready_[k], bundle_);
+    landing_[k] = std::min(landing_[k], bundle_);
+  }
+  for (auto& slot : port_landings_)
+    for (auto& list : slot) list.clear();
+  for (auto& lanes : acc_ready_)
+    for (auto& ready : lanes) ready = std::min(ready, bundle_);
+  for (FlagEvent& e : flag_events_) e.lands = std::min(e.lands, bundle_);
+}
+
+void Model::begin_kernel(unsigned slot, bool fresh) {
+  slot &= 1;
+  settle_latencies();
+  slot_ = slot;
+  if (fresh) image_valid_[slot] = false;
+  if (image_valid_[slot]) {
+    load_context(*image_[slot]);
+    image_valid_[slot] = false;
+    staging_defined_ = 0;
+  } else {
+    fresh_state();
+    pc_ = entry_[slot];
+  }
+  apply_page(slot, false);
+  flag_events_.push_back({bundle_, true, fp_status_});
+  stopped_ = false;
+  fault_ = Fault::none;
+}
+
+bool Model::start_kernel(unsigned slot, bool fresh) {
+  if (!stopped_) return false;
+  if (base_core_) {
+    pc_ = entry_[slot & 1];
+    slot_ = slot & 1;
+    loops_ = {};
+    stopped_ = false;
+    fault_ = Fault::none;
+    return true;
+  }
+  begin_kernel(slot, fresh);
+  return true;
+}
+
+bool Model::queue_next(unsigned slot, bool queued) {
+  if (stopped_ || (slot & 1) == slot_) return false;
+  next_queued_ = queued;
+  next_slot_ = slot & 1;
+  return true;
+}
+
+// The context area of the saved slot is left to the context engine, so the
+// model holds its bytes as undefined.
+bool Model::preempt() {
+  if (stopped_ || base_core_) return false;
+  settle_latencies();
+  image_[slot_] = std::make_shared<Context>();
+  save_context(*image_[slot_]);
+  image_valid_[slot_] = true;
+  uint32_t area = kContextBase + kContextBytes * slot_;
+  for (uint32_t a = 0; a < kContextBytes; ++a) vm_undefined_[area + a] = true;
+  stopped_ = true;
+  begin_kernel(slot_ ^ 1, false);
+  return true;
+}
+
+}  // namespace pds
