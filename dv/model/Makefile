@@ -15,12 +15,12 @@ LIB_SRC := $(DV)/model/pds_model.cpp $(DV)/model/pds_units.cpp $(DV)/model/locks
 LIB_OBJ := $(patsubst $(DV)/%.cpp,$(BUILD)/%.o,$(LIB_SRC))
 HEADERS := $(wildcard $(DV)/model/*.h $(DV)/asm/*.h $(DV)/gen/*.h $(DV)/model/test/*.h)
 
-.PHONY: all test softfp-test isa-test hand-test ref-test gen-test sparse-test clean
+.PHONY: all test softfp-test isa-test hand-test ref-test gen-test sparse-test switch-test clean
 
 all: $(BUILD)/pds_gen $(BUILD)/softfp_test $(BUILD)/isa_test $(BUILD)/hand_test $(BUILD)/ref_test $(BUILD)/gen_test \
-     $(BUILD)/sparse_test
+     $(BUILD)/sparse_test $(BUILD)/switch_test
 
-test: softfp-test isa-test hand-test ref-test gen-test sparse-test
+test: softfp-test isa-test hand-test ref-test gen-test sparse-test switch-test
 
 $(BUILD)/%.o: $(DV)/%.cpp $(HEADERS)
 	@mkdir -p $(dir $@)
@@ -64,6 +64,9 @@ ref-test: $(BUILD)/ref_test $(BUILD)/ref_vectors.txt
 sparse-test: $(BUILD)/sparse_test
 	$(BUILD)/sparse_test $(BUILD)/spmv.txt
 	$(PYTHON) $(DV)/model/test/spmv_check.py $(BUILD)/spmv.txt
+
+switch-test: $(BUILD)/switch_test
+	$(BUILD)/switch_test
 
 gen-test: $(BUILD)/gen_test
 	$(BUILD)/gen_test $(SEEDS) $(REPLAYS)

@@ -66,8 +66,13 @@ bool Lockstep::issue(uint8_t tag, uint32_t pc, unsigned nwords) {
 
 // Steps the model for queued issues. A bundle waits while a timing-dependent
 // dma.go result it may depend on has not been seen from the design.
+// A kernel that has ended waits for a start or NEXT before its successor's
+// issues are stepped.
 bool Lockstep::step_pending() {
-  while (!issues_.empty() && !failed()) {
+  while (!failed()) {
+    if (!apply_host_events()) return false;
+    if (issues_.empty() || held_) return true;
+    if (model_.stopped() && model_.fault() == Fault::none && model_dones_ > 0) return true;
     if (model_.next_needs_dma_result()) return true;
     IssueEvent e = issues_.front();
     issues_.pop_front();
@@ -96,7 +101,7 @@ bool Lockstep::step_pending() {
     if (r.nwords != e.nwords) {
       return fail(&rec, "issue", std::to_string(r.nwords) + " words", std::to_string(e.nwords) + " words");
     }
-    if (r.status == StepResult::Status::done) model_done_ = true;
+    if (r.status == StepResult::Status::done) ++model_dones_;
     for (const Write& w : r.writes) {
       if (w.kind == WriteKind::store) {
         for (unsigned k = 0; k < kVectorBytes; ++k) {
@@ -370,8 +375,88 @@ bool Lockstep::fault(unsigned cause, uint32_t pc) {
 
 bool Lockstep::done() {
   if (failed() || !step_pending()) return false;
-  if (!model_done_) return fail(nullptr, "done", "kernel still running at pc " + hex(model_.pc()), "done");
-  done_seen_ = true;
+  ++design_dones_;
+  if (design_dones_ > model_dones_) {
+    return fail(nullptr, "done", "kernel still running at pc " + hex(model_.pc()), "done");
+  }
+  return true;
+}
+
+// HOST EVENTS
+void Lockstep::hold(bool held) {
+  held_ = held;
+  if (!held) step_pending();
+}
+
+bool Lockstep::add_host_event(const HostEvent& event) {
+  if (failed()) return false;
+  if (event.after < bundles_) {
+    return fail(nullptr, "host event", "a point at or after issue " + std::to_string(bundles_) + " (already stepped)",
+                "issue " + std::to_string(event.after));
+  }
+  auto at = host_events_.end();
+  while (at != host_events_.begin() && (at - 1)->after > event.after) --at;
+  host_events_.insert(at, event);
+  return step_pending();
+}
+
+bool Lockstep::page_write(uint64_t after_issues, unsigned slot, uint32_t offset, uint32_t value, unsigned resp) {
+  return add_host_event({HostEvent::Kind::page_write, after_issues, slot, offset, value, resp});
+}
+
+bool Lockstep::next(uint64_t after_issues, unsigned slot, bool queued, unsigned resp) {
+  return add_host_event({HostEvent::Kind::next, after_issues, slot, 0, queued ? 1u : 0u, resp});
+}
+
+bool Lockstep::preempt(uint64_t after_issues) {
+  return add_host_event({HostEvent::Kind::preempt, after_issues, 0, 0, 0, 0});
+}
+
+bool Lockstep::apply_host_events() {
+  while (!host_events_.empty() && host_events_.front().after <= bundles_ && !failed()) {
+    HostEvent event = host_events_.front();
+    host_events_.erase(host_events_.begin());
+    if (!apply(event)) return false;
+  }
+  return !failed();
+}
+
+bool Lockstep::apply(const HostEvent& event) {
+  constexpr unsigned kOkay = 0, kSlverr = 2;
+  std::string where_text = "host event after issue " + std::to_string(event.after);
+  switch (event.kind) {
+    case HostEvent::Kind::page_write: {
+      HostPrediction prediction = model_.predict_page_write(event.slot, event.offset);
+      unsigned expected = prediction.result == HostResult::okay ? kOkay : kSlverr;
+      std::string name = "shadow page " + std::to_string(event.slot) + " offset " + hex(event.offset);
+      if (!prediction.either && event.resp != expected) {
+        return fail(nullptr, name + " (" + where_text + ")", "resp " + std::to_string(expected),
+                    "resp " + std::to_string(event.resp));
+      }
+      model_.page_write(event.slot, event.offset, event.value, event.resp == kSlverr);
+      return true;
+    }
+    case HostEvent::Kind::next: {
+      bool queued = event.value != 0;
+      bool accepted = model_.queue_next(event.slot, queued);
+      // NEXT and done race to the issue boundary. A NEXT the design took
+      // just before the done it reports after it starts the slot now.
+      if (!accepted && event.resp == kOkay && queued && model_.stopped() && model_.fault() == Fault::none &&
+          model_dones_ > 0 && model_.active_slot() != (event.slot & 1)) {
+        accepted = model_.start_kernel(event.slot, false);
+        fp_seen_ = model_.fp_status();
+      }
+      if (accepted != (event.resp == kOkay)) {
+        return fail(nullptr, "NEXT (" + where_text + ")", accepted ? "accepted" : "refused",
+                    "resp " + std::to_string(event.resp));
+      }
+      return true;
+    }
+    case HostEvent::Kind::preempt:
+      if (!model_.preempt()) return fail(nullptr, "preemption (" + where_text + ")", "a running kernel", "a switch");
+      fp_seen_ = model_.fp_status();
+      return true;
+  }
   return true;
 }
 

@@ -36,6 +36,19 @@ class Lockstep {
   bool fault(unsigned cause, uint32_t pc);
   bool done();
 
+  // HOST EVENTS
+  // Each takes effect after the given number of issues since this engine
+  // was made (issues() for "now"). The model must not have stepped past that
+  // point, so a testbench that learns the point late holds stepping first.
+  // resp is the design's AXI response (0 OKAY, 2 SLVERR).
+  uint64_t issues() const { return bundles_ + issues_.size(); }
+  void hold(bool held);
+  bool page_write(uint64_t after_issues, unsigned slot, uint32_t offset, uint32_t value, unsigned resp);
+  bool next(uint64_t after_issues, unsigned slot, bool queued, unsigned resp);
+  // The running kernel stopped after the given issue and the core switched
+  // to the other slot.
+  bool preempt(uint64_t after_issues);
+
   // End of test: every issued bundle stepped, every expected write seen,
   // the last FP status equal to the model's.
   bool finish();
@@ -91,8 +104,19 @@ class Lockstep {
     uint32_t pc;
     unsigned nwords;
   };
+  struct HostEvent {
+    enum class Kind : uint8_t { page_write, next, preempt } kind;
+    uint64_t after;
+    unsigned slot;
+    uint32_t offset;
+    uint32_t value;
+    unsigned resp;
+  };
 
   bool step_pending();
+  bool apply_host_events();
+  bool apply(const HostEvent& event);
+  bool add_host_event(const HostEvent& event);
   bool deliver(const Event& event);
   bool match(Record& record, const Event& event);
   bool fail(const Record* record, const std::string& op, const std::string& expected,
@@ -110,8 +134,10 @@ class Lockstep {
   uint64_t writes_ = 0;
   std::array<unsigned, 8> push_results_{};
   uint32_t fp_seen_ = 0;
-  bool done_seen_ = false;
-  bool model_done_ = false;
+  std::vector<HostEvent> host_events_;             // in order of their points
+  bool held_ = false;
+  uint64_t model_dones_ = 0;
+  uint64_t design_dones_ = 0;
 };
 
 }  // namespace pds

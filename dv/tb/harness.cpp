@@ -229,6 +229,28 @@ bool Harness::start_kernel(unsigned slot, uint32_t entry) {
   return write32(kRegStart, slot & 1);
 }
 
+bool Harness::write_page(unsigned slot, uint32_t offset, uint32_t data) {
+  uint64_t at = lockstep_->issues();
+  lockstep_->hold(true);
+  auto access = host.write(kPageBase + 0x1000 * (slot & 1) + offset, data);
+  bool complete = run_until([&] { return access->complete; }, 2000, "host write to page offset " + hex(offset));
+  lockstep_->hold(false);
+  if (!complete) return false;
+  if (!lockstep_->page_write(at, slot, offset, data, access->resp)) return fail("lock-step: " + lockstep_->mismatch());
+  return true;
+}
+
+bool Harness::write_next(unsigned slot, bool queued) {
+  uint64_t at = lockstep_->issues();
+  lockstep_->hold(true);
+  auto access = host.write(kRegNext, (slot & 1) | (queued ? 2u : 0u));
+  bool complete = run_until([&] { return access->complete; }, 2000, "host write to NEXT");
+  lockstep_->hold(false);
+  if (!complete) return false;
+  if (!lockstep_->next(at, slot, queued, access->resp)) return fail("lock-step: " + lockstep_->mismatch());
+  return true;
+}
+
 bool Harness::wait_irq(uint64_t limit) {
   return run_until([&] { return top_->irq_o != 0; }, limit, "irq_o");
 }
@@ -363,6 +385,12 @@ void Harness::on_done() {
   if (lockstep_enabled) lockstep_result(lockstep_->done());
 }
 
+// Every bundle of the stopped kernel has been reported and none of the
+// next one, so the switch is placed at the current issue count.
+void Harness::on_switch() {
+  if (lockstep_enabled) lockstep_result(lockstep_->preempt(lockstep_->issues()));
+}
+
 }  // namespace tb
 
 // DPI-C
@@ -412,4 +440,9 @@ void pds_mon_fault(unsigned int cause, unsigned int pc) {
 
 void pds_mon_done() {
   if (tb::current) tb::current->on_done();
+}
+
+// Called by the monitor once the core has stopped issue for a preemption.
+extern "C" void pds_mon_switch() {
+  if (tb::current) tb::current->on_switch();
 }

@@ -31,9 +31,13 @@ constexpr uint32_t kRegIrqStatus = 0x020;
 constexpr uint32_t kRegIrqEnable = 0x024;
 constexpr uint32_t kRegErrStatus = 0x028;
 constexpr uint32_t kRegFaultPc = 0x02C;
+constexpr uint32_t kRegNext = 0x018;
+constexpr uint32_t kRegPreempt = 0x01C;
+constexpr uint32_t kRegCtxStatus = 0x034;
 constexpr uint32_t kDmaChannelBase = 0x100;
 constexpr uint32_t kDmaCtrl = 0x200;
 constexpr uint32_t kDmaStatus = 0x204;
+constexpr uint32_t kPageBase = 0x08000;   // 0x1000 a slot
 constexpr uint32_t kBank0Base = 0x10000;
 constexpr uint32_t kBank1Base = 0x18000;
 constexpr uint32_t kVmBase = 0x40000;
@@ -92,6 +96,11 @@ class Harness {
   bool load_program(unsigned bank, uint32_t word_address, const std::vector<uint32_t>& words);
   bool write_vm(uint32_t address, const std::vector<uint32_t>& words);
   bool start_kernel(unsigned slot, uint32_t entry);
+  // Shadow page and NEXT writes, checked by the model in lock-step. The
+  // event is placed at the issue count when the write is sent, so a bundle
+  // that issues while the write is in flight counts as after it.
+  bool write_page(unsigned slot, uint32_t offset, uint32_t data);
+  bool write_next(unsigned slot, bool queued);
   bool wait_irq(uint64_t limit);
   bool finish_kernel();
   bool compare_vm(uint32_t address, uint32_t bytes);
@@ -125,6 +134,7 @@ class Harness {
   void on_store(unsigned tag, uint32_t address, const pds::VReg& data, uint64_t bytes);
   void on_fault(unsigned cause, unsigned pc);
   void on_done();
+  void on_switch();                  // the core stopped issue and switched kernels
 
   uint64_t issues = 0;
   uint64_t done_events = 0;
