@@ -189,6 +189,7 @@ bool Lockstep::match(Record& rec, const Event& ev) {
         x.seen = true;
         std::string name = w.op + " v" + std::to_string(w.index);
         if (w.enables != ev.enables) return fail(&rec, name, "lanes " + hex(w.enables), "lanes " + hex(ev.enables));
+        if (w.any_data) return true;
         for (unsigned i = 0; i < kLanes; ++i)
           if ((w.enables >> i & 1) && lane(w.data, i) != lane(ev.data, i)) {
             return fail(&rec, name, lanes_text(w.data, w.enables), lanes_text(ev.data, ev.enables));

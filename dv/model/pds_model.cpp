@@ -1608,7 +1608,19 @@ StepResult Model::step() {
   }
 
   b.commit();
-  if (b.commit_page) apply_page(slot_, true);
+  if (b.commit_page) {
+    // group 0 is never live, so written FP flags always apply
+    bool flags = page_[slot_].armed && (page_[slot_].field_written[0] >> 1 & 1);
+    apply_page(slot_, true);
+    if (flags) {
+      Write w;
+      w.kind = WriteKind::fpstatus;
+      w.value = fp_status_;
+      w.visible_at = bundle_ + 1;
+      w.op = "commit";
+      r.writes.push_back(w);
+    }
+  }
 
   // NEXT PC: taken branch, then loop ends, then loop set-up
   uint32_t next = fall;

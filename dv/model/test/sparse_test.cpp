@@ -476,6 +476,31 @@ void jacc_special_cases() {
     check_eq(element(m.vreg(24), 9), 0x4F7FC004, "jacc largest square: 65504^2");
   }
   {
+    // a block of 65537 rows sets the overflow bit and leaves its values open
+    Model m;
+    m.set_vreg(10, row_vector({h(1), 0, 0, 0, 0, 0, 0, 0, 0, 0}));
+    Program p;
+    Label last;
+    p.s0(loopi(0, 65537, last)).end();
+    p.bind(last);
+    p.alu(jacc_row(v10)).end();
+    p.alu(jacc_swap()).end();
+    p.s0(rdcfg(r5, 8, 1)).end();
+    p.alu(jacc_rd(v20, 0)).end();
+    nops(p, 6);
+    p.s0(done()).end();
+    p.finish();
+    m.load_bank(0, 0, p.words());
+    m.start(0, 0);
+    bool open_values = false;
+    for (unsigned i = 0; i < 70000 && !m.stopped(); ++i) {
+      StepResult r = m.step();
+      for (const Write& w : r.writes) open_values = open_values || (w.kind == WriteKind::vreg && w.any_data);
+    }
+    check_eq(m.sreg(5), 2, "jacc overflow: status bit 1 after 65537 rows");
+    check(open_values, "jacc overflow: readout values are not checked");
+  }
+  {
     // latency: jacc.rd's result is read five bundles later
     Model m;
     Program p;

@@ -196,6 +196,24 @@ void commit_cases() {
     check_eq(m.err_status(), 1u << 4, "commit refused: ERR_STATUS bit 4");
   }
   {
+    // FP flags from the page are a write of the commit bundle
+    Model m;
+    Program p;
+    p.s0(commit()).end();
+    p.s0(rdcfg(r1, 0, 1)).end();
+    p.s0(done()).end();
+    load(m, 0, p);
+    m.start_kernel(0, true);
+    m.page_write(0, field_offset(0, 1), 0xA);
+    m.page_write(0, kCtrl, 1);
+    StepResult r = m.step();
+    bool flag_write = false;
+    for (const Write& w : r.writes) flag_write = flag_write || (w.kind == WriteKind::fpstatus && w.value == 0xA);
+    check(flag_write, "commit flags: FP status write expected from the commit bundle");
+    run_to_stop(m);
+    check_eq(m.sreg(1), 0xA, "commit flags: seen by the next bundle");
+  }
+  {
     // a page mode write starts a walk as a kernel cfg would
     Model m;
     put32(m, 0x1000, 0);
