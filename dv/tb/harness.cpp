@@ -196,6 +196,9 @@ bool Harness::read32(uint32_t address, uint32_t& data, unsigned expected_resp) {
 void Harness::new_reference() {
   lockstep_.reset();
   model_ = std::make_unique<pds::Model>();
+  // The core under test still decodes the CSR, JACC and commit opcodes as
+  // reserved and keeps the configuration across START.
+  model_->set_base_core(true);
   model_->set_axi({[this](uint32_t address) { return reference_image.read(address); },
                    [this](uint32_t address, uint8_t value) { reference_image.write(address, value); },
                    [this](uint32_t address) { return axi.error_at(address); },
@@ -224,6 +227,28 @@ bool Harness::start_kernel(unsigned slot, uint32_t entry) {
   if (!write32(slot ? kRegEntry1 : kRegEntry0, entry)) return false;
   model_->start(slot, entry);
   return write32(kRegStart, slot & 1);
+}
+
+bool Harness::write_page(unsigned slot, uint32_t offset, uint32_t data) {
+  uint64_t at = lockstep_->issues();
+  lockstep_->hold(true);
+  auto access = host.write(kPageBase + 0x1000 * (slot & 1) + offset, data);
+  bool complete = run_until([&] { return access->complete; }, 2000, "host write to page offset " + hex(offset));
+  lockstep_->hold(false);
+  if (!complete) return false;
+  if (!lockstep_->page_write(at, slot, offset, data, access->resp)) return fail("lock-step: " + lockstep_->mismatch());
+  return true;
+}
+
+bool Harness::write_next(unsigned slot, bool queued) {
+  uint64_t at = lockstep_->issues();
+  lockstep_->hold(true);
+  auto access = host.write(kRegNext, (slot & 1) | (queued ? 2u : 0u));
+  bool complete = run_until([&] { return access->complete; }, 2000, "host write to NEXT");
+  lockstep_->hold(false);
+  if (!complete) return false;
+  if (!lockstep_->next(at, slot, queued, access->resp)) return fail("lock-step: " + lockstep_->mismatch());
+  return true;
 }
 
 bool Harness::wait_irq(uint64_t limit) {
@@ -365,6 +390,12 @@ void Harness::on_done() {
   if (lockstep_enabled) lockstep_result(lockstep_->done());
 }
 
+// Every bundle of the stopped kernel has been reported and none of the
+// next one, so the switch is placed at the current issue count.
+void Harness::on_switch() {
+  if (lockstep_enabled) lockstep_result(lockstep_->preempt(lockstep_->issues()));
+}
+
 }  // namespace tb
 
 // DPI-C
@@ -414,4 +445,9 @@ void pds_mon_fault(unsigned int cause, unsigned int pc) {
 
 void pds_mon_done() {
   if (tb::current) tb::current->on_done();
+}
+
+// Called by the monitor once the core has stopped issue for a preemption.
+extern "C" void pds_mon_switch() {
+  if (tb::current) tb::current->on_switch();
 }
