@@ -521,7 +521,8 @@ address, and ``IRQ_STATUS`` bit 1 is set.
      - 3
    * - reserved opcode (S0 0x3F, LS 0x32 and 0x33, ALU 0x3C to 0x3F)
      - 4
-   * - branch, jump, loop, cfg, rdcfg, DMA op or done in S1
+   * - branch, jump, loop, cfg, rdcfg, DMA op, ``csr.pop``, ``commit`` or
+       done in S1
      - 5
    * - more than five vector register reads
      - 6
@@ -744,14 +745,17 @@ is 1. A written B of 0 gives undefined addresses.
        multiple of 4, the others of 2, ``VAL_BASE`` of 4 in JACC mode)
    * -
      - 4, 5
-     - ``FIRST`` and ``END`` rows (16 bits)
+     - ``FIRST`` and ``END`` rows (16 bits). Fields 1 to 5 must not be
+       written while the walk runs; the result is undefined.
    * -
      - 6
      - read only: bit 0 running (started and not ended), bit 1 ended, bit 2
        error
    * -
      - 7, 8, 9
-     - read only: positions of the index, value and row-number queues
+     - read only: positions of the index, value and row-number queues, in
+       chunks (SpMV) or row numbers (JACC) handed out, not counting the
+       empty ones after the end
    * - 8 JACC
      - 0
      - block shape: 0 6+3, 1 6, 2 3 (3 acts as 0)
@@ -1312,7 +1316,8 @@ products ``Ji*r`` exactly and adds each into its own accumulator. An
 accumulator is a 97-bit two's-complement fixed-point number with its LSB at
 2^-48, which holds any sum of up to 65536 products of fp16 values exactly.
 Rows come from the CSR walk in JACC mode, or from ``jacc.row va`` (lanes 0 to
-8 of va are ``J0`` to ``J8``, lane 9 is ``r``). A kernel must not issue
+8 of va are ``J0`` to ``J8``, lane 9 is ``r``; ``jacc.row`` and ``jacc.swap``
+ignore ``pred``). A kernel must not issue
 ``jacc.row`` while a JACC-mode walk is running; the result is undefined.
 
 There are two banks of accumulators. Rows go into the open bank. A block end
@@ -1557,9 +1562,13 @@ whether the whole setting took effect or none of it did.
   then is not applied, its bit is set in ``PAGE_STATUS`` bits 28:20, and
   ``ERR_STATUS`` bit 4 and ``IRQ_STATUS`` bit 3 are set. The other written
   groups are applied as usual.
-- Applying a stream or CSR group counts as kernel ``cfg`` writes of its
-  written fields, in field order, so a written mode field restarts the stream
-  or starts the walk as such a write does.
+- Applying a group counts as kernel ``cfg`` writes of its written fields, in
+  field order except that a written mode field (field 0 of a stream or of the
+  walk) comes last. A page that carries a new walk descriptor and a mode
+  therefore starts the walk on the new descriptor.
+- A ``PAGE_CTRL`` write with both bits set withdraws. Arming clears the
+  outcome and the refused mask. Writes to ``PAGE_STATUS`` have no effect.
+- A halted kernel counts as running for the live check.
 
 ``commit`` (S0 0x3E) applies the running slot's armed page, if any, between
 its own bundle and the next one. Bundles before the commit see none of the
@@ -1586,7 +1595,9 @@ resumes from its saved image when it has one, or else starts fresh at its
 entry PC. A fresh start sets every configuration group to its reset value and
 clears both JACC banks, the readout register, the INT16 accumulators, the ALU
 carry and the loop state. In either case the slot's armed page is then applied
-and its first bundle is fetched. The switch takes at most 256 cycles from the
+and its first bundle is fetched. Scalar, vector and predicate registers are
+undefined at a fresh start, as after reset. A switch to the slot queued in
+``NEXT`` clears ``NEXT``. The switch takes at most 256 cycles from the
 ``PREEMPT`` write to the other kernel's first bundle issuing. DMA keeps
 running throughout, and its descriptors keep their windows.
 
@@ -1647,8 +1658,9 @@ opaque.
      - INT16 accumulators 0 and 1 (32 lanes of 40 bits each)
    * - 0x1180
      - 384
-     - the four streams with their positions, the CSR walk descriptor, walk
-       state and the three queue positions, the ALU carry register
+     - the four streams with their positions, the kernel's DMA staging
+       descriptor, the CSR walk descriptor, walk state and the three queue
+       positions, the ALU carry values
    * - 0x1300
      - 256
      - scalar registers, predicate registers, PC, loop state, rounding mode
