@@ -9,6 +9,7 @@ rtl/common/pds_dbg_if.sv
 rtl/common/pds_dmactl_if.sv
 rtl/common/pds_fflags_if.sv
 rtl/common/pds_irq_if.sv
+rtl/common/pds_jrow_if.sv
 rtl/common/pds_lsu_status_if.sv
 rtl/common/pds_preg_rd_if.sv
 rtl/common/pds_preg_wr_if.sv

@@ -1,0 +1,24 @@
+// JACC row stream from the CSR walk to the Jacobian accumulator.
+interface pds_jrow_if;
+  localparam int unsigned ROW_W = 160;   // J0..J8 then r, fp16 each
+
+  // ROW (valid held until ready, row and block_end stable meanwhile)
+  logic             valid;
+  logic             ready;
+  logic [ROW_W-1:0] row;        // bits 16i+15:16i hold Ji, bits 159:144 hold r
+  logic             block_end;  // last row of a non-empty CSR row
+
+  modport csr (
+    output valid,
+    output row,
+    output block_end,
+    input  ready
+  );
+
+  modport jacc (
+    input  valid,
+    input  row,
+    input  block_end,
+    output ready
+  );
+endinterface
