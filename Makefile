@@ -9,13 +9,22 @@ MACRO_CELLS  := $(basename $(notdir $(MACRO_MODELS)))
 CHECKERS     := $(wildcard rtl/checkers/*.sv)
 
 # Unit tests under dv/, appended to by each unit
-TEST_TARGETS := fifo fifo-sim ram ram-sim ctrl ctrl-sim fetch fetch-sim valu vfma vlsu dma agu model top top-sim
+TEST_TARGETS := fifo fifo-sim ram ram-sim ctrl ctrl-sim fetch fetch-sim valu vfma vlsu dma agu csr csr-sim model top top-sim
 
 # DESIGN TOPS
 # Until the top module is listed, the common blocks are checked as tops of their own.
 SHIPPED_SOURCES := $(shell sed -e 's|//.*||' $(SHIPPED_LIST))
 COMMON_TOPS     := pds_fifo pds_ram_vmcol pds_ram_prog
 DESIGN_TOPS     := $(if $(shell grep -l -E '^module $(TOP)\b' $(SHIPPED_SOURCES)),$(TOP),$(COMMON_TOPS))
+
+# UNIT TOPS
+# Units that the top does not instantiate yet are linted and elaborated alone,
+# through their plain-port shells (pds_UNIT_wrap) and their own file lists.
+UNIT_TOPS     := csr
+UNIT_FILES     = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv)) rtl/common/pds_fifo.sv \
+                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
+UNIT_CHECKERS  = rtl/checkers/pds_hs_chk.sv rtl/checkers/pds_fifo_chk.sv rtl/checkers/pds_common_bind.sv \
+                 rtl/checkers/pds_$(1)_chk.sv
 
 # SYNTHESIS SETUP
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -47,9 +56,15 @@ lint-verilator:
 	  verilator --lint-only -Wall $(LINT_WAIVERS) -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) \
 	    --top-module $$top || exit 1; \
 	done
+	@$(foreach unit,$(UNIT_TOPS), \
+	  echo "lint pds_$(unit)_wrap"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) $(call UNIT_FILES,$(unit)) $(call UNIT_CHECKERS,$(unit)) \
+	    --top-module pds_$(unit)_wrap || exit 1;)
 
 lint-slang:
 	slang -Werror -q -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) $(addprefix --top ,$(DESIGN_TOPS))
+	$(foreach unit,$(UNIT_TOPS), \
+	  slang -Werror -q $(call UNIT_FILES,$(unit)) $(call UNIT_CHECKERS,$(unit)) --top pds_$(unit)_wrap &&) true
 
 test:
 	$(MAKE) -C dv $(TEST_TARGETS)
@@ -60,6 +75,9 @@ elab:
 	@for top in $(DESIGN_TOPS); do \
 	  $(call elab_run,$$top,$(SHIPPED_LIST),$(BUILD)/elab,$(MACRO_CELLS),$(MACRO_MODELS)) || exit 1; \
 	done
+	@$(foreach unit,$(UNIT_TOPS), \
+	  printf '%s\n' $(call UNIT_FILES,$(unit)) > $(BUILD)/elab/$(unit).f; \
+	  $(call elab_run,pds_$(unit)_wrap,$(BUILD)/elab/$(unit).f,$(BUILD)/elab,,) || exit 1;)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the flow with the ASAP7 platform" >&2; exit 1; }

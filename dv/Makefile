@@ -92,7 +92,7 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu model top top-sim
+.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu csr csr-sim model top top-sim
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
@@ -103,6 +103,8 @@ dma:
 	$(MAKE) -C unit/dma test BUILD=$(abspath $(ROOT))/build/dma
 agu:
 	$(MAKE) -C unit/agu test BUILD=$(abspath $(ROOT))/build/agu
+csr:
+	$(MAKE) -C unit/csr test BUILD=$(abspath $(ROOT))/build/csr
 model:
 	$(MAKE) -C model test
 top:
@@ -134,3 +136,13 @@ fetch-sim:
 	  $(call sim_run,$(FETCH_LIST),tb_pds_fetch,$$seed,,$(BUILD)/fetch_sim.seed$$seed) || exit 1; \
 	done
 .PHONY: fetch fetch-sim
+
+# CSR WALK UNDER THE SECOND SIMULATOR
+CSR_LIST  := dv/unit/csr/files.f
+CSR_SEEDS := 1 2
+
+csr-sim:
+	@mkdir -p $(ROOT)/$(BUILD)
+	@cd $(ROOT) && for seed in $(CSR_SEEDS); do \
+	  $(call sim_run,$(CSR_LIST),tb_pds_csr,$$seed,,$(BUILD)/csr_sim.seed$$seed) || exit 1; \
+	done

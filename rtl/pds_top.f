@@ -72,4 +72,12 @@ rtl/dma/pds_dma_wr.sv
 rtl/dma/pds_dma_vm.sv
 rtl/dma/pds_dma_channel.sv
 rtl/dma/pds_dma.sv
+rtl/csr/pds_csr_pkg.sv
+rtl/csr/pds_csr_regs.sv
+rtl/csr/pds_csr_mem.sv
+rtl/csr/pds_csr_rowwalk.sv
+rtl/csr/pds_csr_words.sv
+rtl/csr/pds_csr_cursor.sv
+rtl/csr/pds_csr.sv
+rtl/csr/pds_csr_wrap.sv
 rtl/pds_top.sv

@@ -1,0 +1,834 @@
+// Unit testbench for pds_csr against a reference walker written from the CSR walk rules.
+module tb_pds_csr;
+  import pds_pkg::*;
+  import pds_csr_pkg::*;
+
+  localparam int unsigned VM_SIZE      = 1 << VM_ADDR_W;
+  localparam longint      WATCHDOG     = 4_000_000;
+  localparam int unsigned WALK_LIMIT   = 200_000;   // cycles one walk may take
+  localparam int unsigned RANDOM_WALKS = 60;
+  localparam int unsigned JACC_WALKS   = 24;
+
+  logic clk;
+  logic rst_n;
+
+  // DUT
+  pds_cfg_if                      cfg ();
+  pds_vmport_if #(.DATA_W(MEM_W)) mem ();
+  pds_jrow_if                     jrow ();
+
+  logic                   idx_pop, val_pop, row_pop;
+  logic                   idx_ready, val_ready, row_ready;
+  logic [1:0]             idx_count, val_count, row_count;
+  logic [LANES-1:0][15:0] idx_lanes, val_lanes, row_lanes;
+  logic [LANES-1:0]       val_mask, row_mask;
+  logic [CNT_W-1:0]       idx_lane_count, val_lane_count;
+  word_t                  row_result;
+  logic                   running;
+  logic                   irq_error;
+
+  pds_csr u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .cfg              (cfg),
+    .mem              (mem),
+    .jrow             (jrow),
+    .idx_pop_i        (idx_pop),
+    .idx_ready_o      (idx_ready),
+    .idx_count_o      (idx_count),
+    .idx_lanes_o      (idx_lanes),
+    .idx_lane_count_o (idx_lane_count),
+    .val_pop_i        (val_pop),
+    .val_ready_o      (val_ready),
+    .val_count_o      (val_count),
+    .val_lanes_o      (val_lanes),
+    .val_mask_o       (val_mask),
+    .val_lane_count_o (val_lane_count),
+    .row_pop_i        (row_pop),
+    .row_ready_o      (row_ready),
+    .row_count_o      (row_count),
+    .row_lanes_o      (row_lanes),
+    .row_mask_o       (row_mask),
+    .row_result_o     (row_result),
+    .running_o        (running),
+    .irq_error_o      (irq_error)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  longint cycle;
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int unsigned errors;
+
+  // RANDOM NUMBERS
+  logic [31:0] rng_state;
+
+  function automatic logic [31:0] rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned below(int unsigned n);
+    return (n == 0) ? 0 : rnd() % n;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return below(100) < percent;
+  endfunction
+
+  // VECTOR MEMORY MODEL
+  logic [7:0] vm [VM_SIZE];
+
+  function automatic logic [7:0] rd8(longint unsigned addr);
+    return vm[addr % VM_SIZE];
+  endfunction
+
+  function automatic logic [15:0] rd16(longint unsigned addr);
+    return {rd8(addr + 1), rd8(addr)};
+  endfunction
+
+  function automatic longint unsigned rd32(longint unsigned addr);
+    return {32'b0, rd16(addr + 2), rd16(addr)};
+  endfunction
+
+  task automatic wr32(longint unsigned addr, logic [31:0] value);
+    for (int b = 0; b < 4; b++) begin
+      vm[(addr + b) % VM_SIZE] = value[8*b +: 8];
+    end
+  endtask
+
+  // Responses come back in grant order after a random latency.
+  int unsigned grant_pct;
+  int unsigned lat_min;
+  int unsigned lat_max;
+  longint      pend_due [$];
+  logic [17:0] pend_addr [$];
+  longint      last_due;
+  longint      reads;
+
+  // Every handshake is decided and recorded at the falling edge, from values
+  // that stay stable until the rising edge that completes it.
+  task automatic drive_memory();
+    mem.gnt    = mem.req && chance(grant_pct);
+    mem.rvalid = 1'b0;
+    mem.rdata  = '0;
+    if (pend_due.size() > 0 && pend_due[0] <= cycle) begin
+      mem.rvalid = 1'b1;
+      for (int b = 0; b < MEM_W / 8; b++) begin
+        mem.rdata[8*b +: 8] = rd8(longint'(pend_addr[0]) + b);
+      end
+      void'(pend_due.pop_front());
+      void'(pend_addr.pop_front());
+    end
+    if (mem.req && mem.gnt) begin
+      longint due;
+      due = cycle + lat_min + below(lat_max - lat_min + 1);
+      if (due <= last_due) begin
+        due = last_due + 1;
+      end
+      last_due = due;
+      pend_due.push_back(due);
+      pend_addr.push_back(mem.addr);
+      reads++;
+    end
+  endtask
+
+  // CONFIGURATION BUS
+  task automatic cfg_write(logic [4:0] field, logic [31:0] data);
+    @(negedge clk);
+    cfg.wr_en    = 1'b1;
+    cfg.wr_group = CFG_GRP_CSR;
+    cfg.wr_field = field;
+    cfg.wr_data  = data;
+    @(negedge clk);
+    cfg.wr_en    = 1'b0;
+  endtask
+
+  task automatic cfg_read(logic [4:0] field, output logic [31:0] data);
+    cfg.rd_group = CFG_GRP_CSR;
+    cfg.rd_field = field;
+    #1;
+    data = cfg.rd_data;
+  endtask
+
+  // WALK DESCRIPTION AND REFERENCE
+  typedef struct {
+    bit                jacc;
+    longint unsigned   rp_base;
+    longint unsigned   col_base;
+    longint unsigned   val_base;
+    int unsigned       first;
+    int unsigned       end_row;
+  } walk_t;
+
+  typedef struct {
+    logic [LANES-1:0][15:0] lanes;
+    logic [LANES-1:0]       mask;
+    int unsigned            count;
+  } ref_chunk_t;
+
+  walk_t       walk;
+  bit          ref_error;
+  int unsigned ref_nz;
+  ref_chunk_t  ref_idx [$];
+  ref_chunk_t  ref_val [$];
+  ref_chunk_t  ref_row [$];
+  logic [JROW_W-1:0] ref_jrow [$];
+  bit          ref_jend [$];
+  int unsigned ref_blocks [$];
+
+  // The walk rules of the specification, read literally: row r owns
+  // row_ptr[r] to row_ptr[r+1] - 1, and the first failing row ends the walk.
+  task automatic reference();
+    int unsigned     rows [$];
+    longint unsigned ks [$];
+    bit              ends [$];
+    ref_error = 0;
+    ref_idx.delete();
+    ref_val.delete();
+    ref_row.delete();
+    ref_jrow.delete();
+    ref_jend.delete();
+    ref_blocks.delete();
+
+    for (int unsigned r = walk.first; r < walk.end_row; r++) begin
+      longint unsigned lo;
+      longint unsigned hi;
+      bit              fail;
+      lo = rd32(walk.rp_base + 4 * r);
+      hi = rd32(walk.rp_base + 4 * (r + 1));
+      fail = (hi < lo) || (walk.rp_base + 4 * (r + 1) + 4 > VM_SIZE);
+      if (!walk.jacc) begin
+        fail |= (walk.col_base + 2 * hi > VM_SIZE) || (walk.val_base + 2 * hi > VM_SIZE);
+      end else begin
+        fail |= (walk.val_base + 20 * hi > VM_SIZE);
+      end
+      if (fail) begin
+        ref_error = 1;
+        break;
+      end
+      for (longint unsigned k = lo; k < hi; k++) begin
+        rows.push_back(r);
+        ks.push_back(k);
+        ends.push_back(k == hi - 1);
+      end
+    end
+    ref_nz = ks.size();
+
+    if (!walk.jacc) begin
+      for (int unsigned j = 0; 32 * j < ref_nz; j++) begin
+        ref_chunk_t ci, cv, cr;
+        ci = '{default: '0};
+        cv = '{default: '0};
+        cr = '{default: '0};
+        for (int unsigned l = 0; l < 32 && 32 * j + l < ref_nz; l++) begin
+          int unsigned n;
+          n = 32 * j + l;
+          ci.lanes[l] = rd16(walk.col_base + 2 * ks[n]);
+          cv.lanes[l] = rd16(walk.val_base + 2 * ks[n]);
+          if (ends[n]) begin
+            cv.mask[l]  = 1'b1;
+            cr.mask[l]  = 1'b1;
+            cr.lanes[l] = 16'(rows[n]);
+            cr.count++;
+          end
+          ci.count++;
+          cv.count++;
+        end
+        ref_idx.push_back(ci);
+        ref_val.push_back(cv);
+        ref_row.push_back(cr);
+      end
+    end else begin
+      for (int unsigned n = 0; n < ref_nz; n++) begin
+        logic [JROW_W-1:0] row;
+        for (int b = 0; b < JROW_W / 8; b++) begin
+          row[8*b +: 8] = rd8(walk.val_base + 20 * ks[n] + b);
+        end
+        ref_jrow.push_back(row);
+        ref_jend.push_back(ends[n]);
+        if (ends[n]) begin
+          ref_blocks.push_back(rows[n]);
+        end
+      end
+    end
+  endtask
+
+  // MATRIX GENERATION
+  // Row lengths mix empty rows, single nonzeros, rows longer than a chunk
+  // and a few long ones; the arrays go anywhere in memory.
+  function automatic int unsigned row_length(int unsigned style);
+    case (style)
+      0: return chance(30) ? 0 : 1 + below(40);
+      1: return 16 + below(33);
+      2: return chance(50) ? 0 : 1;
+      3: return chance(10) ? 32 + below(100) : below(6);
+      default: return chance(20) ? 0 : below(70);
+    endcase
+  endfunction
+
+  task automatic fill_memory();
+    for (int unsigned a = 0; a < VM_SIZE; a += 4) begin
+      wr32(a, rnd());
+    end
+  endtask
+
+  // Writes row_ptr for rows first..end_row and returns the last row_ptr value.
+  task automatic place_rows(int unsigned nrows, int unsigned style, longint unsigned start_nz,
+                            bit lead_empty, bit trail_empty, output longint unsigned last_nz);
+    longint unsigned nz;
+    nz = start_nz;
+    wr32(walk.rp_base + 4 * walk.first, 32'(nz));
+    for (int unsigned i = 0; i < nrows; i++) begin
+      int unsigned len;
+      len = row_length(style);
+      if ((lead_empty && i < 3) || (trail_empty && i + 3 >= nrows)) begin
+        len = 0;
+      end
+      nz += len;
+      wr32(walk.rp_base + 4 * (walk.first + i + 1), 32'(nz));
+    end
+    last_nz = nz;
+  endtask
+
+  function automatic longint unsigned aligned(longint unsigned addr, int unsigned align);
+    return addr - (addr % align);
+  endfunction
+
+  // Picks bases so that every array fits, given the walk's nonzero range.
+  task automatic random_walk(bit jacc, int unsigned nrows, int unsigned style);
+    longint unsigned start_nz, last_nz, span;
+    walk.jacc    = jacc;
+    walk.first   = below(200);
+    walk.end_row = walk.first + nrows;
+    walk.rp_base = aligned(below(VM_SIZE - 4 * (walk.end_row + 1)), 4);
+    start_nz     = below(300);
+    place_rows(nrows, style, start_nz, chance(30), chance(30), last_nz);
+    span = jacc ? 20 * last_nz : 2 * last_nz;
+    walk.col_base = aligned(below(VM_SIZE - 2 * last_nz), 2);
+    walk.val_base = aligned(below(VM_SIZE - span), jacc ? 4 : 2);
+  endtask
+
+  // QUEUE DRIVERS
+  int unsigned pace [3];          // pop chance of each queue, percent
+  int unsigned jrow_pace;
+  int unsigned exp_pos [3];       // entries the testbench has taken
+  int unsigned extra_pops [3];    // pops after the end
+  bit          checking;
+  bit          check_pending [3];
+  int unsigned jrows_taken;
+  int unsigned jblocks_taken;
+  int unsigned irq_count;
+  longint      chunks_checked;
+  longint      lanes_checked;
+
+  task automatic check_chunk(int q);
+    ref_chunk_t expected;
+    bit         empty;
+    empty = (exp_pos[q] >= (q == 0 ? ref_idx.size() : q == 1 ? ref_val.size() : ref_row.size()));
+    if (walk.jacc && q != 2) begin
+      empty = 1;
+    end
+    if (walk.jacc && q == 2) begin
+      empty = (exp_pos[q] >= ref_blocks.size());
+    end
+    if (empty) begin
+      expected = '{default: '0};
+      extra_pops[q]++;
+    end else if (walk.jacc) begin
+      expected = '{default: '0};
+      expected.lanes[0] = 16'(ref_blocks[exp_pos[q]]);
+      expected.mask     = 1;
+      if (exp_pos[q] >= jblocks_taken) begin
+        errors++;
+        $error("row number %0d handed out before its block end was sent", exp_pos[q]);
+      end
+    end else begin
+      expected = (q == 0) ? ref_idx[exp_pos[q]] : (q == 1) ? ref_val[exp_pos[q]] : ref_row[exp_pos[q]];
+    end
+
+    unique case (q)
+      0: begin
+        if (idx_lanes !== expected.lanes || idx_lane_count !== CNT_W'(expected.count)) begin
+          errors++;
+          $error("index chunk %0d: count %0d expected %0d, lanes %h expected %h",
+                 exp_pos[q], idx_lane_count, expected.count, idx_lanes, expected.lanes);
+        end
+      end
+      1: begin
+        if (val_lanes !== expected.lanes || val_mask !== expected.mask
+            || val_lane_count !== CNT_W'(expected.count)) begin
+          errors++;
+          $error("value chunk %0d: count %0d expected %0d, mask %h expected %h",
+                 exp_pos[q], val_lane_count, expected.count, val_mask, expected.mask);
+        end
+      end
+      default: begin
+        word_t result;
+        result = empty ? '1 : walk.jacc ? word_t'(expected.lanes[0]) : word_t'(expected.count);
+        if (row_lanes !== expected.lanes || row_mask !== expected.mask || row_result !== result) begin
+          errors++;
+          $error("row chunk %0d: result %h expected %h, mask %h expected %h",
+                 exp_pos[q], row_result, result, row_mask, expected.mask);
+        end
+      end
+    endcase
+    if (!empty) begin
+      exp_pos[q]++;
+      chunks_checked++;
+      lanes_checked += expected.count;
+    end
+  endtask
+
+  // Pops start in the cycle after the mode write, and a pop in the mode
+  // write's own cycle would belong to the old walk.
+  bit checking_q;
+
+  always @(posedge clk) begin
+    checking_q <= checking;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      pend_due.delete();
+      pend_addr.delete();
+      last_due       = 0;
+      mem.gnt        = 1'b0;
+      mem.rvalid     = 1'b0;
+      idx_pop        = 1'b0;
+      val_pop        = 1'b0;
+      row_pop        = 1'b0;
+      jrow.ready     = 1'b0;
+      check_pending  = '{default: 1'b0};
+    end else begin
+      drive_memory();
+
+      if (irq_error) begin
+        irq_count++;
+      end
+
+      // chunks of the pops decided at the last falling edge
+      for (int q = 0; q < 3; q++) begin
+        if (check_pending[q]) begin
+          check_chunk(q);
+        end
+      end
+
+      idx_pop    = checking_q && idx_ready && chance(pace[0]);
+      val_pop    = checking_q && val_ready && chance(pace[1]);
+      row_pop    = checking_q && row_ready && chance(pace[2]);
+      jrow.ready = checking_q && chance(jrow_pace);
+      check_pending[0] = idx_pop;
+      check_pending[1] = val_pop;
+      check_pending[2] = row_pop;
+
+      if (jrow.valid && jrow.ready) begin
+        if (jrows_taken >= ref_jrow.size()) begin
+          errors++;
+          $error("JACC row %0d beyond the walk's %0d", jrows_taken, ref_jrow.size());
+        end else if (jrow.row !== ref_jrow[jrows_taken] || jrow.block_end !== ref_jend[jrows_taken]) begin
+          errors++;
+          $error("JACC row %0d: %h end %b, expected %h end %b", jrows_taken, jrow.row,
+                 jrow.block_end, ref_jrow[jrows_taken], ref_jend[jrows_taken]);
+        end
+        jblocks_taken += int'(jrow.block_end);
+        jrows_taken++;
+      end
+    end
+  end
+
+  // WALK CONTROL
+  task automatic write_descriptor();
+    cfg_write(CSR_F_RP_BASE, 32'(walk.rp_base));
+    cfg_write(CSR_F_COL_BASE, 32'(walk.col_base));
+    cfg_write(CSR_F_VAL_BASE, 32'(walk.val_base));
+    cfg_write(CSR_F_FIRST, 32'(walk.first));
+    cfg_write(CSR_F_END, 32'(walk.end_row));
+  endtask
+
+  task automatic start_walk();
+    reference();
+    checking = 1'b0;
+    write_descriptor();
+    @(negedge clk);
+    exp_pos       = '{default: 0};
+    extra_pops    = '{default: 0};
+    jrows_taken   = 0;
+    jblocks_taken = 0;
+    irq_count     = 0;
+    cfg.wr_en    = 1'b1;
+    cfg.wr_group = CFG_GRP_CSR;
+    cfg.wr_field = CSR_F_MODE;
+    cfg.wr_data  = walk.jacc ? 32'(CSR_MODE_JACC) : 32'(CSR_MODE_SPMV);
+    checking     = 1'b1;
+    @(negedge clk);
+    cfg.wr_en = 1'b0;
+  endtask
+
+  function automatic bit walk_finished();
+    if (walk.jacc) begin
+      return jrows_taken == ref_jrow.size() && exp_pos[2] == ref_blocks.size() && extra_pops[2] > 0
+             && extra_pops[0] > 0;
+    end
+    return exp_pos[0] == ref_idx.size() && exp_pos[1] == ref_val.size() && exp_pos[2] == ref_row.size()
+           && extra_pops[0] > 0 && extra_pops[1] > 0 && extra_pops[2] > 0;
+  endfunction
+
+  // Runs the walk to its end and checks the status, positions and interrupt.
+  task automatic finish_walk(string name);
+    longint      start;
+    logic [31:0] value;
+    start = cycle;
+    while (!walk_finished() && cycle - start < WALK_LIMIT) begin
+      @(negedge clk);
+    end
+    if (!walk_finished()) begin
+      errors++;
+      $error("%s: walk did not finish: idx %0d/%0d val %0d/%0d row %0d/%0d jrows %0d/%0d",
+             name, exp_pos[0], ref_idx.size(), exp_pos[1], ref_val.size(), exp_pos[2],
+             walk.jacc ? ref_blocks.size() : ref_row.size(), jrows_taken, ref_jrow.size());
+    end
+    repeat (4) @(negedge clk);
+    checking = 1'b0;
+    repeat (2) @(negedge clk);
+
+    cfg_read(CSR_F_STATUS, value);
+    if (value !== {29'b0, 1'(ref_error), 2'b10}) begin
+      errors++;
+      $error("%s: status %h, expected error %0d and ended", name, value, ref_error);
+    end
+    if (irq_count != 32'(ref_error)) begin
+      errors++;
+      $error("%s: %0d error interrupts, expected %0d", name, irq_count, ref_error);
+    end
+    cfg_read(CSR_F_POS_IDX, value);
+    if (value !== (walk.jacc ? 0 : ref_idx.size())) begin
+      errors++;
+      $error("%s: index position %0d", name, value);
+    end
+    cfg_read(CSR_F_POS_VAL, value);
+    if (value !== (walk.jacc ? ref_jrow.size() : ref_val.size())) begin
+      errors++;
+      $error("%s: value position %0d", name, value);
+    end
+    cfg_read(CSR_F_POS_ROW, value);
+    if (value !== (walk.jacc ? ref_blocks.size() : ref_row.size())) begin
+      errors++;
+      $error("%s: row-number position %0d", name, value);
+    end
+  endtask
+
+  task automatic random_paces();
+    for (int q = 0; q < 3; q++) begin
+      pace[q] = chance(25) ? 100 : 5 + below(96);
+    end
+    jrow_pace = chance(40) ? 100 : 10 + below(91);
+    grant_pct = chance(30) ? 100 : 20 + below(81);
+    lat_min   = 1 + below(3);
+    lat_max   = lat_min + below(8);
+  endtask
+
+  // One queue runs many chunks ahead while the other two wait.
+  task automatic run_ahead(int lead);
+    int unsigned saved [3];
+    saved = pace;
+    for (int q = 0; q < 3; q++) begin
+      pace[q] = (q == lead) ? 100 : 0;
+    end
+    repeat (300 + below(2000)) @(negedge clk);
+    pace = saved;
+  endtask
+
+  int unsigned walks_done;
+  int unsigned error_walks;
+  int unsigned jacc_walks;
+  int unsigned ahead_runs;
+
+  task automatic spmv_walk(string name, int unsigned nrows, int unsigned style);
+    random_walk(0, nrows, style);
+    random_paces();
+    start_walk();
+    if (chance(40)) begin
+      run_ahead(int'(below(3)));
+      ahead_runs++;
+    end
+    finish_walk(name);
+    walks_done++;
+    error_walks += ref_error;
+  endtask
+
+  // DIRECTED WALKS
+  // The walk's arrays end exactly at the end of vector memory, with empty
+  // rows after the last nonzero when trail is set.
+  task automatic end_of_memory(bit jacc, bit trail);
+    longint unsigned last_nz, start_nz;
+    walk.jacc    = jacc;
+    walk.first   = 5;
+    walk.end_row = 5 + 40 + below(40);
+    walk.rp_base = VM_SIZE - 4 * (walk.end_row + 1);
+    start_nz     = below(50);
+    place_rows(walk.end_row - walk.first, 0, start_nz, 0, trail, last_nz);
+    walk.col_base = VM_SIZE - 2 * last_nz;
+    walk.val_base = jacc ? aligned(VM_SIZE - 20 * last_nz, 4) : VM_SIZE - 2 * last_nz;
+    random_paces();
+    start_walk();
+    finish_walk(jacc ? "end of memory, JACC" : "end of memory");
+    if (ref_error) begin
+      errors++;
+      $error("end-of-memory walk is expected to be normal");
+    end
+    walks_done++;
+  endtask
+
+  typedef enum int {
+    FAULT_DECREASE,
+    FAULT_COL_END,
+    FAULT_VAL_END,
+    FAULT_RP_END,
+    FAULT_FIRST_RP_END
+  } fault_e;
+
+  task automatic error_walk(bit jacc, fault_e fault);
+    int unsigned bad;
+    random_walk(jacc, 20 + below(60), 4);
+    bad = walk.first + 1 + below(walk.end_row - walk.first);
+    unique case (fault)
+      FAULT_DECREASE: begin
+        wr32(walk.rp_base + 4 * bad, 32'(rd32(walk.rp_base + 4 * (bad - 1)) - 1 - below(5)));
+      end
+      FAULT_COL_END: begin
+        wr32(walk.rp_base + 4 * bad, 32'((VM_SIZE - walk.col_base) / 2 + 1 + below(3)));
+      end
+      FAULT_VAL_END: begin
+        if (jacc) begin
+          wr32(walk.rp_base + 4 * bad, 32'((VM_SIZE - walk.val_base) / 20 + 1));
+        end else begin
+          wr32(walk.rp_base + 4 * bad, 32'((VM_SIZE - walk.val_base) / 2 + 1));
+        end
+      end
+      FAULT_RP_END: begin
+        // Moving the array so that row_ptr[bad] is the first entry past the end
+        longint unsigned old_base;
+        old_base     = walk.rp_base;
+        walk.rp_base = VM_SIZE - 4 * bad;
+        for (int unsigned r = walk.first; r < bad; r++) begin
+          wr32(walk.rp_base + 4 * r, 32'(rd32(old_base + 4 * r)));
+        end
+      end
+      default: begin
+        if (walk.first == 0) begin
+          walk.first++;
+          walk.end_row++;
+        end
+        walk.rp_base = VM_SIZE - 4 * walk.first;
+      end
+    endcase
+    random_paces();
+    start_walk();
+    finish_walk("row_ptr error");
+    if (!ref_error) begin
+      errors++;
+      $error("fault %0d did not give an error in the reference", fault);
+    end
+    walks_done++;
+    error_walks++;
+  endtask
+
+  task automatic jacc_walk(int unsigned style);
+    random_walk(1, 10 + below(120), style);
+    random_paces();
+    start_walk();
+    finish_walk("JACC walk");
+    walks_done++;
+    jacc_walks++;
+    error_walks += ref_error;
+  endtask
+
+  // A new mode write lands while reads of the old walk are in flight.
+  task automatic restart_walk(bit stop);
+    logic [31:0] value;
+    random_walk(chance(30), 50 + below(150), 0);
+    random_paces();
+    grant_pct = 100;
+    lat_min   = 4;
+    lat_max   = 10;
+    start_walk();
+    repeat (below(300)) @(negedge clk);
+    checking = 1'b0;
+    repeat (2) @(negedge clk);
+    if (stop) begin
+      cfg_write(CSR_F_MODE, chance(50) ? 32'(CSR_MODE_OFF) : 32'd3);
+      cfg_read(CSR_F_STATUS, value);
+      if (value !== '0) begin
+        errors++;
+        $error("status %h after a stop", value);
+      end
+      for (int f = 7; f <= 9; f++) begin
+        cfg_read(5'(f), value);
+        if (value !== '0) begin
+          errors++;
+          $error("position %0d reads %0d after a stop", f, value);
+        end
+      end
+      repeat (below(20)) @(negedge clk);
+    end
+    random_walk(chance(30), 30 + below(100), 0);
+    start_walk();
+    cfg_read(CSR_F_STATUS, value);
+    if (value !== 32'd1) begin
+      errors++;
+      $error("status %h in the cycle after the mode write", value);
+    end
+    finish_walk(stop ? "walk after a stop" : "restarted walk");
+    walks_done++;
+  endtask
+
+  task automatic reset_in_walk();
+    random_walk(0, 100 + below(100), 1);
+    random_paces();
+    start_walk();
+    repeat (20 + below(300)) @(negedge clk);
+    checking = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (1 + below(3)) @(negedge clk);
+    rst_n = 1'b1;
+    spmv_walk("walk after reset", 50 + below(100), 0);
+  endtask
+
+  // RATE FIGURES
+  // Always-granting memory with a fixed latency of three cycles and queues
+  // popped whenever they hold an entry.
+  real spmv_rate;
+  real jacc_rate;
+
+  task automatic measure_spmv();
+    longint start;
+    random_walk(0, 600, 1);
+    pace      = '{default: 100};
+    grant_pct = 100;
+    lat_min   = 3;
+    lat_max   = 3;
+    start_walk();
+    start = cycle;
+    while (exp_pos[0] != ref_idx.size() || exp_pos[1] != ref_val.size() || exp_pos[2] != ref_row.size()) begin
+      @(negedge clk);
+    end
+    spmv_rate = real'(ref_idx.size()) / real'(cycle - start);
+    $display("tb_pds_csr: SpMV rate %0.3f chunks per cycle (%0.2f cycles a chunk, %0d chunks, %0d nonzeros)",
+             spmv_rate, 1.0 / spmv_rate, ref_idx.size(), ref_nz);
+    finish_walk("SpMV rate");
+  endtask
+
+  task automatic measure_jacc();
+    longint start;
+    random_walk(1, 150, 4);
+    pace      = '{default: 100};
+    jrow_pace = 100;
+    grant_pct = 100;
+    lat_min   = 3;
+    lat_max   = 3;
+    start_walk();
+    start = cycle;
+    while (jrows_taken != ref_jrow.size()) begin
+      @(negedge clk);
+    end
+    jacc_rate = real'(ref_jrow.size()) / real'(cycle - start);
+    $display("tb_pds_csr: JACC rate %0.3f rows per cycle (%0d rows, %0d blocks, %0d cycles)",
+             jacc_rate, ref_jrow.size(), ref_blocks.size(), cycle - start);
+    finish_walk("JACC rate");
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int unsigned seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    rng_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
+    errors         = 0;
+    reads          = 0;
+    walks_done     = 0;
+    error_walks    = 0;
+    jacc_walks     = 0;
+    ahead_runs     = 0;
+    chunks_checked = 0;
+    lanes_checked  = 0;
+    checking       = 1'b0;
+    pace           = '{default: 100};
+    jrow_pace      = 100;
+    grant_pct      = 100;
+    lat_min        = 1;
+    lat_max        = 1;
+    cfg.wr_en      = 1'b0;
+    cfg.wr_group   = '0;
+    cfg.wr_field   = '0;
+    cfg.wr_data    = '0;
+    cfg.wr_tag     = '0;
+    cfg.rd_group   = '0;
+    cfg.rd_field   = '0;
+    fill_memory();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    measure_spmv();
+    measure_jacc();
+
+    spmv_walk("one-nonzero rows", 200, 2);
+    spmv_walk("long rows", 60, 3);
+    spmv_walk("empty walk", 0, 0);
+    end_of_memory(0, 0);
+    end_of_memory(0, 1);
+    end_of_memory(1, 1);
+    for (int f = 0; f < 5; f++) begin
+      error_walk(0, fault_e'(f));
+      error_walk(1, fault_e'(f == 1 ? 0 : f));
+    end
+    for (int i = 0; i < int'(JACC_WALKS); i++) begin
+      jacc_walk(i % 5);
+    end
+    for (int i = 0; i < 4; i++) begin
+      restart_walk(i % 2 == 1);
+      reset_in_walk();
+    end
+    for (int i = 0; i < int'(RANDOM_WALKS); i++) begin
+      spmv_walk("random walk", 1 + below(250), below(5));
+      if (i % 10 == 0) begin
+        fill_memory();
+      end
+    end
+
+    $display("tb_pds_csr: %0d walks (%0d JACC, %0d with error, %0d run-ahead), %0d chunks and %0d lanes checked, %0d reads",
+             walks_done, jacc_walks, error_walks, ahead_runs, chunks_checked, lanes_checked, reads);
+    if (walks_done < 100 || error_walks < 10 || jacc_walks < 20 || chunks_checked < 5000) begin
+      errors++;
+      $error("traffic too thin to judge the CSR walk");
+    end
+    if (spmv_rate < 1.0 / 5.3) begin
+      $display("tb_pds_csr: SpMV rate below one chunk per 5.3 cycles");
+      errors++;
+    end
+    if (jacc_rate < 0.95) begin
+      $display("tb_pds_csr: JACC rate below 0.95 rows per cycle");
+      errors++;
+    end
+    if (errors != 0) begin
+      $fatal(1, "FAIL: %0d errors", errors);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "FAIL: watchdog after %0d cycles", cycle);
+    end
+  end
+
+endmodule

@@ -1,0 +1,321 @@
+// Checker for pds_csr, bound into every instance.
+module pds_csr_chk
+  import pds_pkg::*;
+  import pds_csr_pkg::*;
+#(
+  parameter int unsigned OUTSTANDING = 8
+) (
+  input logic                   clk_i,
+  input logic                   rst_ni,
+  input logic                   flush,
+  input logic                   jacc,
+
+  // MEMORY PORT
+  input logic                   mem_req,
+  input logic                   mem_gnt,
+  input logic                   mem_we,
+  input vmaddr_t                mem_addr,
+  input logic                   mem_rvalid,
+
+  // JACC ROWS
+  input logic                   jrow_valid,
+  input logic                   jrow_ready,
+  input logic [JROW_W-1:0]      jrow_row,
+  input logic                   jrow_block_end,
+  input logic [POS_W-1:0]       blocks,
+
+  // QUEUES
+  input logic                   idx_pop,
+  input logic                   idx_ready,
+  input logic [CNT_W-1:0]       idx_lane_count,
+  input logic                   val_pop,
+  input logic                   val_ready,
+  input logic [LANES-1:0]       val_mask,
+  input logic [CNT_W-1:0]       val_lane_count,
+  input logic                   row_pop,
+  input logic                   row_ready,
+  input logic [LANES-1:0][15:0] row_lanes,
+  input logic [LANES-1:0]       row_mask,
+  input word_t                  row_result,
+  input logic [2:0]             chunk_empty,
+  input logic [2:0][POS_W-1:0]  pos,
+
+  input logic                   running,
+  input logic                   irq_error,
+  input logic [2:0]             error
+);
+
+  // MEMORY PORT
+  pds_hs_chk #(
+    .WIDTH (VM_ADDR_W + 1)
+  ) u_mem_hs_chk (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (mem_req),
+    .ready_i (mem_gnt),
+    .data_i  ({mem_we, mem_addr})
+  );
+
+  a_read_only: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    mem_req |-> !mem_we && mem_addr[4:0] == '0
+  ) else $error("CSR port request is a write or not 32-byte aligned");
+
+  int unsigned outstanding;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + 32'(mem_req && mem_gnt) - 32'(mem_rvalid);
+    end
+  end
+
+  a_response_expected: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    mem_rvalid |-> outstanding > 0
+  ) else $error("read response with no read outstanding");
+
+  a_outstanding_bound: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    outstanding <= OUTSTANDING
+  ) else $error("%0d reads outstanding, limit %0d", outstanding, OUTSTANDING);
+
+  // JACC ROWS
+  // A mode write may withdraw a row that JACC has not taken.
+  pds_hs_chk #(
+    .WIDTH (JROW_W + 1)
+  ) u_jrow_hs_chk (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (jrow_valid),
+    .ready_i (jrow_ready || flush),
+    .data_i  ({jrow_row, jrow_block_end})
+  );
+
+  a_jrow_only_jacc: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    jrow_valid |-> jacc
+  ) else $error("JACC row offered outside JACC mode");
+
+  // POPS ONLY WHEN READY
+  a_idx_pop_ready: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    idx_pop |-> idx_ready
+  ) else $error("index queue popped while not ready");
+
+  a_val_pop_ready: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    val_pop |-> val_ready
+  ) else $error("value queue popped while not ready");
+
+  a_row_pop_ready: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    row_pop |-> row_ready
+  ) else $error("row-number queue popped while not ready");
+
+  // POSITIONS
+  // A position moves by one for each entry handed out and never decreases
+  // within a walk; the JACC value position counts rows sent instead.
+  logic [2:0][POS_W-1:0] pos_q;
+  logic [2:0]            pop_q;
+  logic                  flush_q;
+  logic                  jrow_fire_q;
+  logic                  jacc_q;
+
+  always_ff @(posedge clk_i) begin
+    pos_q       <= pos;
+    pop_q       <= {row_pop, val_pop, idx_pop};
+    flush_q     <= flush || !rst_ni;
+    jrow_fire_q <= jrow_valid && jrow_ready;
+    jacc_q      <= jacc;
+  end
+
+  for (genvar q = 0; q < 3; q++) begin : g_pos
+    a_pos_step: assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      !flush_q && !(jacc_q && q == 1) |-> pos[q] == pos_q[q] + POS_W'(pop_q[q] && !chunk_empty[q])
+    ) else $error("queue %0d position %0d after %0d", q, pos[q], pos_q[q]);
+
+    a_pos_cleared: assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      flush_q |-> pos[q] == '0
+    ) else $error("queue %0d position not cleared by the mode write", q);
+  end
+
+  a_jacc_pos_step: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !flush_q && jacc_q |-> pos[1] == pos_q[1] + POS_W'(jrow_fire_q)
+  ) else $error("JACC row count does not follow the rows sent");
+
+  a_block_gate: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    jacc |-> pos[2] <= blocks
+  ) else $error("row number %0d handed out before its block end was sent (%0d)", pos[2], blocks);
+
+  // EACH NONZERO ONCE, IN ROW ORDER
+  // Only the last chunk of a walk may be short, so the lanes handed out by a
+  // queue equal 32 times its position until then.
+  logic [1:0] short_seen_q;
+  logic       popped_q [3];
+  logic [31:0] lanes_out_q [2];
+  logic [16:0] last_row_q;       // bit 16 set when no row end has been seen
+  logic [CNT_W-1:0] ends;
+
+  always_comb begin
+    ends = '0;
+    for (int l = 0; l < LANES; l++) begin
+      ends = ends + CNT_W'(row_mask[l]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush) begin
+      short_seen_q <= '0;
+      popped_q     <= '{default: 1'b0};
+      lanes_out_q  <= '{default: '0};
+    end else begin
+      popped_q[0] <= idx_pop;
+      popped_q[1] <= val_pop;
+      popped_q[2] <= row_pop;
+      if (popped_q[0] && !chunk_empty[0]) begin
+        lanes_out_q[0] <= lanes_out_q[0] + 32'(idx_lane_count);
+        if (idx_lane_count != CNT_W'(LANES)) begin
+          short_seen_q[0] <= 1'b1;
+        end
+      end
+      if (popped_q[1] && !chunk_empty[1]) begin
+        lanes_out_q[1] <= lanes_out_q[1] + 32'(val_lane_count);
+        if (val_lane_count != CNT_W'(LANES)) begin
+          short_seen_q[1] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_idx_lanes: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !flush && !jacc && !short_seen_q[0] |-> lanes_out_q[0] == 32 * 32'(pos[0]) || popped_q[0]
+  ) else $error("index queue handed out %0d lanes at position %0d", lanes_out_q[0], pos[0]);
+
+  a_val_lanes: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !flush && !jacc && !short_seen_q[1] |-> lanes_out_q[1] == 32 * 32'(pos[1]) || popped_q[1]
+  ) else $error("value queue handed out %0d lanes at position %0d", lanes_out_q[1], pos[1]);
+
+  a_idx_short_last: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !flush && popped_q[0] && short_seen_q[0] |-> chunk_empty[0]
+  ) else $error("index chunk after a short chunk");
+
+  a_val_short_last: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !flush && popped_q[1] && short_seen_q[1] |-> chunk_empty[1]
+  ) else $error("value chunk after a short chunk");
+
+  a_chunk_count: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    popped_q[1] && !jacc |-> (chunk_empty[1] == (val_lane_count == '0)) && val_lane_count <= CNT_W'(LANES)
+  ) else $error("value chunk lane count %0d", val_lane_count);
+
+  // A short chunk ends on a row end, and no row end lies above the lane count.
+  a_val_mask: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    popped_q[1] && !jacc && !chunk_empty[1]
+    |-> (val_mask >> val_lane_count) == '0 && val_mask[LANE_W'(val_lane_count - CNT_W'(1))]
+        || val_lane_count == CNT_W'(LANES)
+  ) else $error("value chunk mask %h with %0d lanes", val_mask, val_lane_count);
+
+  a_row_result: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    popped_q[2] && !jacc |-> row_result == (chunk_empty[2] ? '1 : word_t'(ends))
+  ) else $error("csr.pop result %h, row ends %0d", row_result, ends);
+
+  // Row numbers of row ends rise strictly through the walk.
+  logic [16:0] prev_row;
+  logic        order_ok;
+
+  always_comb begin
+    prev_row = last_row_q;
+    order_ok = 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      if (row_mask[l]) begin
+        if (!prev_row[16] && 16'(row_lanes[l]) <= prev_row[15:0]) begin
+          order_ok = 1'b0;
+        end
+        prev_row = {1'b0, row_lanes[l]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush) begin
+      last_row_q <= 17'h10000;
+    end else if (popped_q[2] && !chunk_empty[2]) begin
+      last_row_q <= prev_row;
+    end
+  end
+
+  a_row_order: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !flush && popped_q[2] && !chunk_empty[2] |-> order_ok
+  ) else $error("row numbers out of row order");
+
+  // ERRORS
+  logic error_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush) begin
+      error_seen_q <= 1'b0;
+    end else if (irq_error) begin
+      error_seen_q <= 1'b1;
+    end
+  end
+
+  a_one_irq: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    irq_error |-> !error_seen_q && (|error)
+  ) else $error("CSR error interrupt repeated or without an error");
+
+  a_running_known: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown({running, idx_ready, val_ready, row_ready})
+  ) else $error("CSR status is X after reset");
+
+endmodule
+
+bind pds_csr pds_csr_chk #(
+  .OUTSTANDING (OUTSTANDING)
+) u_pds_csr_chk (
+  .clk_i          (clk_i),
+  .rst_ni         (rst_ni),
+  .flush          (flush),
+  .jacc           (jacc),
+  .mem_req        (mem.req),
+  .mem_gnt        (mem.gnt),
+  .mem_we         (mem.we),
+  .mem_addr       (mem.addr),
+  .mem_rvalid     (mem.rvalid),
+  .jrow_valid     (jrow.valid),
+  .jrow_ready     (jrow.ready),
+  .jrow_row       (jrow.row),
+  .jrow_block_end (jrow.block_end),
+  .blocks         (blocks),
+  .idx_pop        (idx_pop_i),
+  .idx_ready      (idx_ready_o),
+  .idx_lane_count (idx_lane_count_o),
+  .val_pop        (val_pop_i),
+  .val_ready      (val_ready_o),
+  .val_mask       (val_mask_o),
+  .val_lane_count (val_lane_count_o),
+  .row_pop        (row_pop_i),
+  .row_ready      (row_ready_o),
+  .row_lanes      (row_lanes_o),
+  .row_mask       (row_mask_o),
+  .row_result     (row_result_o),
+  .chunk_empty    (chunk_empty),
+  .pos            (pos),
+  .running        (running_o),
+  .irq_error      (irq_error_o),
+  .error          (error)
+);

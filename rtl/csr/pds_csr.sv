@@ -1,0 +1,282 @@
+// CSR walk engine: three queues for SpMV, or the JACC row stream, fed by one 256-bit read port.
+module pds_csr
+  import pds_pkg::*;
+  import pds_csr_pkg::*;
+#(
+  parameter int unsigned ROWS        = 8,   // rows in flight per queue
+  parameter int unsigned WORDS       = 8,   // array words buffered per array reader
+  parameter int unsigned ENTRIES     = 2,   // chunks queued per queue
+  parameter int unsigned OUTSTANDING = 8    // memory reads in flight
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+
+  pds_cfg_if.target           cfg,
+  pds_vmport_if.client        mem,
+  pds_jrow_if.csr             jrow,
+
+  // INDEX QUEUE (vgather.csr)
+  input  logic                idx_pop_i,
+  output logic                idx_ready_o,
+  output logic [1:0]          idx_count_o,
+  output logic [LANES-1:0][15:0] idx_lanes_o,
+  output logic [CNT_W-1:0]    idx_lane_count_o,
+
+  // VALUE QUEUE (csr.val)
+  input  logic                val_pop_i,
+  output logic                val_ready_o,
+  output logic [1:0]          val_count_o,
+  output logic [LANES-1:0][15:0] val_lanes_o,
+  output logic [LANES-1:0]    val_mask_o,
+  output logic [CNT_W-1:0]    val_lane_count_o,
+
+  // ROW-NUMBER QUEUE (vscatter.csr, csr.pop)
+  input  logic                row_pop_i,
+  output logic                row_ready_o,
+  output logic [1:0]          row_count_o,
+  output logic [LANES-1:0][15:0] row_lanes_o,
+  output logic [LANES-1:0]    row_mask_o,
+  output word_t               row_result_o,  // csr.pop result
+
+  // STATUS
+  output logic                running_o,
+  output logic                irq_error_o
+);
+
+  localparam int unsigned CLIENTS = 5;
+
+  // Memory clients: 0 index row_ptr, 1 col_idx, 2 value row_ptr, 3 values, 4 row-number row_ptr
+  localparam int unsigned CL_IDX = 0;
+  localparam int unsigned CL_VAL = 2;
+  localparam int unsigned CL_ROW = 4;
+
+  // DESCRIPTOR AND STATUS
+  logic                  flush;
+  logic                  go;
+  logic                  jacc;
+  vmaddr_t               rp_base;
+  vmaddr_t               col_base;
+  vmaddr_t               val_base;
+  logic [ROWN_W-1:0]     first_row;
+  logic [ROWN_W-1:0]     end_row;
+  walk_limits_t          limits;
+  logic [2:0]            done;
+  logic [2:0]            error;
+  logic [2:0][POS_W-1:0] pos;
+
+  pds_csr_regs u_regs (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .cfg         (cfg),
+    .flush_o     (flush),
+    .go_o        (go),
+    .jacc_o      (jacc),
+    .rp_base_o   (rp_base),
+    .col_base_o  (col_base),
+    .val_base_o  (val_base),
+    .first_o     (first_row),
+    .end_o       (end_row),
+    .limits_o    (limits),
+    .walk_done_i (&done),
+    .error_i     (|error),
+    .pos_i       (pos),
+    .running_o   (running_o),
+    .irq_error_o (irq_error_o)
+  );
+
+  // MEMORY
+  logic [CLIENTS-1:0]              req;
+  logic [CLIENTS-1:0][WADDR_W-1:0] addr;
+  logic [CLIENTS-1:0]              accept;
+  logic [CLIENTS-1:0]              resp_valid;
+  logic [MEM_W-1:0]                resp_data;
+
+  pds_csr_mem #(
+    .CLIENTS     (CLIENTS),
+    .OUTSTANDING (OUTSTANDING)
+  ) u_mem (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (flush),
+    .req_i        (req),
+    .addr_i       (addr),
+    .accept_o     (accept),
+    .resp_valid_o (resp_valid),
+    .resp_data_o  (resp_data),
+    .mem          (mem)
+  );
+
+  // CURSORS
+  chunk_t                idx_chunk;
+  chunk_t                val_chunk;
+  chunk_t                row_chunk;
+  logic [2:0]            chunk_empty;
+  logic [2:0]            ended;
+  logic [2:0][ROWN_W-1:0] restart_row;
+  logic [POS_W-1:0]      blocks;
+  logic [1:0]            row_req;
+  logic [1:0][WADDR_W-1:0] row_addr;
+  logic                  idx_jrow_valid;
+  logic                  row_jrow_valid;
+  logic [JROW_W-1:0]     idx_jrow_row;
+  logic [JROW_W-1:0]     row_jrow_row;
+  logic                  idx_jrow_end;
+  logic                  row_jrow_end;
+  logic [POS_W-1:0]      idx_blocks;
+  logic [POS_W-1:0]      row_blocks;
+
+  pds_csr_cursor #(
+    .KIND    (QUEUE_INDEX),
+    .ROWS    (ROWS),
+    .WORDS   (WORDS),
+    .ENTRIES (ENTRIES)
+  ) u_index (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .flush_i          (flush),
+    .go_i             (go),
+    .jacc_i           (jacc),
+    .rp_base_i        (rp_base),
+    .data_base_i      (col_base),
+    .limits_i         (limits),
+    .first_i          (first_row),
+    .end_i            (end_row),
+    .done_o           (done[QUEUE_INDEX]),
+    .error_o          (error[QUEUE_INDEX]),
+    .req_o            (req[CL_IDX +: 2]),
+    .addr_o           (addr[CL_IDX +: 2]),
+    .accept_i         (accept[CL_IDX +: 2]),
+    .resp_valid_i     (resp_valid[CL_IDX +: 2]),
+    .resp_data_i      (resp_data),
+    .pop_i            (idx_pop_i),
+    .ready_o          (idx_ready_o),
+    .count_o          (idx_count_o),
+    .ended_o          (ended[QUEUE_INDEX]),
+    .chunk_o          (idx_chunk),
+    .chunk_empty_o    (chunk_empty[QUEUE_INDEX]),
+    .pos_o            (pos[QUEUE_INDEX]),
+    .restart_row_o    (restart_row[QUEUE_INDEX]),
+    .jrow_valid_o     (idx_jrow_valid),
+    .jrow_ready_i     (1'b0),
+    .jrow_row_o       (idx_jrow_row),
+    .jrow_block_end_o (idx_jrow_end),
+    .blocks_o         (idx_blocks),
+    .blocks_i         ('0)
+  );
+
+  pds_csr_cursor #(
+    .KIND    (QUEUE_VALUE),
+    .ROWS    (ROWS),
+    .WORDS   (WORDS),
+    .ENTRIES (ENTRIES)
+  ) u_value (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .flush_i          (flush),
+    .go_i             (go),
+    .jacc_i           (jacc),
+    .rp_base_i        (rp_base),
+    .data_base_i      (val_base),
+    .limits_i         (limits),
+    .first_i          (first_row),
+    .end_i            (end_row),
+    .done_o           (done[QUEUE_VALUE]),
+    .error_o          (error[QUEUE_VALUE]),
+    .req_o            (req[CL_VAL +: 2]),
+    .addr_o           (addr[CL_VAL +: 2]),
+    .accept_i         (accept[CL_VAL +: 2]),
+    .resp_valid_i     (resp_valid[CL_VAL +: 2]),
+    .resp_data_i      (resp_data),
+    .pop_i            (val_pop_i),
+    .ready_o          (val_ready_o),
+    .count_o          (val_count_o),
+    .ended_o          (ended[QUEUE_VALUE]),
+    .chunk_o          (val_chunk),
+    .chunk_empty_o    (chunk_empty[QUEUE_VALUE]),
+    .pos_o            (pos[QUEUE_VALUE]),
+    .restart_row_o    (restart_row[QUEUE_VALUE]),
+    .jrow_valid_o     (jrow.valid),
+    .jrow_ready_i     (jrow.ready),
+    .jrow_row_o       (jrow.row),
+    .jrow_block_end_o (jrow.block_end),
+    .blocks_o         (blocks),
+    .blocks_i         ('0)
+  );
+
+  pds_csr_cursor #(
+    .KIND    (QUEUE_ROW),
+    .ROWS    (ROWS),
+    .WORDS   (WORDS),
+    .ENTRIES (ENTRIES)
+  ) u_row (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .flush_i          (flush),
+    .go_i             (go),
+    .jacc_i           (jacc),
+    .rp_base_i        (rp_base),
+    .data_base_i      (val_base),
+    .limits_i         (limits),
+    .first_i          (first_row),
+    .end_i            (end_row),
+    .done_o           (done[QUEUE_ROW]),
+    .error_o          (error[QUEUE_ROW]),
+    .req_o            (row_req),
+    .addr_o           (row_addr),
+    .accept_i         ({1'b0, accept[CL_ROW]}),
+    .resp_valid_i     ({1'b0, resp_valid[CL_ROW]}),
+    .resp_data_i      (resp_data),
+    .pop_i            (row_pop_i),
+    .ready_o          (row_ready_o),
+    .count_o          (row_count_o),
+    .ended_o          (ended[QUEUE_ROW]),
+    .chunk_o          (row_chunk),
+    .chunk_empty_o    (chunk_empty[QUEUE_ROW]),
+    .pos_o            (pos[QUEUE_ROW]),
+    .restart_row_o    (restart_row[QUEUE_ROW]),
+    .jrow_valid_o     (row_jrow_valid),
+    .jrow_ready_i     (1'b0),
+    .jrow_row_o       (row_jrow_row),
+    .jrow_block_end_o (row_jrow_end),
+    .blocks_o         (row_blocks),
+    .blocks_i         (blocks)
+  );
+
+  assign req[CL_ROW]  = row_req[0];
+  assign addr[CL_ROW] = row_addr[0];
+
+  // POP OUTPUTS
+  assign idx_lanes_o      = idx_chunk.lanes;
+  assign idx_lane_count_o = idx_chunk.count;
+  assign val_lanes_o      = val_chunk.lanes;
+  assign val_mask_o       = val_chunk.mask;
+  assign val_lane_count_o = val_chunk.count;
+  assign row_lanes_o      = row_chunk.lanes;
+  assign row_mask_o       = row_chunk.mask;
+
+  // csr.pop gives the row-end count in SpMV mode and the block's row in JACC mode.
+  logic jacc_popped_q;
+
+  always_ff @(posedge clk_i) begin
+    if (row_pop_i) begin
+      jacc_popped_q <= jacc;
+    end
+  end
+
+  always_comb begin
+    if (chunk_empty[QUEUE_ROW]) begin
+      row_result_o = '1;
+    end else if (jacc_popped_q) begin
+      row_result_o = word_t'(row_chunk.lanes[0]);
+    end else begin
+      row_result_o = word_t'(row_chunk.count);
+    end
+  end
+
+  logic unused;
+  assign unused = ^{idx_chunk.mask, idx_chunk.next_row, val_chunk.next_row, row_chunk.next_row,
+                    row_chunk.count, chunk_empty[1:0], ended, restart_row, row_req[1], row_addr[1],
+                    idx_jrow_valid, idx_jrow_row, idx_jrow_end, idx_blocks,
+                    row_jrow_valid, row_jrow_row, row_jrow_end, row_blocks};
+
+endmodule
