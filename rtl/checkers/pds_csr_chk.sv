@@ -7,7 +7,8 @@ module pds_csr_chk
 ) (
   input logic                   clk_i,
   input logic                   rst_ni,
-  input logic                   flush,
+  input logic                   clear,     // mode write
+  input logic                   flush,     // mode write or resume
   input logic                   jacc,
 
   // MEMORY PORT
@@ -119,14 +120,14 @@ module pds_csr_chk
   // within a walk; the JACC value position counts rows sent instead.
   logic [2:0][POS_W-1:0] pos_q;
   logic [2:0]            pop_q;
-  logic                  flush_q;
+  logic                  clear_q;
   logic                  jrow_fire_q;
   logic                  jacc_q;
 
   always_ff @(posedge clk_i) begin
     pos_q       <= pos;
     pop_q       <= {row_pop, val_pop, idx_pop};
-    flush_q     <= flush || !rst_ni;
+    clear_q     <= clear || !rst_ni;
     jrow_fire_q <= jrow_valid && jrow_ready;
     jacc_q      <= jacc;
   end
@@ -134,18 +135,18 @@ module pds_csr_chk
   for (genvar q = 0; q < 3; q++) begin : g_pos
     a_pos_step: assert property (
       @(posedge clk_i) disable iff (!rst_ni)
-      !flush_q && !(jacc_q && q == 1) |-> pos[q] == pos_q[q] + POS_W'(pop_q[q] && !chunk_empty[q])
+      !clear_q && !(jacc_q && q == 1) |-> pos[q] == pos_q[q] + POS_W'(pop_q[q] && !chunk_empty[q])
     ) else $error("queue %0d position %0d after %0d", q, pos[q], pos_q[q]);
 
     a_pos_cleared: assert property (
       @(posedge clk_i) disable iff (!rst_ni)
-      flush_q |-> pos[q] == '0
+      clear_q |-> pos[q] == '0
     ) else $error("queue %0d position not cleared by the mode write", q);
   end
 
   a_jacc_pos_step: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !flush_q && jacc_q |-> pos[1] == pos_q[1] + POS_W'(jrow_fire_q)
+    !clear_q && jacc_q |-> pos[1] == pos_q[1] + POS_W'(jrow_fire_q)
   ) else $error("JACC row count does not follow the rows sent");
 
   a_block_gate: assert property (
@@ -170,7 +171,7 @@ module pds_csr_chk
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush) begin
+    if (!rst_ni || clear) begin
       short_seen_q <= '0;
       popped_q     <= '{default: 1'b0};
       lanes_out_q  <= '{default: '0};
@@ -195,22 +196,22 @@ module pds_csr_chk
 
   a_idx_lanes: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !flush && !jacc && !short_seen_q[0] |-> lanes_out_q[0] == 32 * 32'(pos[0]) || popped_q[0]
+    !clear && !jacc && !short_seen_q[0] |-> lanes_out_q[0] == 32 * 32'(pos[0]) || popped_q[0]
   ) else $error("index queue handed out %0d lanes at position %0d", lanes_out_q[0], pos[0]);
 
   a_val_lanes: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !flush && !jacc && !short_seen_q[1] |-> lanes_out_q[1] == 32 * 32'(pos[1]) || popped_q[1]
+    !clear && !jacc && !short_seen_q[1] |-> lanes_out_q[1] == 32 * 32'(pos[1]) || popped_q[1]
   ) else $error("value queue handed out %0d lanes at position %0d", lanes_out_q[1], pos[1]);
 
   a_idx_short_last: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !flush && popped_q[0] && short_seen_q[0] |-> chunk_empty[0]
+    !clear && popped_q[0] && short_seen_q[0] |-> chunk_empty[0]
   ) else $error("index chunk after a short chunk");
 
   a_val_short_last: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !flush && popped_q[1] && short_seen_q[1] |-> chunk_empty[1]
+    !clear && popped_q[1] && short_seen_q[1] |-> chunk_empty[1]
   ) else $error("value chunk after a short chunk");
 
   a_chunk_count: assert property (
@@ -249,7 +250,7 @@ module pds_csr_chk
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush) begin
+    if (!rst_ni || clear) begin
       last_row_q <= 17'h10000;
     end else if (popped_q[2] && !chunk_empty[2]) begin
       last_row_q <= prev_row;
@@ -258,14 +259,14 @@ module pds_csr_chk
 
   a_row_order: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !flush && popped_q[2] && !chunk_empty[2] |-> order_ok
+    !clear && popped_q[2] && !chunk_empty[2] |-> order_ok
   ) else $error("row numbers out of row order");
 
   // ERRORS
   logic error_seen_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush) begin
+    if (!rst_ni || clear) begin
       error_seen_q <= 1'b0;
     end else if (irq_error) begin
       error_seen_q <= 1'b1;
@@ -289,6 +290,7 @@ bind pds_csr pds_csr_chk #(
 ) u_pds_csr_chk (
   .clk_i          (clk_i),
   .rst_ni         (rst_ni),
+  .clear          (clear),
   .flush          (flush),
   .jacc           (jacc),
   .mem_req        (mem.req),

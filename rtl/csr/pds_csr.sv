@@ -14,6 +14,7 @@ module pds_csr
   pds_cfg_if.target           cfg,
   pds_vmport_if.client        mem,
   pds_jrow_if.csr             jrow,
+  input  logic                resume_i,      // context restore: refetch from the positions
 
   // INDEX QUEUE (vgather.csr)
   input  logic                idx_pop_i,
@@ -51,6 +52,7 @@ module pds_csr
   localparam int unsigned CL_ROW = 4;
 
   // DESCRIPTOR AND STATUS
+  logic                  clear;
   logic                  flush;
   logic                  go;
   logic                  jacc;
@@ -68,6 +70,8 @@ module pds_csr
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .cfg         (cfg),
+    .resume_i    (resume_i),
+    .clear_o     (clear),
     .flush_o     (flush),
     .go_o        (go),
     .jacc_o      (jacc),
@@ -133,6 +137,7 @@ module pds_csr
   ) u_index (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .clear_i          (clear),
     .flush_i          (flush),
     .go_i             (go),
     .jacc_i           (jacc),
@@ -172,6 +177,7 @@ module pds_csr
   ) u_value (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .clear_i          (clear),
     .flush_i          (flush),
     .go_i             (go),
     .jacc_i           (jacc),
@@ -211,6 +217,7 @@ module pds_csr
   ) u_row (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .clear_i          (clear),
     .flush_i          (flush),
     .go_i             (go),
     .jacc_i           (jacc),

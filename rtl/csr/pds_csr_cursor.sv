@@ -10,7 +10,8 @@ module pds_csr_cursor
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
-  input  logic                flush_i,
+  input  logic                clear_i,       // mode write: architectural state back to the start
+  input  logic                flush_i,       // mode write or resume: prefetched state dropped
 
   // WALK
   input  logic                go_i,
@@ -56,6 +57,10 @@ module pds_csr_cursor
   logic [POS_W-1:0]     pos_q;       // entries handed out (JACC rows sent for the value queue)
   logic [ROWN_W-1:0]    row_q;       // row of the next entry's first nonzero, or an earlier empty row
   logic [POS_W-1:0]     blocks_q;    // JACC blocks whose end has been sent
+  logic                 fresh_q;     // no walk has run since the mode write
+  logic [NZ_W-1:0]      base_q;      // row_ptr[FIRST], once read
+  logic                 base_known_q;
+  logic [ROWN_W-1:0]    start_row;
 
   // WALK STATE
   logic                 active_q;
@@ -77,6 +82,7 @@ module pds_csr_cursor
   logic                 walker_go;
 
   assign walker_go = go_i && !(jacc_i && KIND == QUEUE_INDEX);
+  assign start_row = fresh_q ? first_i : row_q;
 
   pds_csr_rowwalk #(
     .ROWS (ROWS)
@@ -88,8 +94,10 @@ module pds_csr_cursor
     .jacc_i       (jacc_i),
     .rp_base_i    (rp_base_i),
     .limits_i     (limits_i),
-    .start_row_i  (first_i),
+    .start_row_i  (start_row),
     .end_row_i    (end_i),
+    .base_known_i (base_known_q),
+    .base_i       (base_q),
     .base_valid_o (base_valid),
     .base_o       (base),
     .req_o        (req_o[0]),
@@ -389,7 +397,8 @@ module pds_csr_cursor
       last_lane_q    <= '0;
       last_end_row_q <= '0;
     end else if (go_i) begin
-      cur_row_q <= first_i;
+      chunk_q   <= pos_q[CHUNK_W:0];
+      cur_row_q <= start_row;
     end else if (advance) begin
       if (finish) begin
         chunk_q   <= chunk_q + (CHUNK_W + 1)'(1);
@@ -434,7 +443,7 @@ module pds_csr_cursor
 
   // POSITION AND RESTART ROW
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i) begin
+    if (!rst_ni || clear_i) begin
       pos_q    <= '0;
       blocks_q <= '0;
     end else begin
@@ -448,7 +457,22 @@ module pds_csr_cursor
   end
 
   always_ff @(posedge clk_i) begin
-    if (go_i) begin
+    if (!rst_ni || clear_i) begin
+      fresh_q      <= 1'b1;
+      base_known_q <= 1'b0;
+    end else begin
+      if (go_i) begin
+        fresh_q <= 1'b0;
+      end
+      if (base_valid && !base_known_q) begin
+        base_known_q <= 1'b1;
+        base_q       <= base;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (go_i && fresh_q) begin
       row_q <= first_i;
     end else if (q_pop) begin
       row_q <= q_head.next_row;

@@ -7,9 +7,11 @@ module pds_csr_regs
   input  logic                  rst_ni,
 
   pds_cfg_if.target             cfg,
+  input  logic                  resume_i,       // refetch every queue from its position
 
   // WALK CONTROL
-  output logic                  flush_o,        // mode write: stop the walk and empty the queues
+  output logic                  clear_o,        // mode write: positions back to 0
+  output logic                  flush_o,        // mode write or resume: empty the queues
   output logic                  go_o,           // start the cursors, two cycles after the mode write
   output logic                  jacc_o,         // the walk is in JACC mode
   output vmaddr_t               rp_base_o,
@@ -116,7 +118,7 @@ module pds_csr_regs
       go_q     <= 1'b0;
     end else begin
       start_q <= start_walk;
-      go_q    <= start_q;
+      go_q    <= start_q || (resume_i && active_q && !mode_wr);
 
       if (mode_wr) begin
         active_q <= start_walk;
@@ -128,7 +130,8 @@ module pds_csr_regs
     end
   end
 
-  assign flush_o    = mode_wr;
+  assign clear_o    = mode_wr;
+  assign flush_o    = mode_wr || resume_i;
   assign go_o       = go_q;
   assign jacc_o     = jacc_q;
   assign rp_base_o  = walk_rp_base_q;

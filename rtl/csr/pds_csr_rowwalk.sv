@@ -16,6 +16,8 @@ module pds_csr_rowwalk
   input  walk_limits_t        limits_i,
   input  logic [ROWN_W-1:0]   start_row_i,
   input  logic [ROWN_W-1:0]   end_row_i,
+  input  logic                base_known_i,   // resume: the walk's first row_ptr value is known
+  input  logic [NZ_W-1:0]     base_i,
   output logic                base_valid_o,
   output logic [NZ_W-1:0]     base_o,
 
@@ -146,7 +148,7 @@ module pds_csr_rowwalk
       walk_q       <= 1'b1;
       empty_walk_q <= !(start_row_i < end_row_i);
       first_q      <= 1'b1;
-      base_valid_q <= 1'b0;
+      base_valid_q <= base_known_i;
     end else if (s1_fire) begin
       first_q <= 1'b0;
       if (empty_walk_q || ent_fail || (!first_q && last_entry)) begin
@@ -162,6 +164,7 @@ module pds_csr_rowwalk
     if (go_i) begin
       ent_q  <= ENT_W'(start_row_i);
       off_q  <= start_ent_addr[2:0];
+      base_q <= base_i;
     end else if (s1_fire) begin
       ent_q  <= ent_q + ENT_W'(1);
       off_q  <= off_q + 3'd1;

@@ -16,6 +16,8 @@ module pds_csr_wrap
   input  logic [4:0]             cfg_rd_field_i,
   output word_t                  cfg_rd_data_o,
 
+  input  logic                   resume_i,
+
   // MEMORY
   output logic                   mem_req_o,
   input  logic                   mem_gnt_i,
@@ -83,6 +85,7 @@ module pds_csr_wrap
     .cfg              (cfg),
     .mem              (mem),
     .jrow             (jrow),
+    .resume_i         (resume_i),
     .idx_pop_i        (idx_pop_i),
     .idx_ready_o      (idx_ready_o),
     .idx_count_o      (idx_count_o),

@@ -26,6 +26,7 @@ module tb_pds_csr;
   word_t                  row_result;
   logic                   running;
   logic                   irq_error;
+  logic                   resume;
 
   pds_csr u_dut (
     .clk_i            (clk),
@@ -33,6 +34,7 @@ module tb_pds_csr;
     .cfg              (cfg),
     .mem              (mem),
     .jrow             (jrow),
+    .resume_i         (resume),
     .idx_pop_i        (idx_pop),
     .idx_ready_o      (idx_ready),
     .idx_count_o      (idx_count),
@@ -322,6 +324,8 @@ module tb_pds_csr;
   bit          checking;
   bit          check_pending [3];
   int unsigned jrows_taken;
+  int unsigned resumes_left;
+  int unsigned resumes_done;
   int unsigned jblocks_taken;
   int unsigned irq_count;
   longint      chunks_checked;
@@ -404,6 +408,7 @@ module tb_pds_csr;
       val_pop        = 1'b0;
       row_pop        = 1'b0;
       jrow.ready     = 1'b0;
+      resume         = 1'b0;
       check_pending  = '{default: 1'b0};
     end else begin
       drive_memory();
@@ -423,6 +428,14 @@ module tb_pds_csr;
       val_pop    = checking_q && val_ready && chance(pace[1]);
       row_pop    = checking_q && row_ready && chance(pace[2]);
       jrow.ready = checking_q && chance(jrow_pace);
+      // A resume drops every prefetched entry, and each queue refetches from
+      // its own position, pops of the same cycle included.
+      resume = checking_q && resumes_left > 0 && chance(1);
+      if (resume) begin
+        resumes_left--;
+        resumes_done++;
+      end
+
       check_pending[0] = idx_pop;
       check_pending[1] = val_pop;
       check_pending[2] = row_pop;
@@ -524,6 +537,7 @@ module tb_pds_csr;
   endtask
 
   task automatic random_paces();
+    resumes_left = chance(40) ? 1 + below(4) : 0;
     for (int q = 0; q < 3; q++) begin
       pace[q] = chance(25) ? 100 : 5 + below(96);
     end
@@ -619,6 +633,8 @@ module tb_pds_csr;
         for (int unsigned r = walk.first; r < bad; r++) begin
           wr32(walk.rp_base + 4 * r, 32'(rd32(old_base + 4 * r)));
         end
+        // The wrapped address holds a value that would pass every other check.
+        wr32(0, 32'(rd32(walk.rp_base + 4 * (bad - 1)) + 1));
       end
       default: begin
         if (walk.first == 0) begin
@@ -711,6 +727,7 @@ module tb_pds_csr;
     longint start;
     random_walk(0, 600, 1);
     pace      = '{default: 100};
+    resumes_left = 0;
     grant_pct = 100;
     lat_min   = 3;
     lat_max   = 3;
@@ -729,6 +746,7 @@ module tb_pds_csr;
     longint start;
     random_walk(1, 150, 4);
     pace      = '{default: 100};
+    resumes_left = 0;
     jrow_pace = 100;
     grant_pct = 100;
     lat_min   = 3;
@@ -752,6 +770,9 @@ module tb_pds_csr;
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
     errors         = 0;
     reads          = 0;
+    resume         = 1'b0;
+    resumes_left   = 0;
+    resumes_done   = 0;
     walks_done     = 0;
     error_walks    = 0;
     jacc_walks     = 0;
@@ -803,9 +824,9 @@ module tb_pds_csr;
       end
     end
 
-    $display("tb_pds_csr: %0d walks (%0d JACC, %0d with error, %0d run-ahead), %0d chunks and %0d lanes checked, %0d reads",
-             walks_done, jacc_walks, error_walks, ahead_runs, chunks_checked, lanes_checked, reads);
-    if (walks_done < 100 || error_walks < 10 || jacc_walks < 20 || chunks_checked < 5000) begin
+    $display("tb_pds_csr: %0d walks (%0d JACC, %0d with error, %0d run-ahead, %0d resumes), %0d chunks and %0d lanes checked, %0d reads",
+             walks_done, jacc_walks, error_walks, ahead_runs, resumes_done, chunks_checked, lanes_checked, reads);
+    if (walks_done < 100 || error_walks < 10 || jacc_walks < 20 || chunks_checked < 5000 || resumes_done < 20) begin
       errors++;
       $error("traffic too thin to judge the CSR walk");
     end
