@@ -5,7 +5,6 @@ module pds_csr
 #(
   parameter int unsigned ROWS        = 8,   // rows in flight per queue
   parameter int unsigned WORDS       = 8,   // array words buffered per array reader
-  parameter int unsigned ENTRIES     = 2,   // chunks queued per queue
   parameter int unsigned OUTSTANDING = 8    // memory reads in flight
 ) (
   input  logic                clk_i,
@@ -19,14 +18,14 @@ module pds_csr
   // INDEX QUEUE (vgather.csr)
   input  logic                idx_pop_i,
   output logic                idx_ready_o,
-  output logic [1:0]          idx_count_o,
+  output logic [QCOUNT_W-1:0] idx_count_o,
   output logic [LANES-1:0][15:0] idx_lanes_o,
   output logic [CNT_W-1:0]    idx_lane_count_o,
 
   // VALUE QUEUE (csr.val)
   input  logic                val_pop_i,
   output logic                val_ready_o,
-  output logic [1:0]          val_count_o,
+  output logic [QCOUNT_W-1:0] val_count_o,
   output logic [LANES-1:0][15:0] val_lanes_o,
   output logic [LANES-1:0]    val_mask_o,
   output logic [CNT_W-1:0]    val_lane_count_o,
@@ -34,7 +33,7 @@ module pds_csr
   // ROW-NUMBER QUEUE (vscatter.csr, csr.pop)
   input  logic                row_pop_i,
   output logic                row_ready_o,
-  output logic [1:0]          row_count_o,
+  output logic [QCOUNT_W-1:0] row_count_o,
   output logic [LANES-1:0][15:0] row_lanes_o,
   output logic [LANES-1:0]    row_mask_o,
   output word_t               row_result_o,  // csr.pop result
@@ -132,8 +131,7 @@ module pds_csr
   pds_csr_cursor #(
     .KIND    (QUEUE_INDEX),
     .ROWS    (ROWS),
-    .WORDS   (WORDS),
-    .ENTRIES (ENTRIES)
+    .WORDS   (WORDS)
   ) u_index (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -172,8 +170,7 @@ module pds_csr
   pds_csr_cursor #(
     .KIND    (QUEUE_VALUE),
     .ROWS    (ROWS),
-    .WORDS   (WORDS),
-    .ENTRIES (ENTRIES)
+    .WORDS   (WORDS)
   ) u_value (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -212,8 +209,7 @@ module pds_csr
   pds_csr_cursor #(
     .KIND    (QUEUE_ROW),
     .ROWS    (ROWS),
-    .WORDS   (WORDS),
-    .ENTRIES (ENTRIES)
+    .WORDS   (WORDS)
   ) u_row (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

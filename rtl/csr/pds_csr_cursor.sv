@@ -5,8 +5,7 @@ module pds_csr_cursor
 #(
   parameter queue_e KIND     = QUEUE_INDEX,
   parameter int unsigned ROWS      = 8,   // rows in flight
-  parameter int unsigned WORDS     = 8,   // data words buffered
-  parameter int unsigned ENTRIES   = 2    // chunks queued
+  parameter int unsigned WORDS     = 8    // data words buffered
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
@@ -34,7 +33,7 @@ module pds_csr_cursor
   // POP
   input  logic                pop_i,
   output logic                ready_o,       // an entry is ready or the queue has ended
-  output logic [1:0]          count_o,       // entries ready
+  output logic [QCOUNT_W-1:0] count_o,       // entries ready
   output logic                ended_o,
   output chunk_t              chunk_o,       // the entry of the last pop, from the next cycle
   output logic                chunk_empty_o, // the last pop found the queue ended
@@ -118,11 +117,11 @@ module pds_csr_cursor
   logic   q_valid;
   logic   q_pop;
   chunk_t q_head;
-  logic [$clog2(ENTRIES+1)-1:0] q_count;
+  logic [QCOUNT_W-1:0] q_count;
 
   pds_fifo #(
     .WIDTH ($bits(chunk_t)),
-    .DEPTH (ENTRIES)
+    .DEPTH (QUEUE_DEPTH)
   ) u_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -428,7 +427,7 @@ module pds_csr_cursor
   assign ended   = (done_q && !q_valid) || jacc_idle_queue;
   assign q_pop   = pop_i && q_valid && gate && !jacc_idle_queue;
   assign ready_o = (q_valid && gate) || ended;
-  assign count_o = jacc_i ? 2'(q_valid && gate && !jacc_idle_queue) : 2'(q_count);
+  assign count_o = jacc_i ? QCOUNT_W'(q_valid && gate && !jacc_idle_queue) : q_count;
   assign ended_o = ended;
 
   always_ff @(posedge clk_i) begin

@@ -18,6 +18,8 @@ package pds_csr_pkg;
   localparam int unsigned LANES     = LANES16;
   localparam int unsigned LANE_W    = 5;
   localparam int unsigned CNT_W     = 6;                   // lane count 0 to 32
+  localparam int unsigned QUEUE_DEPTH = 2;                 // chunks queued per queue
+  localparam int unsigned QCOUNT_W    = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned JROW_BYTES  = 20;
   localparam int unsigned JROW_W      = JROW_BYTES * 8;
   localparam int unsigned JOFF_W      = 3;                 // JACC row offset in 4-byte steps

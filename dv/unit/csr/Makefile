@@ -1,6 +1,6 @@
 ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/csr
-SEEDS ?= 1 2 3
+SEEDS ?= 1 2 3 4 5
 TOP   := tb_pds_csr
 
 FILES := $(addprefix $(ROOT)/,$(shell cat files.f))

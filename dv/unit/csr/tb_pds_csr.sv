@@ -6,7 +6,7 @@ module tb_pds_csr;
   localparam int unsigned VM_SIZE      = 1 << VM_ADDR_W;
   localparam longint      WATCHDOG     = 4_000_000;
   localparam int unsigned WALK_LIMIT   = 200_000;   // cycles one walk may take
-  localparam int unsigned RANDOM_WALKS = 60;
+  localparam int unsigned RANDOM_WALKS = 120;
   localparam int unsigned JACC_WALKS   = 24;
 
   logic clk;
@@ -19,7 +19,7 @@ module tb_pds_csr;
 
   logic                   idx_pop, val_pop, row_pop;
   logic                   idx_ready, val_ready, row_ready;
-  logic [1:0]             idx_count, val_count, row_count;
+  logic [QCOUNT_W-1:0]    idx_count, val_count, row_count;
   logic [LANES-1:0][15:0] idx_lanes, val_lanes, row_lanes;
   logic [LANES-1:0]       val_mask, row_mask;
   logic [CNT_W-1:0]       idx_lane_count, val_lane_count;
@@ -151,7 +151,13 @@ module tb_pds_csr;
     cfg.wr_en    = 1'b0;
   endtask
 
-  task automatic cfg_read(logic [4:0] field, output logic [31:0] data);
+  // Reads sample 1 ns after a falling edge, by default the next one. Delays
+  // that add up to a clock edge were seen to lose that edge in the simulator,
+  // so a read never waits more than once.
+  task automatic cfg_read(logic [4:0] field, output logic [31:0] data, input bit this_cycle = 1'b0);
+    if (!this_cycle) begin
+      @(negedge clk);
+    end
     cfg.rd_group = CFG_GRP_CSR;
     cfg.rd_field = field;
     #1;
@@ -329,6 +335,12 @@ module tb_pds_csr;
   int unsigned jblocks_taken;
   int unsigned irq_count;
   longint      chunks_checked;
+
+  // Walk scoreboard, from what the queues hand out: nonzeros counted once
+  // each, row ends in rising row order.
+  longint      lanes_out [2];
+  int unsigned row_ends_out;
+  int          last_row_out;
   longint      lanes_checked;
 
   task automatic check_chunk(int q);
@@ -382,6 +394,24 @@ module tb_pds_csr;
         end
       end
     endcase
+    if (q == 0 && !empty) begin
+      lanes_out[0] += idx_lane_count;
+    end
+    if (q == 1 && !empty) begin
+      lanes_out[1] += val_lane_count;
+    end
+    if (q == 2 && !empty) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (row_mask[l]) begin
+          if (int'(row_lanes[l]) <= last_row_out) begin
+            errors++;
+            $error("row %0d handed out after row %0d", row_lanes[l], last_row_out);
+          end
+          last_row_out = int'(row_lanes[l]);
+          row_ends_out++;
+        end
+      end
+    end
     if (!empty) begin
       exp_pos[q]++;
       chunks_checked++;
@@ -457,11 +487,23 @@ module tb_pds_csr;
 
   // WALK CONTROL
   task automatic write_descriptor();
-    cfg_write(CSR_F_RP_BASE, 32'(walk.rp_base));
-    cfg_write(CSR_F_COL_BASE, 32'(walk.col_base));
-    cfg_write(CSR_F_VAL_BASE, 32'(walk.val_base));
-    cfg_write(CSR_F_FIRST, 32'(walk.first));
-    cfg_write(CSR_F_END, 32'(walk.end_row));
+    logic [31:0] fields [6];
+    logic [31:0] value;
+    fields[CSR_F_RP_BASE]  = 32'(walk.rp_base);
+    fields[CSR_F_COL_BASE] = 32'(walk.col_base);
+    fields[CSR_F_VAL_BASE] = 32'(walk.val_base);
+    fields[CSR_F_FIRST]    = 32'(walk.first);
+    fields[CSR_F_END]      = 32'(walk.end_row);
+    for (int f = 1; f <= 5; f++) begin
+      cfg_write(5'(f), fields[f]);
+    end
+    for (int f = 1; f <= 5; f++) begin
+      cfg_read(5'(f), value);
+      if (value !== fields[f]) begin
+        errors++;
+        $error("field %0d reads %h, written %h", f, value, fields[f]);
+      end
+    end
   endtask
 
   task automatic start_walk();
@@ -474,6 +516,9 @@ module tb_pds_csr;
     jrows_taken   = 0;
     jblocks_taken = 0;
     irq_count     = 0;
+    lanes_out     = '{default: 0};
+    row_ends_out  = 0;
+    last_row_out  = -1;
     cfg.wr_en    = 1'b1;
     cfg.wr_group = CFG_GRP_CSR;
     cfg.wr_field = CSR_F_MODE;
@@ -492,6 +537,15 @@ module tb_pds_csr;
            && extra_pops[0] > 0 && extra_pops[1] > 0 && extra_pops[2] > 0;
   endfunction
 
+  function automatic int unsigned count_row_ends();
+    int unsigned n;
+    n = 0;
+    foreach (ref_row[j]) begin
+      n += ref_row[j].count;
+    end
+    return n;
+  endfunction
+
   // Runs the walk to its end and checks the status, positions and interrupt.
   task automatic finish_walk(string name);
     longint      start;
@@ -506,9 +560,25 @@ module tb_pds_csr;
              name, exp_pos[0], ref_idx.size(), exp_pos[1], ref_val.size(), exp_pos[2],
              walk.jacc ? ref_blocks.size() : ref_row.size(), jrows_taken, ref_jrow.size());
     end
+    // A resume just before the end sends the queues over their last rows
+    // again, and the walk counts as running until they have found the end.
+    resumes_left = 0;
     repeat (4) @(negedge clk);
     checking = 1'b0;
     repeat (2) @(negedge clk);
+    start = cycle;
+    while (running && cycle - start < 1000) begin
+      @(negedge clk);
+    end
+
+    if (!walk.jacc && (lanes_out[0] != ref_nz || lanes_out[1] != ref_nz)) begin
+      errors++;
+      $error("%s: %0d index and %0d value lanes for %0d nonzeros", name, lanes_out[0], lanes_out[1], ref_nz);
+    end
+    if (row_ends_out != (walk.jacc ? ref_blocks.size() : count_row_ends())) begin
+      errors++;
+      $error("%s: %0d row ends handed out", name, row_ends_out);
+    end
 
     cfg_read(CSR_F_STATUS, value);
     if (value !== {29'b0, 1'(ref_error), 2'b10}) begin
@@ -563,8 +633,25 @@ module tb_pds_csr;
   int unsigned jacc_walks;
   int unsigned ahead_runs;
 
+  // A decrease or an oversized row_ptr at a random row of the walk
+  task automatic inject_fault();
+    int unsigned bad;
+    if (walk.end_row <= walk.first) begin
+      return;
+    end
+    bad = walk.first + 1 + below(walk.end_row - walk.first);
+    if (chance(50)) begin
+      wr32(walk.rp_base + 4 * bad, 32'(rd32(walk.rp_base + 4 * (bad - 1)) - 1));
+    end else begin
+      wr32(walk.rp_base + 4 * bad, 32'h0002_0000 + below(32'h0010_0000));
+    end
+  endtask
+
   task automatic spmv_walk(string name, int unsigned nrows, int unsigned style);
     random_walk(0, nrows, style);
+    if (chance(15)) begin
+      inject_fault();
+    end
     random_paces();
     start_walk();
     if (chance(40)) begin
@@ -657,6 +744,9 @@ module tb_pds_csr;
 
   task automatic jacc_walk(int unsigned style);
     random_walk(1, 10 + below(120), style);
+    if (chance(20)) begin
+      inject_fault();
+    end
     random_paces();
     start_walk();
     finish_walk("JACC walk");
@@ -670,9 +760,9 @@ module tb_pds_csr;
     logic [31:0] value;
     random_walk(chance(30), 50 + below(150), 0);
     random_paces();
-    grant_pct = 100;
+    grant_pct = chance(50) ? 100 : 30 + below(70);
     lat_min   = 4;
-    lat_max   = 10;
+    lat_max   = 12;
     start_walk();
     repeat (below(300)) @(negedge clk);
     checking = 1'b0;
@@ -695,7 +785,7 @@ module tb_pds_csr;
     end
     random_walk(chance(30), 30 + below(100), 0);
     start_walk();
-    cfg_read(CSR_F_STATUS, value);
+    cfg_read(CSR_F_STATUS, value, 1'b1);
     if (value !== 32'd1) begin
       errors++;
       $error("status %h in the cycle after the mode write", value);
@@ -826,7 +916,7 @@ module tb_pds_csr;
 
     $display("tb_pds_csr: %0d walks (%0d JACC, %0d with error, %0d run-ahead, %0d resumes), %0d chunks and %0d lanes checked, %0d reads",
              walks_done, jacc_walks, error_walks, ahead_runs, resumes_done, chunks_checked, lanes_checked, reads);
-    if (walks_done < 100 || error_walks < 10 || jacc_walks < 20 || chunks_checked < 5000 || resumes_done < 20) begin
+    if (walks_done < 100 || error_walks < 20 || jacc_walks < 20 || chunks_checked < 5000 || resumes_done < 20) begin
       errors++;
       $error("traffic too thin to judge the CSR walk");
     end
