@@ -5,7 +5,7 @@ module pds_csr
 #(
   parameter int unsigned ROWS        = 8,   // rows in flight per queue
   parameter int unsigned WORDS       = 8,   // array words buffered per array reader
-  parameter int unsigned OUTSTANDING = 8    // memory reads in flight
+  parameter int unsigned OUTSTANDING = 16   // memory reads in flight
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,

@@ -808,10 +808,11 @@ module tb_pds_csr;
   endtask
 
   // RATE FIGURES
-  // Always-granting memory with a fixed latency of three cycles and queues
-  // popped whenever they hold an entry.
-  real spmv_rate;
-  real jacc_rate;
+  // Always-granting memory with a fixed read latency (three cycles unless
+  // +rate_latency=N) and queues popped whenever they hold an entry.
+  real         spmv_rate;
+  real         jacc_rate;
+  int unsigned rate_latency;
 
   task automatic measure_spmv();
     longint start;
@@ -819,16 +820,16 @@ module tb_pds_csr;
     pace      = '{default: 100};
     resumes_left = 0;
     grant_pct = 100;
-    lat_min   = 3;
-    lat_max   = 3;
+    lat_min   = rate_latency;
+    lat_max   = rate_latency;
     start_walk();
     start = cycle;
     while (exp_pos[0] != ref_idx.size() || exp_pos[1] != ref_val.size() || exp_pos[2] != ref_row.size()) begin
       @(negedge clk);
     end
     spmv_rate = real'(ref_idx.size()) / real'(cycle - start);
-    $display("tb_pds_csr: SpMV rate %0.3f chunks per cycle (%0.2f cycles a chunk, %0d chunks, %0d nonzeros)",
-             spmv_rate, 1.0 / spmv_rate, ref_idx.size(), ref_nz);
+    $display("tb_pds_csr: SpMV rate %0.3f chunks per cycle (%0.2f cycles a chunk, %0d chunks, %0d nonzeros, read latency %0d)",
+             spmv_rate, 1.0 / spmv_rate, ref_idx.size(), ref_nz, rate_latency);
     finish_walk("SpMV rate");
   endtask
 
@@ -839,16 +840,16 @@ module tb_pds_csr;
     resumes_left = 0;
     jrow_pace = 100;
     grant_pct = 100;
-    lat_min   = 3;
-    lat_max   = 3;
+    lat_min   = rate_latency;
+    lat_max   = rate_latency;
     start_walk();
     start = cycle;
     while (jrows_taken != ref_jrow.size()) begin
       @(negedge clk);
     end
     jacc_rate = real'(ref_jrow.size()) / real'(cycle - start);
-    $display("tb_pds_csr: JACC rate %0.3f rows per cycle (%0d rows, %0d blocks, %0d cycles)",
-             jacc_rate, ref_jrow.size(), ref_blocks.size(), cycle - start);
+    $display("tb_pds_csr: JACC rate %0.3f rows per cycle (%0d rows, %0d blocks, %0d cycles, read latency %0d)",
+             jacc_rate, ref_jrow.size(), ref_blocks.size(), cycle - start, rate_latency);
     finish_walk("JACC rate");
   endtask
 
@@ -857,6 +858,8 @@ module tb_pds_csr;
     int unsigned seed;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
+    rate_latency = 3;
+    void'($value$plusargs("rate_latency=%d", rate_latency));
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
     errors         = 0;
     reads          = 0;
