@@ -1148,6 +1148,12 @@ the kernel through three queues. The walk is described by configuration group
   ``VAL_BASE + 20k``, and ``col_idx`` is not read.
 - The walk covers rows ``FIRST`` to ``END - 1`` and reads ``row_ptr[FIRST]``
   to ``row_ptr[END]``. Its nonzeros are numbered from ``row_ptr[FIRST]``.
+  A walk with ``END`` not above ``FIRST`` has no rows, reads nothing and
+  ends at once without error.
+
+A walk uses the descriptor it was started with. Fields 1 to 5 written while
+it runs read back at once but take effect at the next mode write. Address
+bits below the alignment of a base are ignored.
 
 The walk checks each ``row_ptr[r+1]`` as it reads it. It ends with an error
 when ``row_ptr[r+1] < row_ptr[r]``, or when row ``r``'s entries would pass the
@@ -1158,6 +1164,13 @@ the rows after it are then not emitted, and every row before it is emitted
 whole. The error is sticky in the walk status, sets ``IRQ_STATUS`` bit 7, and
 the walk counts as ended. A walk whose last row ends exactly at the end of
 vector memory, or that ends with empty rows, is normal.
+
+Each queue walks ``row_ptr`` on its own and stops at the same failing row.
+The first queue to reach it sets the error bit and raises the interrupt, and
+the others still hand out every chunk before that row. The walk has ended
+(status bit 1) once every queue has read its last row or found the error.
+Entries may then still wait in the queues, and the walk reads no more vector
+memory. After a mode write of 0 or 3 the status reads 0.
 
 SpMV mode
 ^^^^^^^^^
@@ -1190,6 +1203,10 @@ another queue from advancing, so a kernel may pop any number of chunks from
 one queue ahead of another without a hang. Queue depth affects only speed.
 When every chunk of the walk has been handed out by a queue, a pop of that
 queue completes at once with an empty chunk (lane count 0, no row ends).
+Index and value lanes above the lane count are zero, and so are the row
+numbers of lanes that are not row ends. In one bundle, ``vscatter.csr`` and
+``csr.pop`` pop a single row-number chunk between them, and ``csr.pop``
+returns its row-end count.
 
 - ``vgather.csr vd, rs`` writes lane ``i`` of vd with the 16-bit element at
   ``rs + 2*index[i]`` for lanes below the lane count, and zero for the other
@@ -1226,7 +1243,23 @@ nothing, so the kernel pops one row number (``csr.pop``) with each block's
 readout and places the block by it. After the walk has ended and every row
 number has been popped, ``csr.pop`` returns all ones. ``vgather.csr``,
 ``vscatter.csr`` and ``csr.val`` are undefined in JACC mode, and so is
-``csr.pop`` when no walk has been started.
+``csr.pop`` when no walk has been started. The index and value queues count
+as ended in JACC mode, so a pop of them never waits.
+
+In JACC mode the value-queue position counts the JACC rows sent, the
+row-number position counts the row numbers handed out, and the index position
+stays 0. A mode write during a JACC-mode walk stops the row stream between
+two rows. Rows already sent stay in JACC.
+
+Restart
+^^^^^^^
+
+The walk restarts exactly, mid-row included, from this state: the position of
+each queue, the row where the next entry of each queue starts, the value of
+``row_ptr[FIRST]`` and, in JACC mode, the number of block ends sent. A restart
+drops every prefetched entry, and each queue fetches again from its own
+position. The walk counts as running until its queues have found the end
+again, and an error found a second time raises no second interrupt.
 
 Jacobian accumulation
 ~~~~~~~~~~~~~~~~~~~~~

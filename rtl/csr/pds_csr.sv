@@ -114,8 +114,6 @@ module pds_csr
   chunk_t                val_chunk;
   chunk_t                row_chunk;
   logic [2:0]            chunk_empty;
-  logic [2:0]            ended;
-  logic [2:0][ROWN_W-1:0] restart_row;
   logic [POS_W-1:0]      blocks;
   logic [1:0]            row_req;
   logic [1:0][WADDR_W-1:0] row_addr;
@@ -154,11 +152,9 @@ module pds_csr
     .pop_i            (idx_pop_i),
     .ready_o          (idx_ready_o),
     .count_o          (idx_count_o),
-    .ended_o          (ended[QUEUE_INDEX]),
     .chunk_o          (idx_chunk),
     .chunk_empty_o    (chunk_empty[QUEUE_INDEX]),
     .pos_o            (pos[QUEUE_INDEX]),
-    .restart_row_o    (restart_row[QUEUE_INDEX]),
     .jrow_valid_o     (idx_jrow_valid),
     .jrow_ready_i     (1'b0),
     .jrow_row_o       (idx_jrow_row),
@@ -193,11 +189,9 @@ module pds_csr
     .pop_i            (val_pop_i),
     .ready_o          (val_ready_o),
     .count_o          (val_count_o),
-    .ended_o          (ended[QUEUE_VALUE]),
     .chunk_o          (val_chunk),
     .chunk_empty_o    (chunk_empty[QUEUE_VALUE]),
     .pos_o            (pos[QUEUE_VALUE]),
-    .restart_row_o    (restart_row[QUEUE_VALUE]),
     .jrow_valid_o     (jrow.valid),
     .jrow_ready_i     (jrow.ready),
     .jrow_row_o       (jrow.row),
@@ -232,11 +226,9 @@ module pds_csr
     .pop_i            (row_pop_i),
     .ready_o          (row_ready_o),
     .count_o          (row_count_o),
-    .ended_o          (ended[QUEUE_ROW]),
     .chunk_o          (row_chunk),
     .chunk_empty_o    (chunk_empty[QUEUE_ROW]),
     .pos_o            (pos[QUEUE_ROW]),
-    .restart_row_o    (restart_row[QUEUE_ROW]),
     .jrow_valid_o     (row_jrow_valid),
     .jrow_ready_i     (1'b0),
     .jrow_row_o       (row_jrow_row),
@@ -278,7 +270,7 @@ module pds_csr
 
   logic unused;
   assign unused = ^{idx_chunk.mask, idx_chunk.next_row, val_chunk.next_row, row_chunk.next_row,
-                    row_chunk.count, chunk_empty[1:0], ended, restart_row, row_req[1], row_addr[1],
+                    row_chunk.count, chunk_empty[1:0], row_req[1], row_addr[1],
                     idx_jrow_valid, idx_jrow_row, idx_jrow_end, idx_blocks,
                     row_jrow_valid, row_jrow_row, row_jrow_end, row_blocks};
 

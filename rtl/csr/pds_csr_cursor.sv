@@ -3,9 +3,9 @@ module pds_csr_cursor
   import pds_pkg::*;
   import pds_csr_pkg::*;
 #(
-  parameter queue_e KIND     = QUEUE_INDEX,
-  parameter int unsigned ROWS      = 8,   // rows in flight
-  parameter int unsigned WORDS     = 8    // data words buffered
+  parameter queue_e      KIND  = QUEUE_INDEX,
+  parameter int unsigned ROWS  = 8,   // rows in flight
+  parameter int unsigned WORDS = 8    // data words buffered
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
@@ -34,11 +34,9 @@ module pds_csr_cursor
   input  logic                pop_i,
   output logic                ready_o,       // an entry is ready or the queue has ended
   output logic [QCOUNT_W-1:0] count_o,       // entries ready
-  output logic                ended_o,
   output chunk_t              chunk_o,       // the entry of the last pop, from the next cycle
   output logic                chunk_empty_o, // the last pop found the queue ended
   output logic [POS_W-1:0]    pos_o,
-  output logic [ROWN_W-1:0]   restart_row_o,
 
   // JACC ROWS (value queue) and block ends (row-number queue)
   output logic                jrow_valid_o,
@@ -428,7 +426,6 @@ module pds_csr_cursor
   assign q_pop   = pop_i && q_valid && gate && !jacc_idle_queue;
   assign ready_o = (q_valid && gate) || ended;
   assign count_o = jacc_i ? QCOUNT_W'(q_valid && gate && !jacc_idle_queue) : q_count;
-  assign ended_o = ended;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -482,7 +479,6 @@ module pds_csr_cursor
 
   assign done_o        = done_q;
   assign pos_o         = pos_q;
-  assign restart_row_o = row_q;
   assign blocks_o      = blocks_q;
 
 endmodule
