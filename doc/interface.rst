@@ -1203,6 +1203,8 @@ another queue from advancing, so a kernel may pop any number of chunks from
 one queue ahead of another without a hang. Queue depth affects only speed.
 When every chunk of the walk has been handed out by a queue, a pop of that
 queue completes at once with an empty chunk (lane count 0, no row ends).
+This holds for each queue on its own, also while the other queues still walk,
+and the interlock of a queue ends with it.
 Index and value lanes above the lane count are zero, and so are the row
 numbers of lanes that are not row ends. In one bundle, ``vscatter.csr`` and
 ``csr.pop`` pop a single row-number chunk between them, and ``csr.pop``

@@ -216,7 +216,8 @@ module pds_csr_chk
 
   a_chunk_count: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    popped_q[1] && !jacc |-> (chunk_empty[1] == (val_lane_count == '0)) && val_lane_count <= CNT_W'(LANES)
+    popped_q[1] && !jacc
+    |-> (chunk_empty[1] == (val_lane_count == '0)) && val_lane_count <= CNT_W'(LANES)
   ) else $error("value chunk lane count %0d", val_lane_count);
 
   // A short chunk ends on a row end, and no row end lies above the lane count.

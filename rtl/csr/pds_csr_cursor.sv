@@ -52,7 +52,7 @@ module pds_csr_cursor
 
   // ARCHITECTURAL STATE
   logic [POS_W-1:0]     pos_q;       // entries handed out (JACC rows sent for the value queue)
-  logic [ROWN_W-1:0]    row_q;       // row of the next entry's first nonzero, or an earlier empty row
+  logic [ROWN_W-1:0]    row_q;       // row where the next entry starts (an empty row may lead)
   logic [POS_W-1:0]     blocks_q;    // JACC blocks whose end has been sent
   logic                 fresh_q;     // no walk has run since the mode write
   logic [NZ_W-1:0]      base_q;      // row_ptr[FIRST], once read
@@ -255,8 +255,8 @@ module pds_csr_cursor
 
   assign spmv     = active_q && !jacc_i;
   assign lane     = head.last[LANE_W-1:0];
-  assign take_row = head_valid && head.has_row && (CHUNK_W'(head.last[NZ_W-1:LANE_W]) == chunk_q[CHUNK_W-1:0])
-                    && !chunk_q[CHUNK_W];
+  assign take_row = head_valid && head.has_row && !chunk_q[CHUNK_W]
+                    && (CHUNK_W'(head.last[NZ_W-1:LANE_W]) == chunk_q[CHUNK_W-1:0]);
   assign beyond   = head_valid && head.has_row && !take_row;
   assign end_here = head_valid && head.walk_end && (take_row || !head.has_row);
   assign full_now = (take_row && lane == LANE_W'(LANES - 1)) || beyond;
@@ -307,11 +307,13 @@ module pds_csr_cursor
   assign block_end     = (head.last == NZ_W'(pos_q));
   assign jrow_cross    = (jrow_off_q > JOFF_W'(3));
   assign jrow_words_ok = data_ready_q && (words_count >= (jrow_cross ? WCNT_W'(2) : WCNT_W'(1)));
-  assign jrow_valid_o  = (KIND == QUEUE_VALUE) && jacc_run && head_valid && head.has_row && jrow_words_ok;
+  assign jrow_valid_o  = (KIND == QUEUE_VALUE) && jacc_run && head_valid && head.has_row
+                         && jrow_words_ok;
   assign jrow_row_o    = window[32 * int'(jrow_off_q) +: JROW_W];
   assign jrow_block_end_o = block_end;
   assign jrow_fire     = jrow_valid_o && jrow_ready_i;
-  assign jblock_push   = (KIND == QUEUE_ROW) && jacc_run && head_valid && head.has_row && q_in_ready;
+  assign jblock_push   = (KIND == QUEUE_ROW) && jacc_run && head_valid && head.has_row
+                         && q_in_ready;
 
   // HEAD OF THE ROW QUEUE
   always_comb begin

@@ -73,7 +73,8 @@ module pds_csr_mem
     end
   end
 
-  assign load = pick_valid && !flush_i && (!out_valid_q || mem.gnt) && (route_count_q != FILL_W'(OUTSTANDING));
+  assign load = pick_valid && !flush_i && (!out_valid_q || mem.gnt)
+                && (route_count_q != FILL_W'(OUTSTANDING));
 
   always_comb begin
     accept_o = '0;

@@ -12,7 +12,7 @@ module pds_csr_regs
   // WALK CONTROL
   output logic                  clear_o,        // mode write: positions back to 0
   output logic                  flush_o,        // mode write or resume: empty the queues
-  output logic                  go_o,           // start the cursors, two cycles after the mode write
+  output logic                  go_o,           // start the cursors two cycles after the mode write
   output logic                  jacc_o,         // the walk is in JACC mode
   output vmaddr_t               rp_base_o,
   output vmaddr_t               col_base_o,
@@ -57,7 +57,8 @@ module pds_csr_regs
 
   assign wr_group   = cfg.wr_en && (cfg.wr_group == CFG_GRP_CSR);
   assign mode_wr    = wr_group && (cfg.wr_field == CSR_F_MODE);
-  assign start_walk = mode_wr && (cfg.wr_data[1:0] == CSR_MODE_SPMV || cfg.wr_data[1:0] == CSR_MODE_JACC);
+  assign start_walk = mode_wr
+                      && (cfg.wr_data[1:0] == CSR_MODE_SPMV || cfg.wr_data[1:0] == CSR_MODE_JACC);
 
   // WRITES
   always_ff @(posedge clk_i) begin

@@ -208,10 +208,12 @@ module pds_csr_rowwalk
   end
 
   // STAGE 2
-  assign s2_error = s2_error_q
-                    || (s2_entry_q && (s2_dec_q
-                                       || (!jacc_i && s2_spmv_fail_q)
-                                       || (jacc_i && (s2_big_q || s2_jbytes_q > limits_i.jacc_bytes))));
+  logic s2_jacc_fail;
+  assign s2_jacc_fail = s2_big_q || (s2_jbytes_q > limits_i.jacc_bytes);
+  assign s2_error     = s2_error_q
+                        || (s2_entry_q && (s2_dec_q
+                                           || (!jacc_i && s2_spmv_fail_q)
+                                           || (jacc_i && s2_jacc_fail)));
 
   always_comb begin
     s2_out          = '0;
