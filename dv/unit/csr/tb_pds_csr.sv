@@ -604,6 +604,24 @@ module tb_pds_csr;
       errors++;
       $error("%s: row-number position %0d", name, value);
     end
+
+    // Read-only fields ignore writes, and fields past the last read 0.
+    cfg_write(5'(CSR_F_STATUS + below(4)), rnd());
+    cfg_read(CSR_F_POS_IDX, value);
+    if (value !== (walk.jacc ? 0 : ref_idx.size())) begin
+      errors++;
+      $error("%s: index position %0d after a write to a read-only field", name, value);
+    end
+    cfg_read(CSR_F_MODE, value);
+    if (value !== (walk.jacc ? 32'(CSR_MODE_JACC) : 32'(CSR_MODE_SPMV))) begin
+      errors++;
+      $error("%s: mode reads %0d", name, value);
+    end
+    cfg_read(5'(10 + below(22)), value);
+    if (value !== '0) begin
+      errors++;
+      $error("%s: unused field reads %h", name, value);
+    end
   endtask
 
   task automatic random_paces();
