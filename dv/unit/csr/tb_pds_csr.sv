@@ -152,8 +152,8 @@ module tb_pds_csr;
   endtask
 
   // Reads sample 1 ns after a falling edge, by default the next one. A task
-  // delay that ended on a clock edge was seen to lose that edge under
-  // Verilator 5.052, so reads never chain their delays.
+  // delay that ended on a clock edge was seen to lose that edge under version
+  // 5.052 of Verilator, so reads never chain their delays.
   task automatic cfg_read(logic [4:0] field, output logic [31:0] data, input bit this_cycle = 1'b0);
     if (!this_cycle) begin
       @(negedge clk);
