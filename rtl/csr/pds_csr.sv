@@ -1,4 +1,4 @@
-// CSR walk engine: three queues for SpMV, or the JACC row stream, fed by one 256-bit read port.
+// CSR walk engine with three SpMV queues and the JACC row stream, fed by one 256-bit read port.
 module pds_csr
   import pds_pkg::*;
   import pds_csr_pkg::*;
@@ -13,7 +13,7 @@ module pds_csr
   pds_cfg_if.target           cfg,
   pds_vmport_if.client        mem,
   pds_jrow_if.csr             jrow,
-  input  logic                resume_i,      // context restore: refetch from the positions
+  input  logic                resume_i,      // context restore, refetch from the positions
 
   // INDEX QUEUE (vgather.csr)
   input  logic                idx_pop_i,
@@ -45,7 +45,7 @@ module pds_csr
 
   localparam int unsigned CLIENTS = 5;
 
-  // Memory clients: 0 index row_ptr, 1 col_idx, 2 value row_ptr, 3 values, 4 row-number row_ptr
+  // Memory clients are 0 index row_ptr, 1 col_idx, 2 value row_ptr, 3 values, 4 row-number row_ptr
   localparam int unsigned CL_IDX = 0;
   localparam int unsigned CL_VAL = 2;
   localparam int unsigned CL_ROW = 4;

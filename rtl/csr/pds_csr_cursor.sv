@@ -1,4 +1,4 @@
-// One CSR queue: its own walk of row_ptr and its array, chunk assembly, queue and position.
+// One CSR queue with its own walk of row_ptr and its array, chunk assembly and position.
 module pds_csr_cursor
   import pds_pkg::*;
   import pds_csr_pkg::*;
@@ -9,8 +9,8 @@ module pds_csr_cursor
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
-  input  logic                clear_i,       // mode write: architectural state back to the start
-  input  logic                flush_i,       // mode write or resume: prefetched state dropped
+  input  logic                clear_i,       // mode write, architectural state back to the start
+  input  logic                flush_i,       // mode write or resume, prefetched state dropped
 
   // WALK
   input  logic                go_i,

@@ -10,8 +10,8 @@ module pds_csr_regs
   input  logic                  resume_i,       // refetch every queue from its position
 
   // WALK CONTROL
-  output logic                  clear_o,        // mode write: positions back to 0
-  output logic                  flush_o,        // mode write or resume: empty the queues
+  output logic                  clear_o,        // mode write, positions back to 0
+  output logic                  flush_o,        // mode write or resume, empty the queues
   output logic                  go_o,           // start the cursors two cycles after the mode write
   output logic                  jacc_o,         // the walk is in JACC mode
   output vmaddr_t               rp_base_o,

@@ -16,7 +16,7 @@ module pds_csr_rowwalk
   input  walk_limits_t        limits_i,
   input  logic [ROWN_W-1:0]   start_row_i,
   input  logic [ROWN_W-1:0]   end_row_i,
-  input  logic                base_known_i,   // resume: the walk's first row_ptr value is known
+  input  logic                base_known_i,   // resume with the walk's first row_ptr value known
   input  logic [NZ_W-1:0]     base_i,
   output logic                base_valid_o,
   output logic [NZ_W-1:0]     base_o,
@@ -45,7 +45,7 @@ module pds_csr_rowwalk
   logic                 buf_pop;
   logic [MEM_W-1:0]     buf_word;
 
-  // STAGE 1: entry select and compares
+  // STAGE 1, ENTRY SELECT AND COMPARES
   logic                 walk_q;        // entries left to consume
   logic                 empty_walk_q;  // the walk has no row
   logic                 first_q;       // next entry is the walk's starting row_ptr
@@ -62,7 +62,7 @@ module pds_csr_rowwalk
   logic                 s1_fire;
   logic                 s1_produce;
 
-  // STAGE 2: error decision and row end
+  // STAGE 2, ERROR DECISION AND ROW END
   logic                 s2_valid_q;
   logic                 s2_entry_q;    // a row_ptr entry, else an end without one
   logic                 s2_error_q;    // error known in stage 1

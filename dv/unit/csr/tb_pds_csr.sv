@@ -190,7 +190,7 @@ module tb_pds_csr;
   bit          ref_jend [$];
   int unsigned ref_blocks [$];
 
-  // The walk rules of the specification, read literally: row r owns
+  // The walk rules of the specification, read literally. Row r owns
   // row_ptr[r] to row_ptr[r+1] - 1, and the first failing row ends the walk.
   task automatic reference();
     int unsigned     rows [$];
@@ -336,8 +336,8 @@ module tb_pds_csr;
   int unsigned irq_count;
   longint      chunks_checked;
 
-  // Walk scoreboard, from what the queues hand out: nonzeros counted once
-  // each, row ends in rising row order.
+  // Walk scoreboard, from what the queues hand out. Nonzeros are counted once
+  // each, and row ends must come in rising row order.
   longint      lanes_out [2];
   int unsigned row_ends_out;
   int          last_row_out;
