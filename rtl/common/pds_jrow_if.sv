@@ -2,7 +2,9 @@
 interface pds_jrow_if;
   localparam int unsigned ROW_W = 160;   // J0..J8 then r, fp16 each
 
-  // ROW (valid held until ready, row and block_end stable meanwhile)
+  // ROW
+  // Valid is held until ready, with row and block_end stable meanwhile. A mode
+  // write or a restart of the walk may withdraw a row that was not taken.
   logic             valid;
   logic             ready;
   logic [ROW_W-1:0] row;        // bits 16i+15:16i hold Ji, bits 159:144 hold r
