@@ -9,7 +9,7 @@ MACRO_CELLS  := $(basename $(notdir $(MACRO_MODELS)))
 CHECKERS     := $(wildcard rtl/checkers/*.sv)
 
 # Unit tests under dv/, appended to by each unit
-TEST_TARGETS := fifo fifo-sim ram ram-sim ctrl ctrl-sim fetch fetch-sim valu vfma vlsu dma agu jacc jacc-sim model top top-sim
+TEST_TARGETS := fifo fifo-sim ram ram-sim ctrl ctrl-sim fetch fetch-sim valu vfma vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
 
 # DESIGN TOPS
 # Until the top module is listed, the common blocks are checked as tops of their own.
@@ -21,6 +21,14 @@ DESIGN_TOPS     := $(if $(shell grep -l -E '^module $(TOP)\b' $(SHIPPED_SOURCES)
 # interface ports stay open there, and the packages of the other units go unread, so
 # Verilator's reports on interface signals and on package constants are left out.
 UNIT_TOPS       := pds_jacc
+
+# Units that the top does not instantiate yet can also be linted and elaborated
+# alone through plain-port shells (pds_UNIT_wrap) and their own file lists.
+WRAP_UNITS    := csr
+UNIT_FILES     = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv)) rtl/common/pds_fifo.sv \
+                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
+UNIT_CHECKERS  = rtl/checkers/pds_hs_chk.sv rtl/checkers/pds_fifo_chk.sv rtl/checkers/pds_common_bind.sv \
+                 rtl/checkers/pds_$(1)_chk.sv
 
 # SYNTHESIS SETUP
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -64,11 +72,17 @@ lint-verilator:
 	    cat $(BUILD)/lint/$$top.log; exit 1; \
 	  fi; \
 	done
+	@$(foreach unit,$(WRAP_UNITS), \
+	  echo "lint pds_$(unit)_wrap"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) $(call UNIT_FILES,$(unit)) $(call UNIT_CHECKERS,$(unit)) \
+	    --top-module pds_$(unit)_wrap || exit 1;)
 
 lint-slang:
 	slang -Werror -q -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) $(addprefix --top ,$(DESIGN_TOPS))
 	slang -Werror -q --allow-toplevel-iface-ports -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) \
 	  $(addprefix --top ,$(UNIT_TOPS))
+	$(foreach unit,$(WRAP_UNITS), \
+	  slang -Werror -q $(call UNIT_FILES,$(unit)) $(call UNIT_CHECKERS,$(unit)) --top pds_$(unit)_wrap &&) true
 
 test:
 	$(MAKE) -C dv $(TEST_TARGETS)
@@ -79,6 +93,9 @@ elab:
 	@for top in $(DESIGN_TOPS) $(UNIT_TOPS); do \
 	  $(call elab_run,$$top,$(SHIPPED_LIST),$(BUILD)/elab,$(MACRO_CELLS),$(MACRO_MODELS)) || exit 1; \
 	done
+	@$(foreach unit,$(WRAP_UNITS), \
+	  printf '%s\n' $(call UNIT_FILES,$(unit)) > $(BUILD)/elab/$(unit).f; \
+	  $(call elab_run,pds_$(unit)_wrap,$(BUILD)/elab/$(unit).f,$(BUILD)/elab,,) || exit 1;)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the flow with the ASAP7 platform" >&2; exit 1; }

@@ -92,7 +92,7 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu jacc jacc-sim model top top-sim
+.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
@@ -107,6 +107,8 @@ jacc:
 	$(MAKE) -C unit/jacc test rate long
 jacc-sim:
 	$(MAKE) -C unit/jacc test-sim
+csr:
+	$(MAKE) -C unit/csr test BUILD=$(abspath $(ROOT))/build/csr
 model:
 	$(MAKE) -C model test
 top:
@@ -138,3 +140,13 @@ fetch-sim:
 	  $(call sim_run,$(FETCH_LIST),tb_pds_fetch,$$seed,,$(BUILD)/fetch_sim.seed$$seed) || exit 1; \
 	done
 .PHONY: fetch fetch-sim
+
+# CSR WALK UNDER THE SECOND SIMULATOR
+CSR_LIST  := dv/unit/csr/files.f
+CSR_SEEDS := 1 2
+
+csr-sim:
+	@mkdir -p $(ROOT)/$(BUILD)
+	@cd $(ROOT) && for seed in $(CSR_SEEDS); do \
+	  $(call sim_run,$(CSR_LIST),tb_pds_csr,$$seed,,$(BUILD)/csr_sim.seed$$seed) || exit 1; \
+	done

@@ -84,4 +84,12 @@ rtl/jacc/pds_jacc_acc.sv
 rtl/jacc/pds_jacc_cvt.sv
 rtl/jacc/pds_jacc_rd.sv
 rtl/jacc/pds_jacc.sv
+rtl/csr/pds_csr_pkg.sv
+rtl/csr/pds_csr_regs.sv
+rtl/csr/pds_csr_mem.sv
+rtl/csr/pds_csr_rowwalk.sv
+rtl/csr/pds_csr_words.sv
+rtl/csr/pds_csr_cursor.sv
+rtl/csr/pds_csr.sv
+rtl/csr/pds_csr_wrap.sv
 rtl/pds_top.sv
