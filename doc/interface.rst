@@ -745,8 +745,7 @@ is 1. A written B of 0 gives undefined addresses.
        multiple of 4, the others of 2, ``VAL_BASE`` of 4 in JACC mode)
    * -
      - 4, 5
-     - ``FIRST`` and ``END`` rows (16 bits). Fields 1 to 5 must not be
-       written while the walk runs; the result is undefined.
+     - ``FIRST`` and ``END`` rows (16 bits)
    * -
      - 6
      - read only: bit 0 running (started and not ended), bit 1 ended, bit 2
