@@ -11,9 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/pds_trace_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/pds_vrf_wr_if.sv" -match "*'tag'*"
 lint_off -rule UNUSEDSIGNAL -file "*/pds_preg_wr_if.sv" -match "*'tag'*"
 
-// The stream running flags serve the live-descriptor check of the shadow pages, a later release.
-lint_off -rule UNUSEDSIGNAL -file "*/pds_agu_if.sv" -match "*'running'*"
-
 // Control takes the halted edge for its interrupt and the scalar slot takes the DMA result
 // on its fixed cycle, so these two strobes are kept for the checkers.
 lint_off -rule UNUSEDSIGNAL -file "*/pds_runctl_if.sv" -match "*'bp_hit'*"

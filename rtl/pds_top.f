@@ -5,6 +5,7 @@ rtl/common/pds_pkg.sv
 rtl/common/pds_agu_if.sv
 rtl/common/pds_bundle_if.sv
 rtl/common/pds_cfg_if.sv
+rtl/common/pds_cfg_load_if.sv
 rtl/common/pds_dbg_if.sv
 rtl/common/pds_dmactl_if.sv
 rtl/common/pds_fflags_if.sv
@@ -39,6 +40,7 @@ rtl/decode/pds_decode.sv
 rtl/scalar/pds_scalar_alu.sv
 rtl/scalar/pds_scalar_mul.sv
 rtl/scalar/pds_scalar.sv
+rtl/ctrl/pds_ctrl_page.sv
 rtl/ctrl/pds_ctrl.sv
 rtl/vrf/pds_vrf.sv
 rtl/vfma/pds_vfma_lzc.sv

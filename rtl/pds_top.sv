@@ -97,6 +97,22 @@ module pds_top
   pds_fflags_if      fflags_alu ();
   pds_cfg_if         cfg_agu ();
   pds_cfg_if         cfg_dma ();
+  pds_cfg_load_if #(
+    .GROUPS (1),
+    .FIELDS (2)
+  ) load_fp ();
+  pds_cfg_load_if #(
+    .GROUPS (NUM_STREAMS),
+    .FIELDS (11)
+  ) load_stream ();
+  pds_cfg_load_if #(
+    .GROUPS (1),
+    .FIELDS (6)
+  ) load_csr ();
+  pds_cfg_load_if #(
+    .GROUPS (1),
+    .FIELDS (2)
+  ) load_jacc ();
   pds_agu_if         agu_if ();
   pds_lsu_status_if  lsu_status ();
   pds_dmactl_if      dmactl_if ();
@@ -119,6 +135,7 @@ module pds_top
   logic              fetch_run;
   logic              fetch_slot;
   logic              loop_set;
+  logic              commit_applied;
   logic [1:0]        loop_set_level;
   loop_state_t       loop_set_state;
 
@@ -153,8 +170,23 @@ module pds_top
     .dma_regs       (dma_regs.master),
     .dbg            (dbg_if.ctrl),
     .dma_irq        (dma_irq.ctrl),
+    .load_fp        (load_fp.ctrl),
+    .load_stream    (load_stream.ctrl),
+    .load_csr       (load_csr.ctrl),
+    .load_jacc      (load_jacc.ctrl),
+    .commit_i       (sissue_if.commit),
+    .commit_applied_o (commit_applied),
+    .stream_live_i  (agu_if.running),
+    .walk_live_i    (1'b0),
+    .walk_error_i   (1'b0),
     .irq_o          (irq_o)
   );
+
+  // The CSR engine and JACC take their group loads once they are wired. Until
+  // then the walk is never live and raises no error.
+  logic unused_group_load;
+  assign unused_group_load = ^{load_csr.load, load_csr.field_en, load_csr.data,
+                               load_jacc.load, load_jacc.field_en, load_jacc.data, commit_applied};
 
   // ---------------------------------------------------------------------------
   // FRONT END
@@ -211,6 +243,7 @@ module pds_top
     .fflags_alu     (fflags_alu.scalar),
     .cfg_agu        (cfg_agu.master),
     .cfg_dma        (cfg_dma.master),
+    .load_fp        (load_fp.target),
     .dma            (dmactl_if.core),
     .dbg            (dbg_if.scalar),
     .trace          (trace.scalar),
@@ -275,6 +308,7 @@ module pds_top
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .cfg            (cfg_agu.target),
+    .load           (load_stream.target),
     .agu            (agu_if.agu)
   );
 

@@ -6,8 +6,11 @@ module pds_agu
   input  logic       rst_ni,
 
   pds_cfg_if.target  cfg,
+  pds_cfg_load_if.target load,
   pds_agu_if.agu     agu
 );
+
+  localparam int unsigned LOAD_FIELDS = 11;
 
   vmaddr_t [NUM_STREAMS-1:0]                  stream_addr;
   logic [NUM_STREAMS-1:0][LANES16-1:0][15:0]  stream_lane_elem;
@@ -15,7 +18,9 @@ module pds_agu
 
   // STREAMS
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_stream
-    pds_agu_stream u_stream (
+    pds_agu_stream #(
+      .LOAD_FIELDS (LOAD_FIELDS)
+    ) u_stream (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .cfg_write_i (cfg.wr_en && cfg.wr_group == CFG_GRP_AGU0 + 5'(k)),
@@ -23,6 +28,9 @@ module pds_agu
       .cfg_data_i  (cfg.wr_data),
       .rd_field_i  (cfg.rd_field),
       .rd_data_o   (stream_rd_data[k]),
+      .load_i      (load.load[k]),
+      .load_en_i   (load.field_en[k]),
+      .load_data_i (load.data[k]),
       .use_i       (agu.req && agu.stream == 2'(k)),
       .per_lane_i  (agu.per_lane),
       .addr_o      (stream_addr[k]),

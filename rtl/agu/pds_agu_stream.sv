@@ -1,7 +1,9 @@
 // One address stream: affine of up to three dimensions, or circular with per-lane offsets.
 module pds_agu_stream
   import pds_pkg::*;
-(
+#(
+  parameter int unsigned LOAD_FIELDS = 11
+) (
   input  logic                       clk_i,
   input  logic                       rst_ni,
 
@@ -11,6 +13,9 @@ module pds_agu_stream
   input  word_t                      cfg_data_i,
   input  logic [4:0]                 rd_field_i,
   output word_t                      rd_data_o,
+  input  logic                       load_i,         // shadow page group load
+  input  logic [LOAD_FIELDS-1:0]     load_en_i,
+  input  word_t [LOAD_FIELDS-1:0]    load_data_i,
 
   // USE
   input  logic                       use_i,
@@ -25,11 +30,40 @@ module pds_agu_stream
 
   localparam int unsigned DIMS = 3;
 
+  // FIELD NUMBERS, as indices of the write vectors
+  localparam int unsigned F_MODE    = int'(CFG_AGU_MODE);
+  localparam int unsigned F_BASE    = int'(CFG_AGU_BASE);
+  localparam int unsigned F_COUNT0  = int'(CFG_AGU_COUNT0);
+  localparam int unsigned F_STRIDE0 = int'(CFG_AGU_STRIDE0);
+  localparam int unsigned F_COUNT1  = int'(CFG_AGU_COUNT1);
+  localparam int unsigned F_STRIDE1 = int'(CFG_AGU_STRIDE1);
+  localparam int unsigned F_COUNT2  = int'(CFG_AGU_COUNT2);
+  localparam int unsigned F_STRIDE2 = int'(CFG_AGU_STRIDE2);
+  localparam int unsigned F_CLEN    = int'(CFG_AGU_CLEN);
+  localparam int unsigned F_CSTEP   = int'(CFG_AGU_CSTEP);
+  localparam int unsigned F_CPTR    = int'(CFG_AGU_CPTR);
+
   typedef enum logic [1:0] {
     ENG_IDLE,
     ENG_REDUCE,
     ENG_OFFSETS
   } engine_e;
+
+  // FIELD WRITES
+  // A group load writes every marked field in one cycle, with the same effect
+  // as cfg writes of those fields in field order.
+  logic                      write;
+  logic [LOAD_FIELDS-1:0]    field_we;
+  word_t [LOAD_FIELDS-1:0]   field_data;
+
+  assign write = cfg_write_i || load_i;
+
+  always_comb begin
+    for (int f = 0; f < LOAD_FIELDS; f++) begin
+      field_we[f]   = load_i ? load_en_i[f] : (cfg_write_i && cfg_field_i == 5'(f));
+      field_data[f] = load_i ? load_data_i[f] : cfg_data_i;
+    end
+  end
 
   // CONFIGURATION REGISTERS
   logic                   circular_q;
@@ -41,51 +75,52 @@ module pds_agu_stream
   word_t                  step_cfg_q;    // L as written
   word_t                  ptr_cfg_q;     // pointer as written
   logic                   configured_q;
-  word_t                  count_last;
+  logic [DIMS-1:0]        count_we;
+  word_t [DIMS-1:0]       count_data;
+  logic [DIMS-1:0]        stride_we;
+  word_t [DIMS-1:0]       stride_data;
 
-  assign count_last = (cfg_data_i == '0) ? '0 : cfg_data_i - 32'd1;
+  assign count_we    = {field_we[F_COUNT2], field_we[F_COUNT1], field_we[F_COUNT0]};
+  assign count_data  = {field_data[F_COUNT2], field_data[F_COUNT1], field_data[F_COUNT0]};
+  assign stride_we   = {field_we[F_STRIDE2], field_we[F_STRIDE1], field_we[F_STRIDE0]};
+  assign stride_data = {field_data[F_STRIDE2], field_data[F_STRIDE1], field_data[F_STRIDE0]};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       circular_q   <= 1'b0;
       base_q       <= '0;
       count_q      <= '0;
+      last_q       <= '0;
       stride_q     <= '0;
       length_q     <= 16'd1;
       step_cfg_q   <= '0;
       ptr_cfg_q    <= '0;
       configured_q <= 1'b0;
-    end else if (cfg_write_i) begin
+    end else if (write) begin
       configured_q <= 1'b1;
-      unique case (cfg_field_i)
-        CFG_AGU_MODE:    circular_q <= cfg_data_i[0];
-        CFG_AGU_BASE:    base_q     <= cfg_data_i;
-        CFG_AGU_CLEN:    length_q   <= cfg_data_i[15:0];
-        CFG_AGU_CSTEP:   step_cfg_q <= cfg_data_i;
-        CFG_AGU_CPTR:    ptr_cfg_q  <= cfg_data_i;
-        CFG_AGU_COUNT0:  count_q[0] <= cfg_data_i;
-        CFG_AGU_COUNT1:  count_q[1] <= cfg_data_i;
-        CFG_AGU_COUNT2:  count_q[2] <= cfg_data_i;
-        CFG_AGU_STRIDE0: stride_q[0] <= cfg_data_i;
-        CFG_AGU_STRIDE1: stride_q[1] <= cfg_data_i;
-        CFG_AGU_STRIDE2: stride_q[2] <= cfg_data_i;
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      last_q <= '0;
-    end else if (cfg_write_i) begin
-      if (cfg_field_i == CFG_AGU_COUNT0) begin
-        last_q[0] <= count_last;
+      if (field_we[F_MODE]) begin
+        circular_q <= field_data[F_MODE][0];
       end
-      if (cfg_field_i == CFG_AGU_COUNT1) begin
-        last_q[1] <= count_last;
+      if (field_we[F_BASE]) begin
+        base_q <= field_data[F_BASE];
       end
-      if (cfg_field_i == CFG_AGU_COUNT2) begin
-        last_q[2] <= count_last;
+      if (field_we[F_CLEN]) begin
+        length_q <= field_data[F_CLEN][15:0];
+      end
+      if (field_we[F_CSTEP]) begin
+        step_cfg_q <= field_data[F_CSTEP];
+      end
+      if (field_we[F_CPTR]) begin
+        ptr_cfg_q <= field_data[F_CPTR];
+      end
+      for (int d = 0; d < DIMS; d++) begin
+        if (count_we[d]) begin
+          count_q[d] <= count_data[d];
+          last_q[d]  <= (count_data[d] == '0) ? '0 : count_data[d] - 32'd1;
+        end
+        if (stride_we[d]) begin
+          stride_q[d] <= stride_data[d];
+        end
       end
     end
   end
@@ -119,7 +154,7 @@ module pds_agu_stream
       engine_q <= ENG_IDLE;
       shift_q  <= '0;
       lane_q   <= '0;
-    end else if (cfg_write_i) begin
+    end else if (write) begin
       engine_q <= ENG_REDUCE;
       shift_q  <= 5'd31;
     end else begin
@@ -145,9 +180,9 @@ module pds_agu_stream
   end
 
   always_ff @(posedge clk_i) begin
-    if (cfg_write_i) begin
-      step_rem_q <= (cfg_field_i == CFG_AGU_CSTEP) ? cfg_data_i : step_cfg_q;
-      ptr_rem_q  <= (cfg_field_i == CFG_AGU_CPTR) ? cfg_data_i : ptr_cfg_q;
+    if (write) begin
+      step_rem_q <= field_we[F_CSTEP] ? field_data[F_CSTEP] : step_cfg_q;
+      ptr_rem_q  <= field_we[F_CPTR] ? field_data[F_CPTR] : ptr_cfg_q;
     end else if (engine_q == ENG_REDUCE) begin
       if (!step_diff[47]) begin
         step_rem_q <= step_diff[31:0];
@@ -175,7 +210,7 @@ module pds_agu_stream
   logic [16:0] ptr_wrap;
   logic        circular_use;
 
-  assign circular_use = use_i && circular_q && !cfg_write_i;
+  assign circular_use = use_i && circular_q && !write;
   assign ptr_sum      = {1'b0, ptr_q} + {1'b0, step_q};
   assign ptr_wrap     = ptr_sum - {1'b0, length_q};
 
@@ -200,8 +235,8 @@ module pds_agu_stream
   vmaddr_t          run_next;
   vmaddr_t          plane_next;
 
-  assign affine_use = use_i && !circular_q && !cfg_write_i;
-  assign base_next  = (cfg_field_i == CFG_AGU_BASE) ? cfg_data_i[VM_ADDR_W-1:0] : base_q[VM_ADDR_W-1:0];
+  assign affine_use = use_i && !circular_q && !write;
+  assign base_next  = field_we[F_BASE] ? field_data[F_BASE][VM_ADDR_W-1:0] : base_q[VM_ADDR_W-1:0];
   assign run_next   = start1_q + stride_q[1][VM_ADDR_W-1:0];
   assign plane_next = start2_q + stride_q[2][VM_ADDR_W-1:0];
 
@@ -209,7 +244,7 @@ module pds_agu_stream
     if (!rst_ni) begin
       index_q     <= '0;
       exhausted_q <= 1'b0;
-    end else if (cfg_write_i) begin
+    end else if (write) begin
       index_q     <= '0;
       exhausted_q <= 1'b0;
     end else if (affine_use) begin
@@ -230,7 +265,7 @@ module pds_agu_stream
   end
 
   always_ff @(posedge clk_i) begin
-    if (cfg_write_i) begin
+    if (write) begin
       addr_q   <= base_next;
       start1_q <= base_next;
       start2_q <= base_next;

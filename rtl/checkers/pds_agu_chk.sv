@@ -77,7 +77,7 @@ endmodule
 bind pds_agu_stream pds_agu_chk u_pds_agu_chk (
   .clk_i       (clk_i),
   .rst_ni      (rst_ni),
-  .cfg_write_i (cfg_write_i),
+  .cfg_write_i (write),
   .use_i       (use_i),
   .busy_o      (busy_o),
   .running_o   (running_o),

@@ -17,8 +17,9 @@ interface pds_sissue_if;
   pc_t         loop_start;   // first bundle of the body
   pc_t         loop_end;     // last bundle of the body
 
-  // KERNEL END
+  // KERNEL END AND COMMIT
   logic        done;         // S0 held done with a true guard
+  logic        commit;       // S0 held commit with a true guard
 
   modport decode (
     output s0,
@@ -30,7 +31,8 @@ interface pds_sissue_if;
     input  loop_count,
     input  loop_start,
     input  loop_end,
-    input  done
+    input  done,
+    input  commit
   );
 
   modport scalar (
@@ -43,6 +45,7 @@ interface pds_sissue_if;
     output loop_count,
     output loop_start,
     output loop_end,
-    output done
+    output done,
+    output commit
   );
 endinterface

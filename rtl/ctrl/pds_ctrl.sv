@@ -33,12 +33,21 @@ module pds_ctrl
   pds_regbus_if.master           dma_regs,
   pds_dbg_if.ctrl                dbg,
   pds_irq_if.ctrl                dma_irq,
+  pds_cfg_load_if.ctrl           load_fp,
+  pds_cfg_load_if.ctrl           load_stream,
+  pds_cfg_load_if.ctrl           load_csr,
+  pds_cfg_load_if.ctrl           load_jacc,
+  input  logic                   commit_i,          // commit bundle executed with a true guard
+  output logic                   commit_applied_o,  // pulse: the page of that commit is applied
+  input  logic [NUM_STREAMS-1:0] stream_live_i,
+  input  logic                   walk_live_i,
+  input  logic                   walk_error_i,
   output logic                   irq_o
 );
 
   localparam int unsigned ADDR_W    = AXIL_ADDR_W;
   localparam int unsigned DATA_W    = AXIL_DATA_W;
-  localparam int unsigned IRQ_W     = 7;
+  localparam int unsigned IRQ_W     = 9;
   localparam int unsigned ERR_W     = 12;
   localparam int unsigned NUM_BP    = 4;
   localparam int unsigned BP_EN_BIT = 31;
@@ -65,11 +74,14 @@ module pds_ctrl
   localparam logic [7:0] REG_STATUS       = 8'h0C;
   localparam logic [7:0] REG_ENTRY0       = 8'h10;
   localparam logic [7:0] REG_ENTRY1       = 8'h14;
+  localparam logic [7:0] REG_NEXT         = 8'h18;
+  localparam logic [7:0] REG_PREEMPT      = 8'h1C;
   localparam logic [7:0] REG_IRQ_STATUS   = 8'h20;
   localparam logic [7:0] REG_IRQ_ENABLE   = 8'h24;
   localparam logic [7:0] REG_ERR_STATUS   = 8'h28;
   localparam logic [7:0] REG_FAULT_PC     = 8'h2C;
   localparam logic [7:0] REG_REFUSED_ADDR = 8'h30;
+  localparam logic [7:0] REG_CTX_STATUS   = 8'h34;
   localparam logic [7:0] REG_DBG_CTRL     = 8'h40;
   localparam logic [7:0] REG_BP0          = 8'h50;
   localparam logic [7:0] REG_BP3          = 8'h5C;
@@ -82,13 +94,21 @@ module pds_ctrl
   localparam int unsigned IRQ_DMA_DONE    = 4;
   localparam int unsigned IRQ_DMA_ERROR   = 5;
   localparam int unsigned IRQ_DMA_REFUSED = 6;
+  localparam int unsigned IRQ_WALK_ERROR  = 7;
+  localparam int unsigned IRQ_SWITCH_DONE = 8;
 
   // ERR_STATUS FIELDS
   localparam int unsigned ERR_BANK        = 0;
   localparam int unsigned ERR_START_BUSY  = 1;
   localparam int unsigned ERR_UNMAPPED    = 2;
+  localparam int unsigned ERR_PAGE_ARMED  = 3;
+  localparam int unsigned ERR_LIVE        = 4;
   localparam int unsigned ERR_CAUSE_LSB   = 8;
-  localparam logic [ERR_W-1:0] ERR_MASK   = 12'hF07;
+  localparam logic [ERR_W-1:0] ERR_MASK   = 12'hF1F;
+
+  // NEXT BITS
+  localparam int unsigned NEXT_SLOT   = 0;
+  localparam int unsigned NEXT_QUEUED = 1;
 
   // DBG_CTRL BITS
   localparam int unsigned DBG_HALT   = 0;
@@ -110,6 +130,13 @@ module pds_ctrl
     ST_WRITE_RESP,
     ST_READ_RESP
   } state_e;
+
+  typedef enum logic [1:0] {
+    LAUNCH_IDLE,
+    LAUNCH_APPLY,
+    LAUNCH_START,
+    LAUNCH_WAIT
+  } launch_e;
 
   typedef enum logic [3:0] {
     STEP_DECIDE,
@@ -167,14 +194,25 @@ module pds_ctrl
   assign in_vmem   = (addr_q >= HOST_VMEM_BASE)   && (addr_q < HOST_VMEM_BASE + VMEM_SIZE);
 
   // CORE STATE
-  logic core_busy;
-  logic bank_busy;
-  logic halt_req_q;
-  logic faulted_q;
-  logic halted_prev_q;
+  // A kernel start that is being launched counts as running, so the slot's
+  // bank stays refused and START and NEXT see a busy core.
+  launch_e launch_q;
+  logic    launch_slot_q;
+  pc_t     launch_pc_q;
+  logic    core_active;
+  logic    core_busy;
+  logic    busy_slot;
+  logic    bank_busy;
+  logic    halt_req_q;
+  logic    faulted_q;
+  logic    halted_prev_q;
+  logic    next_queued_q;
+  logic    next_slot_q;
 
-  assign core_busy = run.running || run.halted;
-  assign bank_busy = core_busy && (addr_q[BANK_BIT] == run.active_slot);
+  assign core_active = run.running || run.halted;
+  assign core_busy   = core_active || (launch_q != LAUNCH_IDLE) || (run.done && next_queued_q);
+  assign busy_slot   = (launch_q != LAUNCH_IDLE) ? launch_slot_q : run.active_slot;
+  assign bank_busy   = core_busy && (addr_q[BANK_BIT] == busy_slot);
 
   // CONTROL REGISTERS
   pc_t  [NUM_KSLOTS-1:0]  entry_q;
@@ -204,6 +242,9 @@ module pds_ctrl
                                      run.halted, run.running};
       REG_ENTRY0:       reg_rdata = DATA_W'(entry_q[0]);
       REG_ENTRY1:       reg_rdata = DATA_W'(entry_q[1]);
+      REG_NEXT:         reg_rdata = DATA_W'({next_queued_q, next_slot_q});
+      REG_PREEMPT:      reg_rdata = '0;
+      REG_CTX_STATUS:   reg_rdata = '0;
       REG_IRQ_STATUS:   reg_rdata = DATA_W'(irq_status_q);
       REG_IRQ_ENABLE:   reg_rdata = DATA_W'(irq_enable_q);
       REG_ERR_STATUS:   reg_rdata = DATA_W'(err_status_q);
@@ -273,6 +314,19 @@ module pds_ctrl
   assign dma_offset     = 10'(addr_q - HOST_DMA_BASE);
   assign dma_read_write = (!dma_offset[8] && dma_offset[5:0] <= 6'h18) || (dma_offset == 10'h100);
 
+  // SHADOW PAGES
+  logic  page_req;
+  logic  page_unmapped;
+  logic  page_refused_armed;
+  logic  page_refused_live;
+  word_t page_rdata;
+  logic  apply_req;
+  logic  apply_slot;
+  logic  apply_done;
+  logic  apply_refused;
+
+  assign page_req = exec_first && in_shadow;
+
   // EVENTS FROM THE TRANSACTION
   logic             host_refused;
   logic             start_refused;
@@ -280,7 +334,8 @@ module pds_ctrl
   logic [IRQ_W-1:0] irq_clear;
   logic [ERR_W-1:0] err_clear;
   logic             reg_write;
-  logic             start_pulse;
+  logic             start_launch;
+  logic             next_write;
   logic             resume_pulse;
   logic             step_pulse;
   logic             abort_pulse;
@@ -300,7 +355,8 @@ module pds_ctrl
     irq_clear         = '0;
     err_clear         = '0;
     reg_write         = 1'b0;
-    start_pulse       = 1'b0;
+    start_launch      = 1'b0;
+    next_write        = 1'b0;
     resume_pulse      = 1'b0;
     step_pulse        = 1'b0;
     abort_pulse       = 1'b0;
@@ -323,9 +379,22 @@ module pds_ctrl
                 finish        = 1'b1;
                 finish_error  = 1'b1;
               end else begin
-                start_pulse = 1'b1;
-                step_next   = STEP_WAIT_RUN;
+                start_launch = 1'b1;
+                step_next    = STEP_WAIT_RUN;
               end
+            end else if (reg_offset == REG_NEXT && wstrb_q[0]) begin
+              if (!core_busy || (wdata_q[NEXT_QUEUED] && wdata_q[NEXT_SLOT] == busy_slot)) begin
+                start_refused = 1'b1;
+                finish_error  = 1'b1;
+              end else begin
+                next_write = 1'b1;
+              end
+              finish = 1'b1;
+            end else if (reg_offset == REG_PREEMPT && wstrb_q[0] && wdata_q[0]) begin
+              // Preemption is refused as on a core that cannot switch.
+              start_refused = 1'b1;
+              finish        = 1'b1;
+              finish_error  = 1'b1;
             end else if (reg_offset == REG_DBG_CTRL && wstrb_q[0]) begin
               if (wdata_q[DBG_ABORT] && run.halted) begin
                 abort_pulse = 1'b1;
@@ -365,8 +434,10 @@ module pds_ctrl
               finish_data  = run.halted ? dbg_rdata : '0;
             end
           end else if (in_shadow) begin
+            unmapped     = page_unmapped;
             finish       = 1'b1;
-            finish_error = 1'b1;
+            finish_error = page_unmapped || page_refused_armed || page_refused_live;
+            finish_data  = page_rdata;
           end else if (in_banks) begin
             load_bus_wdata_en = 1'b1;
             if (bank_busy) begin
@@ -452,7 +523,7 @@ module pds_ctrl
         end
 
         STEP_WAIT_RUN: begin
-          finish = core_busy;
+          finish = core_active;
         end
 
         STEP_WAIT_IDLE: begin
@@ -597,21 +668,116 @@ module pds_ctrl
 
       if (run.fault) begin
         faulted_q <= 1'b1;
-      end else if (start_pulse || abort_pulse) begin
+      end else if (run.start || abort_pulse) begin
         faulted_q <= 1'b0;
       end
     end
   end
 
-  assign run.start      = start_pulse;
-  assign run.start_slot = wdata_q[0];
-  assign run.start_pc   = entry_q[wdata_q[0]];
+  // KERNEL LAUNCH
+  // A start, from START or from NEXT when the running kernel ends, first
+  // applies the slot's armed page and then starts the core. It waits for a
+  // program write to the slot's bank that began before the kernel ended.
+  logic next_due;
+  logic prog_busy;
+
+  assign next_due  = run.done && next_queued_q && (launch_q == LAUNCH_IDLE);
+  assign prog_busy = (state_q == ST_EXEC) && ((step_q == STEP_PROG_READ) || (step_q == STEP_PROG_WRITE))
+                  && (addr_q[BANK_BIT] == launch_slot_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      launch_q      <= LAUNCH_IDLE;
+      launch_slot_q <= 1'b0;
+      launch_pc_q   <= '0;
+      next_queued_q <= 1'b0;
+      next_slot_q   <= 1'b0;
+    end else begin
+      unique case (launch_q)
+        LAUNCH_IDLE: begin
+          if (next_due) begin
+            launch_q      <= LAUNCH_APPLY;
+            launch_slot_q <= next_slot_q;
+            launch_pc_q   <= entry_q[next_slot_q];
+          end else if (start_launch) begin
+            launch_q      <= LAUNCH_APPLY;
+            launch_slot_q <= wdata_q[0];
+            launch_pc_q   <= entry_q[wdata_q[0]];
+          end
+        end
+        LAUNCH_APPLY: begin
+          if (apply_done) begin
+            launch_q <= LAUNCH_START;
+          end
+        end
+        LAUNCH_START: begin
+          if (!prog_busy) begin
+            launch_q <= LAUNCH_WAIT;
+          end
+        end
+        LAUNCH_WAIT: begin
+          if (core_active) begin
+            launch_q <= LAUNCH_IDLE;
+          end
+        end
+        default: begin
+          launch_q <= LAUNCH_IDLE;
+        end
+      endcase
+
+      if (next_write) begin
+        next_queued_q <= wdata_q[NEXT_QUEUED];
+        next_slot_q   <= wdata_q[NEXT_SLOT];
+      end else if (next_due || abort_pulse) begin
+        next_queued_q <= 1'b0;
+        next_slot_q   <= 1'b0;
+      end
+    end
+  end
+
+  assign run.start      = (launch_q == LAUNCH_START) && !prog_busy;
+  assign run.start_slot = launch_slot_q;
+  assign run.start_pc   = launch_pc_q;
   assign run.halt_req   = halt_req_q;
   assign run.resume     = resume_pulse;
   assign run.step       = step_pulse;
   assign run.abort      = abort_pulse;
   assign run.bp_en      = bp_en_q;
   assign run.bp_pc      = bp_pc_q;
+
+  // PAGE STORAGE AND APPLY
+  // The kernel's commit and a launch never overlap: issue is held after a
+  // commit until its page is applied, and a launch needs the kernel ended.
+  assign apply_req        = commit_i || (launch_q == LAUNCH_IDLE && (next_due || start_launch));
+  assign apply_slot       = commit_i ? run.active_slot : (next_due ? next_slot_q : wdata_q[0]);
+  assign commit_applied_o = apply_done && (launch_q != LAUNCH_APPLY);
+
+  pds_ctrl_page u_page (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .host_req_i           (page_req),
+    .host_write_i         (is_write_q),
+    .host_offset_i        (addr_q[14:2]),
+    .host_wdata_i         (wdata_q),
+    .host_wstrb_i         (wstrb_q),
+    .host_unmapped_o      (page_unmapped),
+    .host_refused_armed_o (page_refused_armed),
+    .host_refused_live_o  (page_refused_live),
+    .host_rdata_o         (page_rdata),
+    .core_active_i        (core_active),
+    .active_slot_i        (run.active_slot),
+    .stream_live_i        (stream_live_i),
+    .walk_live_i          (walk_live_i),
+    .apply_req_i          (apply_req),
+    .apply_slot_i         (apply_slot),
+    .apply_check_i        (commit_i),
+    .apply_done_o         (apply_done),
+    .apply_refused_o      (apply_refused),
+    .load_fp              (load_fp),
+    .load_stream          (load_stream),
+    .load_csr             (load_csr),
+    .load_jacc            (load_jacc)
+  );
 
   // READ-WRITE REGISTERS
   always_ff @(posedge clk_i) begin
@@ -645,16 +811,20 @@ module pds_ctrl
   assign irq_event[IRQ_DONE]        = run.done;
   assign irq_event[IRQ_FAULT]       = run.fault;
   assign irq_event[IRQ_HALTED]      = halted_rise;
-  assign irq_event[IRQ_REFUSED]     = host_refused;
+  assign irq_event[IRQ_REFUSED]     = host_refused || page_refused_armed || page_refused_live || apply_refused;
   assign irq_event[IRQ_DMA_DONE]    = |dma_irq.done;
   assign irq_event[IRQ_DMA_ERROR]   = |dma_irq.error;
   assign irq_event[IRQ_DMA_REFUSED] = |dma_irq.refused;
+  assign irq_event[IRQ_WALK_ERROR]  = walk_error_i;
+  assign irq_event[IRQ_SWITCH_DONE] = 1'b0;   // raised by a preemption, which is refused
 
   always_comb begin
     err_event                 = '0;
     err_event[ERR_BANK]       = host_refused;
     err_event[ERR_START_BUSY] = start_refused;
     err_event[ERR_UNMAPPED]   = unmapped;
+    err_event[ERR_PAGE_ARMED] = page_refused_armed;
+    err_event[ERR_LIVE]       = page_refused_live || apply_refused;
   end
 
   assign irq_status_next = (irq_status_q & ~irq_clear) | irq_event;
@@ -677,7 +847,7 @@ module pds_ctrl
         fault_pc_q                       <= run.fault_pc;
       end
 
-      if (host_refused) begin
+      if (host_refused || page_refused_armed || page_refused_live) begin
         refused_addr_q <= addr_q;
       end
     end

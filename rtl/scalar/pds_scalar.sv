@@ -19,6 +19,7 @@ module pds_scalar
   pds_fflags_if.scalar   fflags_alu,
   pds_cfg_if.master      cfg_agu,
   pds_cfg_if.master      cfg_dma,
+  pds_cfg_load_if.target load_fp,
   pds_dmactl_if.core     dma,
   pds_dbg_if.scalar      dbg,
   pds_trace_if.scalar    trace,
@@ -34,6 +35,8 @@ module pds_scalar
   localparam int unsigned RM_W     = 3;
   localparam int unsigned FLAGS_W  = $bits(fflags_t);
   localparam int unsigned LAST_W   = 10;
+  localparam int unsigned FIELD_RMODE = int'(CFG_FP_RMODE);
+  localparam int unsigned FIELD_FLAGS = int'(CFG_FP_FLAGS);
 
   // REGISTER FILE
   // r0 is never stored. Contents are not reset, as the register file is
@@ -235,8 +238,9 @@ module pds_scalar
     end
   end
 
-  // KERNEL END
-  assign sissue.done = s0_go && (s0.op == S_DONE);
+  // KERNEL END AND COMMIT
+  assign sissue.done   = s0_go && (s0.op == S_DONE);
+  assign sissue.commit = s0_go && (s0.op == S_COMMIT);
 
   // CONFIGURATION WRITES
   logic       cfg_write;
@@ -259,8 +263,18 @@ module pds_scalar
   assign cfg_dma.wr_data  = cfg_value;
   assign cfg_dma.wr_tag   = s0.tag;
 
-  assign fp_rmode_write = cfg_write && (s0.rd == CFG_GRP_FP) && (s0.rs2 == CFG_FP_RMODE);
-  assign fp_flags_write = cfg_write && (s0.rd == CFG_GRP_FP) && (s0.rs2 == CFG_FP_FLAGS);
+  // A shadow page load of group 0 writes its marked fields as these cfg writes do.
+  logic  fp_rmode_load;
+  logic  fp_flags_load;
+  logic [RM_W-1:0]    fp_rmode_value;
+  logic [FLAGS_W-1:0] fp_flags_value;
+
+  assign fp_rmode_load  = load_fp.load[0] && load_fp.field_en[0][FIELD_RMODE];
+  assign fp_flags_load  = load_fp.load[0] && load_fp.field_en[0][FIELD_FLAGS];
+  assign fp_rmode_write = fp_rmode_load || (cfg_write && (s0.rd == CFG_GRP_FP) && (s0.rs2 == CFG_FP_RMODE));
+  assign fp_flags_write = fp_flags_load || (cfg_write && (s0.rd == CFG_GRP_FP) && (s0.rs2 == CFG_FP_FLAGS));
+  assign fp_rmode_value = fp_rmode_load ? load_fp.data[0][FIELD_RMODE][RM_W-1:0] : cfg_value[RM_W-1:0];
+  assign fp_flags_value = fp_flags_load ? load_fp.data[0][FIELD_FLAGS][FLAGS_W-1:0] : cfg_value[FLAGS_W-1:0];
 
   // ROUNDING MODE
   // The field keeps the value written and reads it back; codes 5 to 7 act
@@ -271,7 +285,7 @@ module pds_scalar
     if (!rst_ni) begin
       rmode_q <= RM_RNE;
     end else if (fp_rmode_write) begin
-      rmode_q <= cfg_value[RM_W-1:0];
+      rmode_q <= fp_rmode_value;
     end
   end
 
@@ -284,7 +298,7 @@ module pds_scalar
   fflags_t fflags_report;
   tag_t    fpstat_tag;
 
-  assign fpstat_base   = fp_flags_write ? fflags_t'(cfg_value[FLAGS_W-1:0]) : fpstat_q;
+  assign fpstat_base   = fp_flags_write ? fflags_t'(fp_flags_value) : fpstat_q;
   assign fflags_report = (fflags_fma.en ? fflags_fma.flags : '0)
                        | (fflags_alu.en ? fflags_alu.flags : '0);
   assign fpstat_next   = fpstat_base | fflags_report;

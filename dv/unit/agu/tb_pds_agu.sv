@@ -10,11 +10,16 @@ module tb_pds_agu;
 
   pds_cfg_if cfg ();
   pds_agu_if agu ();
+  pds_cfg_load_if #(
+    .GROUPS (NUM_STREAMS),
+    .FIELDS (11)
+  ) load ();
 
   pds_agu u_dut (
     .clk_i  (clk),
     .rst_ni (rst_n),
     .cfg    (cfg),
+    .load   (load),
     .agu    (agu)
   );
 
@@ -50,6 +55,7 @@ module tb_pds_agu;
   int unsigned uses;
   int unsigned lane_uses;
   int unsigned wraps;
+  int unsigned loads;
 
   function automatic int unsigned dim_count(int unsigned count);
     return (count == 0) ? 1 : count;
@@ -92,6 +98,10 @@ module tb_pds_agu;
     @(posedge clk);
     #1;
     cfg.wr_en    = 1'b0;
+    model_field(k, field, value);
+  endtask
+
+  function automatic void model_field(int k, logic [4:0] field, logic [31:0] value);
     model[k].configured = 1'b1;
     model[k].exhausted  = 1'b0;
     model[k].index      = '{0, 0, 0};
@@ -109,6 +119,50 @@ module tb_pds_agu;
       CFG_AGU_CPTR:    model[k].ptr = value;
       default: ;
     endcase
+  endfunction
+
+  // A shadow page group load, taken by the model as cfg writes of the marked
+  // fields in field order.
+  task automatic group_load(int k, logic [10:0] marked, logic [31:0] values [11]);
+    load.load[k]     = 1'b1;
+    load.field_en[k] = marked;
+    for (int f = 0; f < 11; f++) load.data[k][f] = values[f];
+    @(posedge clk);
+    #1;
+    load.load = '0;
+    for (int f = 0; f < 11; f++) begin
+      if (marked[f]) model_field(k, 5'(f), values[f]);
+    end
+    loads++;
+  endtask
+
+  task automatic affine_load(int k, int unsigned base, int unsigned counts [3], int strides [3]);
+    logic [31:0] values [11];
+    logic [10:0] marked;
+    values = '{default: 0};
+    values[CFG_AGU_BASE] = base;
+    for (int d = 0; d < 3; d++) begin
+      values[CFG_AGU_COUNT0 + 5'(2 * d)]  = counts[d];
+      values[CFG_AGU_STRIDE0 + 5'(2 * d)] = strides[d];
+    end
+    // An unmarked field keeps the value it had, which the model knows.
+    marked = 11'h0FF & 11'(draw() | 32'h1);
+    group_load(k, marked, values);
+    wait_ready(k);
+  endtask
+
+  task automatic circular_load(int k, int unsigned base, int unsigned length, int unsigned step,
+                               int unsigned ptr);
+    logic [31:0] values [11];
+    values = '{default: 0};
+    values[CFG_AGU_MODE]  = 32'd1;
+    values[CFG_AGU_BASE]  = base;
+    values[CFG_AGU_CLEN]  = length;
+    values[CFG_AGU_CSTEP] = step;
+    values[CFG_AGU_CPTR]  = ptr;
+    group_load(k, 11'h703, values);
+    restart_pointer(k, ptr);
+    wait_ready(k);
   endtask
 
   // A write restarts the pointer from the written value, reduced below B.
@@ -233,6 +287,10 @@ module tb_pds_agu;
     agu.req      = 1'b0;
     agu.stream   = '0;
     agu.per_lane = 1'b0;
+    loads        = 0;
+    load.load    = '0;
+    load.field_en = '0;
+    load.data    = '0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       model[k] = '{default: 0};
       model[k].length = 1;
@@ -299,21 +357,30 @@ module tb_pds_agu;
           counts[d]  = draw() % 6;
           strides[d] = int'(draw() % 2048) - 1024;
         end
-        affine(k, draw(), counts, strides);
-        total = dim_count(counts[0]) * dim_count(counts[1]) * dim_count(counts[2]);
+        if (draw() % 2 == 0) begin
+          affine(k, draw(), counts, strides);
+        end else begin
+          affine_load(k, draw(), counts, strides);
+        end
+        total = dim_count(model[k].count[0]) * dim_count(model[k].count[1]) * dim_count(model[k].count[2]);
         run_uses(k, total + draw() % 4, 1'b0);
       end else begin
         int unsigned length;
         length = 1 + draw() % ((draw() % 2 == 0) ? 64 : 65535);
-        circular(k, draw(), length, (draw() % 2 == 0) ? draw() % 200 : draw(), draw() % 70000);
+        if (draw() % 2 == 0) begin
+          circular(k, draw(), length, (draw() % 2 == 0) ? draw() % 200 : draw(), draw() % 70000);
+        end else begin
+          circular_load(k, draw(), length, (draw() % 2 == 0) ? draw() % 200 : draw(), draw() % 70000);
+        end
         for (int u = 0; u < 8; u++) begin
           run_uses(k, 1, draw() % 3 == 0);
         end
       end
     end
 
-    $display("tb_pds_agu: %0d uses, %0d per-lane uses, %0d affine wraps", uses, lane_uses, wraps);
-    if (uses < 1000 || lane_uses < 50 || wraps < 20) begin
+    $display("tb_pds_agu: %0d uses, %0d per-lane uses, %0d affine wraps, %0d group loads", uses, lane_uses,
+             wraps, loads);
+    if (uses < 1000 || lane_uses < 50 || wraps < 20 || loads < 50) begin
       errors++;
       $error("too few uses to judge the streams");
     end

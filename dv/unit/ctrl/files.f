@@ -5,6 +5,8 @@ rtl/common/pds_vmport_if.sv
 rtl/common/pds_regbus_if.sv
 rtl/common/pds_dbg_if.sv
 rtl/common/pds_irq_if.sv
+rtl/common/pds_cfg_load_if.sv
+rtl/ctrl/pds_ctrl_page.sv
 rtl/ctrl/pds_ctrl.sv
 rtl/checkers/pds_hs_chk.sv
 rtl/checkers/pds_ctrl_chk.sv

@@ -30,14 +30,19 @@ module tb_pds_ctrl #(
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [31:0] ENTRY_MASK    = 32'h0000_1FFF;
   localparam logic [31:0] BP_MASK       = 32'h8000_1FFF;
-  localparam logic [31:0] IRQ_MASK      = 32'h0000_007F;
+  localparam logic [31:0] IRQ_MASK      = 32'h0000_01FF;
 
   localparam logic [1:0] OKAY   = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
   localparam int IRQ_DONE = 0, IRQ_FAULT = 1, IRQ_HALTED = 2, IRQ_REFUSED = 3;
   localparam int IRQ_DMA_DONE = 4, IRQ_DMA_ERROR = 5, IRQ_DMA_REFUSED = 6;
-  localparam int ERR_BANK = 0, ERR_START_BUSY = 1, ERR_UNMAPPED = 2;
+  localparam int ERR_BANK = 0, ERR_START_BUSY = 1, ERR_UNMAPPED = 2, ERR_PAGE_ARMED = 3, ERR_LIVE = 4;
+  localparam int IRQ_WALK_ERROR = 7;
+
+  localparam logic [19:0] A_NEXT       = 20'h00018;
+  localparam logic [19:0] A_PREEMPT    = 20'h0001C;
+  localparam logic [19:0] A_CTX_STATUS = 20'h00034;
 
   // CLOCK AND DUT
   logic clk;
@@ -71,6 +76,16 @@ module tb_pds_ctrl #(
   pds_regbus_if                dma_regs ();
   pds_dbg_if                   dbg ();
   pds_irq_if                   dma_irq ();
+  pds_cfg_load_if #(.GROUPS(1), .FIELDS(2))  load_fp ();
+  pds_cfg_load_if #(.GROUPS(4), .FIELDS(11)) load_stream ();
+  pds_cfg_load_if #(.GROUPS(1), .FIELDS(6))  load_csr ();
+  pds_cfg_load_if #(.GROUPS(1), .FIELDS(2))  load_jacc ();
+
+  logic       commit;
+  logic       commit_applied;
+  logic [3:0] stream_live;
+  logic       walk_live;
+  logic       walk_error;
 
   pds_ctrl u_dut (
     .clk_i          (clk),
@@ -100,6 +115,15 @@ module tb_pds_ctrl #(
     .dma_regs       (dma_regs),
     .dbg            (dbg),
     .dma_irq        (dma_irq),
+    .load_fp        (load_fp),
+    .load_stream    (load_stream),
+    .load_csr       (load_csr),
+    .load_jacc      (load_jacc),
+    .commit_i       (commit),
+    .commit_applied_o (commit_applied),
+    .stream_live_i  (stream_live),
+    .walk_live_i    (walk_live),
+    .walk_error_i   (walk_error),
     .irq_o          (irq)
   );
 
@@ -235,6 +259,10 @@ module tb_pds_ctrl #(
 
   initial begin
     run.bp_hit          = 1'b0;
+    commit              = 1'b0;
+    stream_live         = '0;
+    walk_live           = 1'b0;
+    walk_error          = 1'b0;
     done_request        = 1'b0;
     fault_request       = 1'b0;
     fault_request_cause = FAULT_NONE;
@@ -552,8 +580,8 @@ module tb_pds_ctrl #(
   // IRQ MODEL
   // The expected IRQ_STATUS is kept by the test from the events it raises
   // and the clears it writes.
-  logic [6:0] expected_irq;
-  logic [6:0] expected_enable;
+  logic [8:0] expected_irq;
+  logic [8:0] expected_enable;
 
   task automatic check_irq_state(input string what);
     read_expect(A_IRQ_STATUS, 32'(expected_irq), OKAY, what);
@@ -656,7 +684,7 @@ module tb_pds_ctrl #(
     check_irq_state("DMA done event, disabled");
 
     write_ok(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-    expected_enable = 7'h7F;
+    expected_enable = 9'h1FF;
     read_expect(A_IRQ_ENABLE, IRQ_MASK, OKAY, "IRQ_ENABLE width");
     check_irq_state("DMA done event, enabled");
 
@@ -665,7 +693,7 @@ module tb_pds_ctrl #(
     check_irq_state("three DMA events");
 
     write_ok(A_IRQ_ENABLE, 32'(1 << IRQ_DMA_DONE));
-    expected_enable = 7'(1 << IRQ_DMA_DONE);
+    expected_enable = 9'(1 << IRQ_DMA_DONE);
     write_ok(A_IRQ_STATUS, 32'(1 << IRQ_DMA_DONE));
     expected_irq[IRQ_DMA_DONE] = 1'b0;
     check_irq_state("W1C of one bit");
@@ -693,7 +721,7 @@ module tb_pds_ctrl #(
   endtask
 
   task automatic test_unmapped();
-    logic [19:0] addresses [8] = '{20'h00018, 20'h0003C, 20'h00060, 20'h00300,
+    logic [19:0] addresses [8] = '{20'h00038, 20'h0003C, 20'h00060, 20'h00300,
                                    20'h02000, 20'h20000, 20'h80000, 20'hFFFFC};
     foreach (addresses[i]) begin
       write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
@@ -702,11 +730,9 @@ module tb_pds_ctrl #(
       write_expect(addresses[i], 32'hFFFF_FFFF, 4'hF, SLVERR, "unmapped write");
     end
     write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
-    read_expect(A_SHADOW, 32'h0, SLVERR, "shadow page read");
-    write_expect(A_SHADOW + 20'h7FFC, 32'h1, 4'hF, SLVERR, "shadow page write");
     read_expect(A_DBG, 32'h0, SLVERR, "debug read while not halted");
     read_expect(A_DBG + 20'h800, 32'h0, SLVERR, "vector debug read while not halted");
-    read_expect(A_ERR_STATUS, 32'h0, OKAY, "shadow and debug refusals set no status bit");
+    read_expect(A_ERR_STATUS, 32'h0, OKAY, "debug refusals set no status bit");
   endtask
 
   task automatic test_dma_window();
@@ -994,6 +1020,447 @@ module tb_pds_ctrl #(
     check(resp === OKAY, "W1C after reset");
   endtask
 
+  // SHADOW PAGE MODEL
+  // Kept by the test from the rules of the shadow pages: field values,
+  // written marks, arm bit, outcome and refused groups of each slot.
+  localparam int PAGE_GROUPS = 9;
+  localparam int MAX_FIELDS  = 11;
+  localparam logic [1:0] OUTCOME_NONE = 2'd0, OUTCOME_APPLIED = 2'd1, OUTCOME_WITHDRAWN = 2'd2;
+
+  logic [31:0] page_model [2][PAGE_GROUPS][MAX_FIELDS];
+  logic        mark_model [2][PAGE_GROUPS][MAX_FIELDS];
+  logic [1:0]  armed_model;
+  logic [1:0]  outcome_model [2];
+  logic [8:0]  refused_model [2];
+
+  function automatic int group_fields(input int group);
+    if (group == 0 || group == 8) return 2;
+    if (group >= 1 && group <= 4) return 11;
+    if (group == 7) return 6;
+    return 0;
+  endfunction
+
+  function automatic logic [19:0] field_addr(input int slot, input int group, input int field);
+    return A_SHADOW + 20'(32'h1000 * slot + 32'h80 * group + 4 * field);
+  endfunction
+
+  function automatic logic [8:0] group_marks(input int slot);
+    logic [8:0] marks;
+    marks = '0;
+    for (int g = 0; g < PAGE_GROUPS; g++) begin
+      for (int f = 0; f < group_fields(g); f++) begin
+        if (mark_model[slot][g][f]) marks[g] = 1'b1;
+      end
+    end
+    return marks;
+  endfunction
+
+  function automatic logic [31:0] page_status(input int slot);
+    return 32'(group_marks(slot)) | (32'(outcome_model[slot]) << 16) | (32'(refused_model[slot]) << 20);
+  endfunction
+
+  task automatic page_model_reset();
+    for (int s = 0; s < 2; s++) begin
+      for (int g = 0; g < PAGE_GROUPS; g++) begin
+        for (int f = 0; f < MAX_FIELDS; f++) begin
+          page_model[s][g][f] = (g >= 1 && g <= 4 && f == 8) ? 32'h1 : 32'h0;
+          mark_model[s][g][f] = 1'b0;
+        end
+      end
+      outcome_model[s] = OUTCOME_NONE;
+      refused_model[s] = '0;
+    end
+    armed_model = '0;
+  endtask
+
+  function automatic logic [8:0] live_groups();
+    logic [8:0] live;
+    live = '0;
+    for (int k = 0; k < 4; k++) live[1 + k] = stream_live[k];
+    live[7] = walk_live;
+    return live;
+  endfunction
+
+  // GROUP LOAD CAPTURE
+  int unsigned  load_count [PAGE_GROUPS];
+  logic [10:0]  load_en    [PAGE_GROUPS];
+  logic [31:0]  load_data  [PAGE_GROUPS][MAX_FIELDS];
+  longint       load_cycle;
+  longint       start_cycle;
+  longint       cycle_count;
+  int unsigned  applied_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_count   <= 0;
+      applied_count <= 0;
+    end else begin
+      cycle_count <= cycle_count + 1;
+      if (commit_applied) applied_count <= applied_count + 1;
+      if (run.start) start_cycle = cycle_count;
+      if (load_fp.load[0]) begin
+        load_count[0]++;
+        load_en[0] = 11'(load_fp.field_en[0]);
+        for (int f = 0; f < 2; f++) load_data[0][f] = load_fp.data[0][f];
+        load_cycle = cycle_count;
+      end
+      for (int k = 0; k < 4; k++) begin
+        if (load_stream.load[k]) begin
+          load_count[1 + k]++;
+          load_en[1 + k] = load_stream.field_en[k];
+          for (int f = 0; f < 11; f++) load_data[1 + k][f] = load_stream.data[k][f];
+          load_cycle = cycle_count;
+        end
+      end
+      if (load_csr.load[0]) begin
+        load_count[7]++;
+        load_en[7] = 11'(load_csr.field_en[0]);
+        for (int f = 0; f < 6; f++) load_data[7][f] = load_csr.data[0][f];
+        load_cycle = cycle_count;
+      end
+      if (load_jacc.load[0]) begin
+        load_count[8]++;
+        load_en[8] = 11'(load_jacc.field_en[0]);
+        for (int f = 0; f < 2; f++) load_data[8][f] = load_jacc.data[0][f];
+        load_cycle = cycle_count;
+      end
+    end
+  end
+
+  task automatic clear_load_capture();
+    for (int g = 0; g < PAGE_GROUPS; g++) load_count[g] = 0;
+  endtask
+
+  // Expected result of an apply of the slot's page: every written group that
+  // is not live is loaded once with its marked fields.
+  task automatic expect_apply(input int slot, input bit check_live, input string what);
+    logic [8:0] marks;
+    logic [8:0] refused;
+    logic [10:0] en;
+    marks   = group_marks(slot);
+    refused = check_live ? (marks & live_groups()) : '0;
+    if (!armed_model[slot]) begin
+      marks   = '0;
+      refused = '0;
+    end
+    for (int g = 0; g < PAGE_GROUPS; g++) begin
+      if (marks[g] && !refused[g]) begin
+        check(load_count[g] == 1, $sformatf("%s: group %0d loaded %0d times", what, g, load_count[g]));
+        en = '0;
+        for (int f = 0; f < group_fields(g); f++) en[f] = mark_model[slot][g][f];
+        check(load_en[g] === en, $sformatf("%s: group %0d fields %b, expected %b", what, g, load_en[g], en));
+        for (int f = 0; f < group_fields(g); f++) begin
+          if (en[f]) begin
+            check(load_data[g][f] === page_model[slot][g][f],
+                  $sformatf("%s: group %0d field %0d data %h, expected %h", what, g, f, load_data[g][f],
+                            page_model[slot][g][f]));
+          end
+        end
+      end else begin
+        check(load_count[g] == 0, $sformatf("%s: group %0d loaded, written %b refused %b", what, g,
+                                            marks[g], refused[g]));
+      end
+    end
+    if (armed_model[slot]) begin
+      armed_model[slot]   = 1'b0;
+      outcome_model[slot] = OUTCOME_APPLIED;
+      refused_model[slot] = refused;
+      for (int g = 0; g < PAGE_GROUPS; g++) begin
+        for (int f = 0; f < MAX_FIELDS; f++) mark_model[slot][g][f] = 1'b0;
+      end
+      if (refused != '0) begin
+        expected_irq[IRQ_REFUSED] = 1'b1;
+        read_expect(A_ERR_STATUS, 32'(1 << ERR_LIVE), OKAY, {what, ": ERR_STATUS after a refused group"});
+        write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+      end
+    end
+    clear_load_capture();
+  endtask
+
+  // Host write to a page field, with the outcome the rules give
+  task automatic page_field_write(input int slot, input int group, input int field, input logic [31:0] value,
+                                  input logic [3:0] strb, input string what);
+    logic [19:0] addr;
+    bit          live;
+    addr = field_addr(slot, group, field);
+    live = (run.running || run.halted) && run.active_slot == slot[0] && live_groups()[group];
+    if (armed_model[slot]) begin
+      write_expect(addr, value, strb, SLVERR, {what, ": write to an armed page"});
+      read_expect(A_ERR_STATUS, 32'(1 << ERR_PAGE_ARMED), OKAY, {what, ": ERR_STATUS armed bit"});
+      read_expect(A_REFUSED_ADDR, 32'(addr), OKAY, {what, ": REFUSED_ADDR"});
+      write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+      expected_irq[IRQ_REFUSED] = 1'b1;
+    end else if (live) begin
+      write_expect(addr, value, strb, SLVERR, {what, ": write to a live group"});
+      read_expect(A_ERR_STATUS, 32'(1 << ERR_LIVE), OKAY, {what, ": ERR_STATUS live bit"});
+      read_expect(A_REFUSED_ADDR, 32'(addr), OKAY, {what, ": REFUSED_ADDR"});
+      write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+      expected_irq[IRQ_REFUSED] = 1'b1;
+    end else begin
+      write_expect(addr, value, strb, OKAY, what);
+      page_model[slot][group][field] = merge(page_model[slot][group][field], value, strb);
+      mark_model[slot][group][field] = 1'b1;
+    end
+  endtask
+
+  task automatic page_ctrl_write(input int slot, input logic [31:0] value, input string what);
+    write_expect(A_SHADOW + 20'(32'h1000 * slot + 32'hF00), value, 4'hF, OKAY, what);
+    if (value[1]) begin
+      if (armed_model[slot]) begin
+        armed_model[slot]   = 1'b0;
+        outcome_model[slot] = OUTCOME_WITHDRAWN;
+        refused_model[slot] = '0;
+        for (int g = 0; g < PAGE_GROUPS; g++) begin
+          for (int f = 0; f < MAX_FIELDS; f++) mark_model[slot][g][f] = 1'b0;
+        end
+      end
+    end else if (value[0] && !armed_model[slot]) begin
+      armed_model[slot]   = 1'b1;
+      outcome_model[slot] = OUTCOME_NONE;
+      refused_model[slot] = '0;
+    end
+  endtask
+
+  task automatic check_page(input int slot, input string what);
+    read_expect(A_SHADOW + 20'(32'h1000 * slot + 32'hF00), 32'(armed_model[slot]), OKAY, {what, ": PAGE_CTRL"});
+    read_expect(A_SHADOW + 20'(32'h1000 * slot + 32'hF04), page_status(slot), OKAY, {what, ": PAGE_STATUS"});
+  endtask
+
+  task automatic random_field(output int group, output int field);
+    int groups [7] = '{0, 1, 2, 3, 4, 7, 8};
+    group = groups[pick(7)];
+    field = pick(group_fields(group));
+  endtask
+
+  task automatic pulse_commit();
+    int unsigned applied_before;
+    applied_before = applied_count;
+    @(negedge clk);
+    commit = 1'b1;
+    @(negedge clk);
+    commit = 1'b0;
+    for (int i = 0; i < 10 && applied_count == applied_before; i++) @(negedge clk);
+    check(applied_count == applied_before + 1, "commit: no applied pulse within 10 cycles");
+  endtask
+
+  // TESTS OF THE SHADOW PAGES
+  task automatic test_page_registers();
+    int group;
+    int field;
+    page_model_reset();
+    for (int s = 0; s < 2; s++) begin
+      for (int g = 0; g < PAGE_GROUPS; g++) begin
+        for (int f = 0; f < group_fields(g); f++) begin
+          read_expect(field_addr(s, g, f), page_model[s][g][f], OKAY, "page field after reset");
+        end
+      end
+      check_page(s, "page after reset");
+    end
+
+    // offsets outside the fields
+    begin
+      logic [19:0] holes [9] = '{A_SHADOW + 20'h008, A_SHADOW + 20'h0AC, A_SHADOW + 20'h280,
+                                 A_SHADOW + 20'h300, A_SHADOW + 20'h398, A_SHADOW + 20'h408,
+                                 A_SHADOW + 20'hF08, A_SHADOW + 20'h2000, A_SHADOW + 20'h7F00};
+      foreach (holes[i]) begin
+        write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+        read_expect(holes[i], 32'h0, SLVERR, "page hole read");
+        write_expect(holes[i], 32'hFFFF_FFFF, 4'hF, SLVERR, "page hole write");
+        read_expect(A_ERR_STATUS, 32'(1 << ERR_UNMAPPED), OKAY, "ERR_STATUS after a page hole");
+      end
+      write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    end
+
+    // writes with strobes, then the marks
+    for (int i = 0; i < 60; i++) begin
+      random_field(group, field);
+      page_field_write(i % 2, group, field, draw(), pick(3) == 0 ? 4'(pick(15) + 1) : 4'hF, "page field write");
+    end
+    for (int s = 0; s < 2; s++) begin
+      for (int g = 0; g < PAGE_GROUPS; g++) begin
+        for (int f = 0; f < group_fields(g); f++) begin
+          read_expect(field_addr(s, g, f), page_model[s][g][f], OKAY, "page field read back");
+        end
+      end
+      check_page(s, "marks after writes");
+    end
+    write_ok(A_SHADOW + 20'hF04, 32'hFFFF_FFFF);
+    check_page(0, "PAGE_STATUS write has no effect");
+  endtask
+
+  task automatic test_page_arm_withdraw();
+    int group;
+    int field;
+    clear_load_capture();
+
+    // arm, refuse a write, withdraw
+    page_ctrl_write(0, 32'h1, "arm page 0");
+    check_page(0, "armed page");
+    page_field_write(0, 2, 1, 32'h1234_5678, 4'hF, "write to armed page 0");
+    check_irq_state("armed refusal raises bit 3");
+    page_field_write(1, 2, 1, 32'h1234_5678, 4'hF, "write to unarmed page 1");
+    page_ctrl_write(0, 32'h2, "withdraw page 0");
+    check_page(0, "withdrawn page");
+    page_ctrl_write(0, 32'h2, "withdraw an unarmed page");
+    check_page(0, "second withdraw changes nothing");
+    page_ctrl_write(0, 32'h3, "arm and withdraw bits on an unarmed page");
+    check_page(0, "both bits on an unarmed page");
+
+    // an armed page applied at START, before the start pulse
+    for (int i = 0; i < 12; i++) begin
+      random_field(group, field);
+      page_field_write(0, group, field, draw(), 4'hF, "page 0 before START");
+    end
+    page_ctrl_write(0, 32'h1, "arm page 0 for START");
+    page_ctrl_write(0, 32'h1, "arm an armed page");
+    write_ok(A_ENTRY0, 32'h0000_0040);
+    start_cycle = -1;
+    write_expect(A_START, 32'h0, 4'hF, OKAY, "START slot 0 with an armed page");
+    check(start_cycle > load_cycle, $sformatf("START: page loaded in cycle %0d, start in %0d", load_cycle, start_cycle));
+    expect_apply(0, 1'b0, "apply at START");
+    check_page(0, "page 0 after START");
+
+    // live refusal of the running slot's page only
+    stream_live = 4'b0010;
+    walk_live   = 1'b1;
+    page_field_write(0, 2, 3, 32'h0000_0040, 4'hF, "live stream 1 of the running slot");
+    page_field_write(0, 7, 0, 32'h1, 4'hF, "live walk of the running slot");
+    page_field_write(0, 3, 3, 32'h0000_0080, 4'hF, "idle stream 2 of the running slot");
+    page_field_write(1, 2, 3, 32'h0000_0040, 4'hF, "stream 1 of the other slot");
+    check_irq_state("live refusals raise bit 3");
+    walk_live = 1'b0;
+
+    // commit: a live group is refused, the other written groups applied
+    page_field_write(0, 0, 0, 32'h3, 4'hF, "rounding mode for the commit");
+    page_ctrl_write(0, 32'h1, "arm page 0 for the commit");
+    stream_live = 4'b0110;
+    pulse_commit();
+    expect_apply(0, 1'b1, "commit with stream 2 live");
+    check_page(0, "page 0 after the commit");
+    check_irq_state("apply refusal raises bit 3");
+
+    // commit with no armed page
+    pulse_commit();
+    expect_apply(0, 1'b1, "commit with no armed page");
+
+    // withdraw after the commit: the outcome stays applied
+    page_ctrl_write(0, 32'h2, "withdraw after the commit");
+    check_page(0, "withdraw after the commit");
+
+    // a commit of a page of the other slot applies nothing
+    page_field_write(1, 0, 1, 32'hF, 4'hF, "flags in page 1");
+    page_ctrl_write(1, 32'h1, "arm page 1");
+    pulse_commit();
+    expect_apply(0, 1'b1, "commit with only the other page armed");
+    check(load_count[0] == 0, "commit applied the other slot's page");
+    stream_live = '0;
+    core_done();
+    expected_irq[IRQ_DONE] = 1'b1;
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+    check_irq_state("after the page tests");
+  endtask
+
+  task automatic test_next();
+    int unsigned starts;
+    write_ok(A_ENTRY0, 32'h0000_0100);
+    write_ok(A_ENTRY1, 32'h0000_0200);
+
+    // refused while idle
+    write_expect(A_NEXT, 32'h3, 4'hF, SLVERR, "NEXT while idle");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_START_BUSY), OKAY, "ERR_STATUS after NEXT while idle");
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    read_expect(A_NEXT, 32'h0, OKAY, "NEXT after the refusal");
+
+    // PREEMPT is refused, CTX_STATUS reads zero
+    write_expect(A_PREEMPT, 32'h1, 4'hF, SLVERR, "PREEMPT");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_START_BUSY), OKAY, "ERR_STATUS after PREEMPT");
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    read_expect(A_CTX_STATUS, 32'h0, OKAY, "CTX_STATUS");
+
+    // START with the fresh bit starts as START does
+    starts = start_count;
+    write_expect(A_START, 32'h2, 4'hF, OKAY, "START slot 0 fresh");
+    check(start_count == starts + 1 && last_start_slot === 1'b0 && last_start_pc === 13'h0100, "fresh START");
+    write_expect(A_NEXT, 32'h2, 4'hF, SLVERR, "NEXT naming the running slot");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_START_BUSY), OKAY, "ERR_STATUS after NEXT of the running slot");
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+
+    // queue slot 1 with an armed page
+    page_field_write(1, 0, 0, 32'h1, 4'hF, "rounding mode of slot 1");
+    page_field_write(1, 4, 1, 32'h0000_2000, 4'hF, "stream 3 base of slot 1");
+    page_ctrl_write(1, 32'h1, "arm page 1");
+    clear_load_capture();
+    write_expect(A_NEXT, 32'h3, 4'hF, OKAY, "NEXT slot 1");
+    read_expect(A_NEXT, 32'h3, OKAY, "NEXT read back");
+    write_expect(A_NEXT, 32'h1, 4'hF, OKAY, "NEXT cleared");
+    read_expect(A_NEXT, 32'h1, OKAY, "NEXT after the clear");
+    write_expect(A_NEXT, 32'h3, 4'hF, OKAY, "NEXT slot 1 again");
+    write_expect(A_BANK1 + 20'h10, 32'h0, 4'hF, OKAY, "bank 1 written before the swap");
+    start_cycle = -1;
+    core_done();
+    for (int i = 0; i < 20 && start_count == starts + 1; i++) @(negedge clk);
+    check(start_count == starts + 2 && last_start_slot === 1'b1 && last_start_pc === 13'h0200,
+          $sformatf("NEXT start at done: count %0d slot %b pc %h", start_count, last_start_slot, last_start_pc));
+    check(start_cycle > load_cycle, "NEXT: page 1 loaded after the start");
+    expect_apply(1, 1'b0, "apply at the NEXT start");
+    read_expect(A_NEXT, 32'h0, OKAY, "NEXT clears at the swap");
+    write_expect(A_BANK1 + 20'h10, 32'h0, 4'hF, SLVERR, "bank 1 after the swap");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_BANK), OKAY, "ERR_STATUS after the bank refusal");
+    write_ok(A_BANK0 + 20'h10, 32'h0);
+    read_expect(A_STATUS, {16'h0200, 12'h0, 4'b0101}, OKAY, "STATUS running slot 1");
+
+    // done with nothing queued ends the run
+    core_done();
+    repeat (10) @(negedge clk);
+    check(start_count == starts + 2, "done without NEXT started a kernel");
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+  endtask
+
+  // Random page traffic against the model, with live flags changing and
+  // commits of the running slot.
+  task automatic test_page_random();
+    int group;
+    int field;
+    clear_load_capture();
+    write_expect(A_START, 32'h1, 4'hF, OKAY, "START slot 1 for random page traffic");
+    expect_apply(1, 1'b0, "apply at the random-traffic START");
+    for (int op = 0; op < RANDOM_OPS / 2; op++) begin
+      stream_live = 4'(draw());
+      walk_live   = pick(4) == 0;
+      unique case (pick(8))
+        0, 1, 2: begin
+          random_field(group, field);
+          page_field_write(pick(2), group, field, draw(), pick(4) == 0 ? 4'(pick(15) + 1) : 4'hF, "random field");
+        end
+        3: begin
+          page_ctrl_write(pick(2), pick(3) == 0 ? 32'h2 : 32'h1, "random arm or withdraw");
+        end
+        4: begin
+          random_field(group, field);
+          group = pick(2);
+          read_expect(field_addr(group, 0, 0), page_model[group][0][0], OKAY, "random field read");
+        end
+        5: begin
+          check_page(pick(2), "random status read");
+        end
+        default: begin
+          pulse_commit();
+          expect_apply(1, 1'b1, "random commit");
+        end
+      endcase
+    end
+    stream_live = '0;
+    walk_live   = 1'b0;
+    core_done();
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1027,6 +1494,10 @@ module tb_pds_ctrl #(
     test_run_control();
     test_write_before_read();
     test_random_traffic();
+    test_page_registers();
+    test_page_arm_withdraw();
+    test_next();
+    test_page_random();
     test_reset_mid_transfer();
 
     $display("tb_pds_ctrl: %0d passed, %0d failed", passed, failed);
