@@ -186,7 +186,7 @@ module pds_top
   // then the walk is never live and raises no error.
   logic unused_group_load;
   assign unused_group_load = ^{load_csr.load, load_csr.field_en, load_csr.data,
-                               load_jacc.load, load_jacc.field_en, load_jacc.data, commit_applied};
+                               load_jacc.load, load_jacc.field_en, load_jacc.data};
 
   // ---------------------------------------------------------------------------
   // FRONT END
@@ -218,6 +218,7 @@ module pds_top
     .dma_busy_i     (dmactl_if.busy),
     .agu_busy_i     (agu_if.busy),
     .rmode_i          (rmode),
+    .commit_applied_i (commit_applied),
     .fetch_run_o      (fetch_run),
     .fetch_slot_o     (fetch_slot),
     .loop_set_o       (loop_set),

@@ -42,10 +42,10 @@ std::vector<FaultCase> fault_cases() {
   };
 
   // RESERVED JACC AND CSR OPCODES
-  for (uint8_t op = 0x3D; op <= 0x3F; ++op) cases.push_back({"reserved S0 opcode", 4, [op](Program& p) { p.bundle().put(raw(S0, op, 0)).end(); }});
+  for (uint8_t op : {0x3D, 0x3F}) cases.push_back({"reserved S0 opcode", 4, [op](Program& p) { p.bundle().put(raw(S0, op, 0)).end(); }});
   for (uint8_t op = 0x30; op <= 0x33; ++op) cases.push_back({"reserved LS opcode", 4, [op](Program& p) { p.bundle().put(raw(LS, op, 0)).end(); }});
   for (uint8_t op = 0x38; op <= 0x3F; ++op) cases.push_back({"reserved ALU opcode", 4, [op](Program& p) { p.bundle().put(raw(ALU, op, 0)).end(); }});
-  cases.push_back({"reserved S1 opcode", 4, [](Program& p) { p.s0(nop()).put(raw(S1, 0x3E, 0)).end(); }});
+  cases.push_back({"reserved S1 opcode", 4, [](Program& p) { p.s0(nop()).put(raw(S1, 0x3F, 0)).end(); }});
   return cases;
 }
 

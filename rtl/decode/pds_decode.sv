@@ -17,6 +17,7 @@ module pds_decode
   input  logic [3:0]           dma_busy_i,
   input  logic [3:0]           agu_busy_i,
   input  rmode_e               rmode_i,
+  input  logic                 commit_applied_i,
   output logic                 fetch_run_o,
   output logic                 fetch_slot_o,
   output logic                 loop_set_o,
@@ -76,6 +77,7 @@ module pds_decode
   logic  [NUM_VREGS-1:0]         dec_vreg_use;
   logic                          dec_hold_next;
   logic                          dec_control;
+  logic                          dec_commit;
   logic                          dec_dma_wait;
   logic                          dec_dma_go;
   logic  [1:0]                   dec_dma_chan;
@@ -108,6 +110,7 @@ module pds_decode
     .vreg_use_o       (dec_vreg_use),
     .hold_next_o      (dec_hold_next),
     .control_o        (dec_control),
+    .commit_o         (dec_commit),
     .dma_wait_o       (dec_dma_wait),
     .dma_go_o         (dec_dma_go),
     .dma_chan_o       (dec_dma_chan),
@@ -245,7 +248,32 @@ module pds_decode
     end
   end
 
-  assign consider  = running_q && de_valid_q && !redirect_q && !hold_q && !stopped_q && !done_q;
+  // COMMIT HOLD
+  // Nothing issues in the cycle after a commit bundle, while its guard is
+  // read. A commit that goes ahead holds issue until control has applied
+  // the page, so the next bundle sees all of it.
+  logic commit_sent_q;
+  logic commit_wait_q;
+  logic commit_hold;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      commit_sent_q <= 1'b0;
+      commit_wait_q <= 1'b0;
+    end else begin
+      commit_sent_q <= issue && dec_commit;
+      if (commit_sent_q && sissue.commit) begin
+        commit_wait_q <= 1'b1;
+      end else if (commit_applied_i) begin
+        commit_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign commit_hold = commit_sent_q || (commit_wait_q && !commit_applied_i);
+
+  assign consider  = running_q && de_valid_q && !redirect_q && !hold_q && !stopped_q && !done_q
+                  && !commit_hold;
   assign on_path   = de_pc_q == expected_pc_q;
   assign mismatch  = consider && !on_path;
   assign skip      = consider && on_path && skip_q;

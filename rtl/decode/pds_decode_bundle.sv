@@ -22,6 +22,7 @@ module pds_decode_bundle
   output logic [NUM_VREGS-1:0]  vreg_use_o,        // vector registers read or written
   output logic                  hold_next_o,       // control op or sb
   output logic                  control_o,         // branch, jump, loop or done in S0
+  output logic                  commit_o,
   output logic                  dma_wait_o,
   output logic                  dma_go_o,
   output logic [1:0]            dma_chan_o,
@@ -317,6 +318,7 @@ module pds_decode_bundle
 
     control_o    = present[SLOT_S0] && sinfo[0].hold_next;
     hold_next_o  = control_o || (present[SLOT_LS] && ls_op == LS_SB);
+    commit_o     = present[SLOT_S0] && s0_op == S_COMMIT;
     dma_wait_o   = present[SLOT_S0] && s0_op == S_DMAWAIT;
     dma_go_o     = present[SLOT_S0] && s0_op == S_DMAGO;
     dma_chan_o   = syl[SLOT_S0][1:0];

@@ -119,7 +119,10 @@ package pds_decode_pkg;
         info.s0_only   = 1'b1;
         info.hold_next = 1'b1;
       end
-      [S_CSR_RSVD_LO:S_CSR_RSVD_HI]: begin
+      S_COMMIT: begin
+        info.s0_only = 1'b1;
+      end
+      S_CSRPOP, S_RSVD: begin
         info.reserved = 1'b1;
       end
       default: begin
