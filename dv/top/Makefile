@@ -18,7 +18,9 @@ RUNS := main_path:1 \
         gather_interlock:1 gather_interlock:2 \
         strided_bank_starvation:1 \
         port_collision_hold:1 port_collision_hold:2 \
-        frm_kernel:1
+        frm_kernel:1 \
+        commit_live_stream:1 commit_half_written:1 page_armed_withdraw:1 page_at_start:1 \
+        bank_swap_next:1
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.

@@ -1,0 +1,326 @@
+#include "directed.h"
+
+namespace tb {
+
+using namespace pds::assembler;
+
+namespace {
+
+// The reference model has no shadow pages, commit or NEXT yet, so these
+// tests run without the lock-step engine. Every expected value below follows
+// from the sections "Configuration", "Shadow configuration" and "Kernel
+// slots, bank swap and preemption" of the specification.
+
+constexpr uint32_t kRegNext = 0x018;
+constexpr uint32_t kRegRefusedAddr = 0x030;
+constexpr uint32_t kShadowBase = 0x08000;
+constexpr uint32_t kIrqRefused = 1u << 3;
+constexpr uint32_t kErrBank = 1u << 0;
+constexpr uint32_t kErrArmed = 1u << 3;
+constexpr uint32_t kErrLive = 1u << 4;
+constexpr uint32_t kOutcomeApplied = 1;
+constexpr uint32_t kOutcomeWithdrawn = 2;
+
+constexpr uint32_t kFlags = 0x7000;        // host to kernel, one word each
+constexpr uint32_t kResults = 0x7100;      // kernel results, one word each
+constexpr uint32_t kReady = 0x7180;        // kernel to host, one word each
+
+constexpr unsigned kGroupFp = 0;
+constexpr unsigned kGroupStream0 = 1;
+constexpr unsigned kGroupStream1 = 2;
+constexpr unsigned kGroupStream2 = 3;
+constexpr unsigned kFieldMode = 0;
+constexpr unsigned kFieldBase = 1;
+constexpr unsigned kFieldCount0 = 2;
+constexpr unsigned kFieldStride0 = 3;
+constexpr unsigned kFieldAddr = 11;
+
+uint32_t page_field(unsigned slot, unsigned group, unsigned field) {
+  return kShadowBase + 0x1000 * slot + 0x80 * group + 4 * field;
+}
+uint32_t page_ctrl(unsigned slot) { return kShadowBase + 0x1000 * slot + 0xF00; }
+uint32_t page_status(unsigned slot) { return kShadowBase + 0x1000 * slot + 0xF04; }
+uint32_t status_word(uint32_t written, uint32_t outcome, uint32_t refused) {
+  return written | outcome << 16 | refused << 20;
+}
+
+// KERNEL PIECES
+// The branch takes a word offset, because a label must outlive finish().
+void poll_flag(Program& p, unsigned flag) {
+  constexpr uint8_t kBeq = 0x28;
+  p.s0(lui(r20, kFlags)).end();
+  uint32_t again = p.here();
+  p.ls(lw(r1, r20, static_cast<int32_t>(4 * flag))).end();
+  pad(p, 3);
+  p.s0(branch(kBeq, r1, r0, static_cast<int32_t>(again) - static_cast<int32_t>(p.here()))).end();
+}
+
+void signal_ready(Program& p, unsigned index) {
+  p.s0(lui(r21, kReady)).end();
+  p.s0(addi(r2, r0, 1)).end();
+  p.ls(sw(r2, r21, static_cast<int32_t>(4 * index))).end();
+}
+
+void commit(Program& p) { p.bundle().put(raw(S0, 0x3E, 0)).end(); }
+
+// Stores rdcfg of each (group, field) in order from result word first.
+void store_config(Program& p, unsigned first, const std::vector<std::pair<unsigned, unsigned>>& fields) {
+  p.s0(lui(r21, kResults)).end();
+  for (size_t k = 0; k < fields.size(); ++k) {
+    p.s0(rdcfg(r10, fields[k].first, fields[k].second)).end();
+    p.ls(sw(r10, r21, static_cast<int32_t>(4 * (first + k)))).end();
+  }
+}
+
+// HOST PIECES
+bool set_flag(Harness& h, unsigned flag) { return h.write32(kVmBase + kFlags + 4 * flag, 1); }
+
+bool wait_ready(Harness& h, unsigned index) {
+  uint64_t start = h.cycle();
+  uint32_t value = 0;
+  while (value == 0) {
+    if (!h.read32(kVmBase + kReady + 4 * index, value)) return false;
+    if (h.cycle() - start > 20000) return h.fail("kernel never signalled ready " + std::to_string(index));
+  }
+  return true;
+}
+
+bool expect_read(Harness& h, uint32_t address, uint32_t expected, const std::string& what) {
+  uint32_t seen = 0;
+  if (!h.read32(address, seen)) return false;
+  if (seen != expected) {
+    return h.fail(what + ": read " + std::to_string(seen) + ", expected " + std::to_string(expected));
+  }
+  return true;
+}
+
+bool expect_result(Harness& h, unsigned index, uint32_t expected, const std::string& what) {
+  return expect_read(h, kVmBase + kResults + 4 * index, expected, what);
+}
+
+bool clear_mailboxes(Harness& h) {
+  for (uint32_t k = 0; k < 0x100; k += 4)
+    if (!h.write32(kVmBase + kFlags + k, 0) || !h.write32(kVmBase + kResults + k, 0)) return false;
+  return true;
+}
+
+bool prepare(Harness& h, const std::vector<uint32_t>& kernel) {
+  h.lockstep_enabled = false;
+  if (h.options().verbose) {
+    h.issue_observer = [&h](unsigned pc) { h.note("cycle " + std::to_string(h.cycle()) + " issue " + std::to_string(pc)); };
+    h.sreg_observer = [&h](unsigned port, unsigned index, uint32_t data) {
+      h.note("cycle " + std::to_string(h.cycle()) + " port " + std::to_string(port) + " r" + std::to_string(index) +
+             " = " + std::to_string(data));
+    };
+  }
+  if (!clear_mailboxes(h)) return false;
+  if (!h.load_program(0, 0, kernel)) return false;
+  return h.write32(kRegIrqStatus, 0x1FF) && h.write32(kRegErrStatus, 0xFFF) && h.write32(kRegIrqEnable, kIrqDone);
+}
+
+bool run_to_done(Harness& h) {
+  if (!h.wait_irq(50000)) return false;
+  uint32_t status = 0;
+  return wait_status(h, kStatusRunning | kStatusHalted, 0, 1000, status);
+}
+
+// A commit against a live stream: the live group is refused, the other
+// written groups are applied.
+bool commit_live_stream(Harness& h) {
+  Program p;
+  poll_flag(p, 0);
+  p.s0(cfgi(kGroupStream0, kFieldMode, 0)).end();
+  p.s0(cfgi(kGroupStream0, kFieldBase, 0x1000)).end();
+  p.s0(cfgi(kGroupStream0, kFieldCount0, 1000)).end();
+  p.s0(cfgi(kGroupStream0, kFieldStride0, 64)).end();
+  signal_ready(p, 0);
+  poll_flag(p, 1);
+  commit(p);
+  store_config(p, 0, {{kGroupFp, 0}, {kGroupStream1, kFieldBase}, {kGroupStream0, kFieldBase}, {kGroupStream1, kFieldStride0}});
+  p.s0(done()).end();
+  p.finish();
+  if (!prepare(h, p.words())) return false;
+
+  // Stream 0 is not configured yet, so its page group takes the write.
+  if (!h.write32(page_field(0, kGroupFp, 0), 2)) return false;
+  if (!h.write32(page_field(0, kGroupStream1, kFieldBase), 0x2340)) return false;
+  if (!h.write32(page_field(0, kGroupStream1, kFieldStride0), 0x40)) return false;
+  if (!h.write32(page_field(0, kGroupStream0, kFieldBase), 0x5000)) return false;
+  if (!h.start_kernel(0, 0) || !set_flag(h, 0) || !wait_ready(h, 0)) return false;
+
+  // Stream 0 is live now: a host write to its group is refused.
+  if (!h.write32(page_field(0, kGroupStream0, kFieldCount0), 7, kRespSlverr)) return false;
+  if (!expect_read(h, kRegErrStatus, kErrLive, "ERR_STATUS after a write to a live stream")) return false;
+  if (!expect_read(h, kRegRefusedAddr, page_field(0, kGroupStream0, kFieldCount0), "REFUSED_ADDR")) return false;
+  if (!h.write32(kRegErrStatus, 0xFFF)) return false;
+  if (!expect_read(h, page_status(0), status_word(0x7, 0, 0), "PAGE_STATUS before the arm")) return false;
+
+  if (!h.write32(page_ctrl(0), 1) || !set_flag(h, 1) || !run_to_done(h)) return false;
+  if (!expect_result(h, 0, 2, "rounding mode after the commit")) return false;
+  if (!expect_result(h, 1, 0x2340, "stream 1 base after the commit")) return false;
+  if (!expect_result(h, 2, 0x1000, "live stream 0 base kept by the refusal")) return false;
+  if (!expect_result(h, 3, 0x40, "stream 1 stride after the commit")) return false;
+  if (!expect_read(h, page_status(0), status_word(0, kOutcomeApplied, 1u << kGroupStream0), "PAGE_STATUS after the commit"))
+    return false;
+  if (!expect_read(h, kRegErrStatus, kErrLive, "ERR_STATUS after the refused group")) return false;
+  uint32_t irq = 0;
+  if (!h.read32(kRegIrqStatus, irq)) return false;
+  if (!(irq & kIrqRefused)) return h.fail("IRQ_STATUS bit 3 clear after a refused group");
+  return expect_read(h, page_field(0, kGroupStream0, kFieldBase), 0x5000, "the page keeps its own value");
+}
+
+// A commit between two halves of a host write sequence applies nothing,
+// because the page is not armed until the host has written both halves.
+bool commit_half_written(Harness& h) {
+  Program p;
+  poll_flag(p, 0);
+  commit(p);
+  store_config(p, 0, {{kGroupStream1, kFieldBase}, {kGroupStream1, kFieldStride0}});
+  signal_ready(p, 0);
+  poll_flag(p, 1);
+  commit(p);
+  store_config(p, 2, {{kGroupStream1, kFieldBase}, {kGroupStream1, kFieldStride0}});
+  p.s0(done()).end();
+  p.finish();
+  if (!prepare(h, p.words()) || !h.start_kernel(0, 0)) return false;
+
+  if (!h.write32(page_field(0, kGroupStream1, kFieldBase), 0x3000) || !set_flag(h, 0) || !wait_ready(h, 0)) return false;
+  if (!expect_read(h, page_status(0), status_word(1u << kGroupStream1, 0, 0), "PAGE_STATUS after the first half"))
+    return false;
+  if (!h.write32(page_field(0, kGroupStream1, kFieldStride0), 0x80) || !h.write32(page_ctrl(0), 1)) return false;
+  if (!set_flag(h, 1) || !run_to_done(h)) return false;
+  if (!expect_result(h, 0, 0, "stream 1 base after the commit of an unarmed page")) return false;
+  if (!expect_result(h, 1, 0, "stream 1 stride after the commit of an unarmed page")) return false;
+  if (!expect_result(h, 2, 0x3000, "stream 1 base after the armed commit")) return false;
+  if (!expect_result(h, 3, 0x80, "stream 1 stride after the armed commit")) return false;
+  return expect_read(h, page_status(0), status_word(0, kOutcomeApplied, 0), "PAGE_STATUS after the armed commit");
+}
+
+// A write to an armed page is refused, and a withdraw before the commit
+// reads withdrawn while one after it leaves the outcome applied.
+bool page_armed_withdraw(Harness& h) {
+  Program p;
+  poll_flag(p, 0);
+  commit(p);
+  store_config(p, 0, {{kGroupFp, 0}});
+  signal_ready(p, 0);
+  poll_flag(p, 1);
+  commit(p);
+  store_config(p, 1, {{kGroupFp, 0}});
+  p.s0(done()).end();
+  p.finish();
+  if (!prepare(h, p.words())) return false;
+
+  if (!h.write32(page_field(0, kGroupFp, 0), 3) || !h.write32(page_ctrl(0), 1)) return false;
+  if (!h.write32(page_field(0, kGroupFp, 0), 4, kRespSlverr)) return false;
+  if (!expect_read(h, kRegErrStatus, kErrArmed, "ERR_STATUS after a write to an armed page")) return false;
+  if (!expect_read(h, kRegRefusedAddr, page_field(0, kGroupFp, 0), "REFUSED_ADDR of the armed page")) return false;
+  if (!expect_read(h, page_field(0, kGroupFp, 0), 3, "field of the armed page")) return false;
+  if (!h.write32(kRegErrStatus, 0xFFF)) return false;
+  if (!h.write32(page_ctrl(0), 2)) return false;
+  if (!expect_read(h, page_status(0), status_word(0, kOutcomeWithdrawn, 0), "PAGE_STATUS after the withdraw")) return false;
+  if (!expect_read(h, page_ctrl(0), 0, "PAGE_CTRL after the withdraw")) return false;
+
+  if (!h.start_kernel(0, 0) || !set_flag(h, 0) || !wait_ready(h, 0)) return false;
+  if (!h.write32(page_field(0, kGroupFp, 0), 1) || !h.write32(page_ctrl(0), 1)) return false;
+  if (!set_flag(h, 1) || !run_to_done(h)) return false;
+  if (!expect_result(h, 0, 0, "rounding mode after the commit of a withdrawn page")) return false;
+  if (!expect_result(h, 1, 1, "rounding mode after the armed commit")) return false;
+  if (!h.write32(page_ctrl(0), 2)) return false;
+  return expect_read(h, page_status(0), status_word(0, kOutcomeApplied, 0), "PAGE_STATUS after a late withdraw");
+}
+
+// An armed page is applied at the kernel start, before the first bundle.
+bool page_at_start(Harness& h) {
+  Program p;
+  store_config(p, 0, {{kGroupFp, 0}, {kGroupStream2, kFieldAddr}, {kGroupStream2, kFieldCount0}});
+  p.s0(done()).end();
+  p.finish();
+  if (!prepare(h, p.words())) return false;
+  if (!h.write32(page_field(0, kGroupFp, 0), 1) || !h.write32(page_field(0, kGroupStream2, kFieldBase), 0x2000) ||
+      !h.write32(page_field(0, kGroupStream2, kFieldCount0), 4) || !h.write32(page_ctrl(0), 1))
+    return false;
+  if (!h.start_kernel(0, 0) || !run_to_done(h)) return false;
+  if (!expect_result(h, 0, 1, "rounding mode applied at the start")) return false;
+  if (!expect_result(h, 1, 0x2000, "stream 2 next address applied at the start")) return false;
+  if (!expect_result(h, 2, 4, "stream 2 count applied at the start")) return false;
+  return expect_read(h, page_status(0), status_word(0, kOutcomeApplied, 0), "PAGE_STATUS after the start");
+}
+
+// Two kernels with different rounding modes, the second queued with NEXT,
+// while a host DMA writes the second kernel's input.
+bool bank_swap_next(Harness& h) {
+  constexpr uint32_t kAxiInput = 0x86000000;
+  constexpr uint32_t kVmInput = 0x4000;
+  constexpr uint32_t kVmOutput = 0x6000;
+  constexpr uint32_t kInputBytes = 1024;
+  constexpr uint32_t kEntry1 = 0x40;
+
+  Program a;
+  poll_flag(a, 0);
+  store_config(a, 0, {{kGroupFp, 0}});
+  a.s0(done()).end();
+  a.finish();
+
+  Program b;
+  b.set_origin(kEntry1);
+  b.s0(dma_wait(r3, 0)).end();
+  store_config(b, 1, {{kGroupFp, 0}});
+  b.s0(lui(r22, kVmInput)).end();
+  b.s0(lui(r23, kVmOutput)).end();
+  b.ls(sw(r3, r21, 8)).end();
+  for (int k = 0; k < 4; ++k) b.ls(vld(V{static_cast<uint8_t>(1 + k)}, r22, 32 * k)).end();
+  pad(b, 3);
+  for (int k = 0; k < 4; ++k) b.ls(vst(V{static_cast<uint8_t>(1 + k)}, r23, 32 * k)).end();
+  b.s0(done()).end();
+  b.finish();
+
+  if (!prepare(h, a.words())) return false;
+  for (uint32_t k = 0; k < kInputBytes; k += 4) {
+    uint32_t word = static_cast<uint32_t>(h.rng());
+    h.axi_image.write32(kAxiInput + k, word);
+    h.reference_image.write32(kAxiInput + k, word);
+  }
+  if (!h.write32(page_field(0, kGroupFp, 0), 1) || !h.write32(page_ctrl(0), 1)) return false;
+  if (!h.start_kernel(0, 0)) return false;
+
+  // While kernel A runs: the next kernel, its page, its input and NEXT.
+  if (!h.write32(kBank0Base + 4, 0, kRespSlverr)) return false;
+  if (!expect_read(h, kRegErrStatus, kErrBank, "ERR_STATUS after a write to the running bank")) return false;
+  if (!h.write32(kRegErrStatus, 0xFFF)) return false;
+  if (!h.load_program(1, kEntry1, b.words()) || !h.write32(kRegEntry1, kEntry1)) return false;
+  if (!h.write32(page_field(1, kGroupFp, 0), 3) || !h.write32(page_ctrl(1), 1)) return false;
+  const uint32_t descriptor[7] = {kAxiInput, kVmInput, kInputBytes, 1, 0, 0, 0};
+  for (unsigned k = 0; k < 7; ++k)
+    if (!h.write32(channel_register(0, 4 * k), descriptor[k])) return false;
+  if (!h.write32(channel_register(0, 0x1C), 1)) return false;
+  if (!h.write32(kRegNext, 0x2, kRespSlverr)) return false;
+  if (!h.write32(kRegNext, 0x3) || !expect_read(h, kRegNext, 0x3, "NEXT queued")) return false;
+  if (!h.write32(kRegErrStatus, 0xFFF) || !set_flag(h, 0)) return false;
+
+  uint32_t status = 0;
+  if (!wait_status(h, kStatusRunning | 0x4, kStatusRunning | 0x4, 20000, status)) return false;
+  if (!expect_read(h, kRegNext, 0, "NEXT after the swap")) return false;
+  if (!h.write32(kBank1Base + 4 * kEntry1, 0, kRespSlverr)) return false;
+  if (!wait_status(h, kStatusRunning, 0, 50000, status)) return false;
+  if (h.done_events != 2) return h.fail("expected two done events, seen " + std::to_string(h.done_events));
+
+  if (!expect_result(h, 0, 1, "rounding mode of kernel A")) return false;
+  if (!expect_result(h, 1, 3, "rounding mode of kernel B")) return false;
+  if (!expect_result(h, 2, 0, "dma.wait result of kernel B")) return false;
+  for (uint32_t k = 0; k < 256; k += 4) {
+    if (!expect_read(h, kVmBase + kVmOutput + k, h.axi_image.read32(kAxiInput + k), "kernel B output word " + std::to_string(k / 4)))
+      return false;
+  }
+  return expect_read(h, page_status(1), status_word(0, kOutcomeApplied, 0), "PAGE_STATUS of slot 1");
+}
+
+RegisterTest register_commit_live_stream("commit_live_stream", commit_live_stream);
+RegisterTest register_commit_half_written("commit_half_written", commit_half_written);
+RegisterTest register_page_armed_withdraw("page_armed_withdraw", page_armed_withdraw);
+RegisterTest register_page_at_start("page_at_start", page_at_start);
+RegisterTest register_bank_swap_next("bank_swap_next", bank_swap_next);
+
+}  // namespace
+
+}  // namespace tb
