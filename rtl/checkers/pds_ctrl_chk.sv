@@ -24,6 +24,7 @@ module pds_ctrl_chk
   input logic                   core_halted,
   input logic                   active_slot,
   input logic                   run_start,
+  input logic                   run_start_slot,
   input logic                   run_abort,
   input logic                   progwr_req,
   input logic                   progwr_we,
@@ -157,6 +158,11 @@ module pds_ctrl_chk
     run_start |-> !(core_running || core_halted)
   ) else $error("start while the core is not idle");
 
+  a_start_bank_quiet: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    run_start |-> !(progwr_req && progwr_bank == run_start_slot)
+  ) else $error("start of slot %0d during a program write to its bank", run_start_slot);
+
   a_abort_when_halted: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     run_abort |-> core_halted
@@ -187,6 +193,7 @@ bind pds_ctrl pds_ctrl_chk u_pds_ctrl_chk (
   .core_halted  (run.halted),
   .active_slot  (run.active_slot),
   .run_start    (run.start),
+  .run_start_slot (run.start_slot),
   .run_abort    (run.abort),
   .progwr_req   (progwr.req),
   .progwr_we    (progwr.we),
