@@ -523,7 +523,7 @@ address, and ``IRQ_STATUS`` bit 1 is set.
      - 3
    * - reserved opcode (S0 0x3F, LS 0x32 and 0x33, ALU 0x3C to 0x3F)
      - 4
-   * - branch, jump, loop, cfg, rdcfg, DMA op or done in S1
+   * - branch, jump, loop, cfg, rdcfg, DMA op, done or commit in S1
      - 5
    * - more than five vector register reads
      - 6
@@ -1413,7 +1413,8 @@ Each kernel slot has a shadow page of its configuration in the host window at
 holds group 0 (rounding mode and FP flags), groups 1 to 4 (the four streams,
 fields 0 to 10), group 7 (the CSR walk, fields 0 to 5) and group 8 (the JACC
 block shape and status). Other offsets below 0xF00 answer SLVERR. Reads return
-the page's own value, not the active one.
+the page's own value, not the active one. After reset every page field holds
+the reset value of its configuration field.
 
 .. list-table::
    :header-rows: 1
@@ -1426,13 +1427,13 @@ the page's own value, not the active one.
      - ``PAGE_CTRL``
      - RW
      - bit 0 armed. Writing bit 0 as one arms the page. Writing bit 1 as one
-       withdraws an armed page.
+       withdraws an armed page, and such a write never arms.
    * - 0xF04
      - ``PAGE_STATUS``
      - RO
      - bits 8:0 written mark of groups 0 to 8, bits 17:16 outcome of the last
-       arming (0 none, 1 applied, 2 withdrawn), bits 28:20 groups refused as
-       live when it was applied
+       arming (0 none, 1 applied, 2 withdrawn, 0 while it is pending), bits
+       28:20 groups refused as live when it was applied
 
 A host write to a field marks its group as written. The host writes the
 fields it wants to change and then arms the page. An armed page is applied at
@@ -1449,8 +1450,9 @@ whether the whole setting took effect or none of it did.
   last element. A CSR walk is live while it runs. A host write to a field of a
   group that is live in the active configuration of the running slot is
   refused in the same way, with ``ERR_STATUS`` bit 4 instead of bit 3.
-- The live check is made again when the page is applied. A group that is live
-  then is not applied, its bit is set in ``PAGE_STATUS`` bits 28:20, and
+- The live check is made again when the page is applied at a ``commit``. At a
+  kernel start no group is live. A group that is live at the commit is not
+  applied, its bit is set in ``PAGE_STATUS`` bits 28:20, and
   ``ERR_STATUS`` bit 4 and ``IRQ_STATUS`` bit 3 are set. The other written
   groups are applied as usual.
 - Applying a stream or CSR group counts as kernel ``cfg`` writes of its
@@ -1501,7 +1503,8 @@ that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
      - ``NEXT``
      - RW
      - bit 0 slot, bit 1 queued. Refused (SLVERR, ``ERR_STATUS`` bit 1) when
-       it names the running slot or the core is idle.
+       it queues the running slot or the core is idle. A write with bit 1
+       clear removes the queued start, and an abort clears ``NEXT``.
    * - 0x01C
      - ``PREEMPT``
      - WO
