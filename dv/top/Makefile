@@ -22,7 +22,9 @@ RUNS := main_path:1 \
         frm_kernel:1 \
         seg_chain:1 seg_chain:2 seg_chain:3 \
         sched_overlap:1 sched_overlap:2 sched_aging:1 sched_reset:1 \
-        perf_gather:1
+        perf_gather:1 \
+        commit_live_stream:1 commit_half_written:1 page_armed_withdraw:1 page_at_start:1 \
+        bank_swap_next:1
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
