@@ -1,4 +1,8 @@
-lassign $argv top file_list sdc_file out_dir liberty_files dont_use
+lassign $argv top file_list sdc_file out_dir liberty_files dont_use threads
+
+if {$threads ne ""} {
+  set_thread_count $threads
+}
 
 # LIBRARIES
 # The first library sets the time unit, so the macros' libraries (in ns) come last.
@@ -32,5 +36,7 @@ report_wns > $out_dir/wns.txt
 report_tns > $out_dir/tns.txt
 report_checks -path_count 20 > $out_dir/worst_paths.txt
 report_checks -path_count 200 -format end > $out_dir/endpoints.txt
+report_checks -path_count 400000 -format end > $out_dir/endpoints_all.txt
 report_cell_usage > $out_dir/cells.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
 write_netlist $out_dir/$top.v

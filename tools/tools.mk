@@ -19,10 +19,13 @@ elab_run = command -v gatesyn > /dev/null || { echo "gatesyn not found" >&2; exi
   python3 $(TOOLS)/run_record.py $$? $(3)/$(1).run.json lint $(3)/$(1).log
 
 # SYNTHESIS
+# The machine is shared, so a run takes at most four threads.
+SYNTH_THREADS ?= 4
+
 # $(call synth_run,TOP,FILE_LIST,SDC,OUT_DIR,LIBERTY_FILES,DONT_USE)
 synth_run = command -v gatesyn > /dev/null || { echo "gatesyn not found" >&2; exit 1; }; \
   rm -f $(4)/$(1).run.json; \
   gatesyn --run-record $(4)/$(1).run.json $(TOOLS)/synth.tcl $(1) $(2) $(3) $(4) \
-    "$(5)" "$(6)" > $(4)/synth.log 2>&1; \
+    "$(5)" "$(6)" $(SYNTH_THREADS) > $(4)/synth.log 2>&1; \
   python3 $(TOOLS)/run_record.py $$? $(4)/$(1).run.json script $(4)/synth.log && \
   $(TOOLS)/synth_reports.sh $(4) $(1)
