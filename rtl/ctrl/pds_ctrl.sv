@@ -436,19 +436,21 @@ module pds_ctrl
           finish_error = dma_regs.err;
         end
 
+        // A write also waits a cycle after its grant. The grant comes late from the
+        // bank arbiter and must not reach the response registers.
         STEP_VM_REQ: begin
           if (vm.gnt) begin
-            if (is_write_q) begin
-              finish = 1'b1;
-            end else begin
-              step_next = STEP_VM_WAIT;
-            end
+            step_next = STEP_VM_WAIT;
           end
         end
 
         STEP_VM_WAIT: begin
-          finish      = vm.rvalid;
-          finish_data = vm.rdata;
+          if (is_write_q) begin
+            finish = 1'b1;
+          end else begin
+            finish      = vm.rvalid;
+            finish_data = vm.rdata;
+          end
         end
 
         STEP_WAIT_RUN: begin
