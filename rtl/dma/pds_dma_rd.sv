@@ -162,16 +162,41 @@ module pds_dma_rd
     .count_o     (buf_count)
   );
 
+  // HEAD REGISTER
+  // The vector-memory request is driven from a register, not from the buffer's
+  // read mux, because the bank arbiter and everything behind its grants sit in
+  // the same cycle. A burst completes when its last beat is granted here, so
+  // completion still means that the data is in vector memory.
+  logic                  head_valid_q;
+  logic                  head_pop;
+  logic                  head_load;
+
+  assign head_pop  = head_valid_q && (head_drop || vm_ready_i);
+  assign head_load = !head_valid_q || head_pop;
+  assign buf_pop   = buf_valid && head_load;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_load) begin
+      head_valid_q <= buf_valid;
+    end
+  end
+
   // Beats with an error response are not written, but still pass the buffer
   // so that the burst completes in order.
-  assign {head_channel, vm_addr_o, vm_data_o, head_drop, head_last} = buf_out;
-  assign vm_valid_o = buf_valid && !head_drop;
-  assign buf_pop    = buf_valid && (head_drop || vm_ready_i);
+  always_ff @(posedge clk_i) begin
+    if (buf_pop) begin
+      {head_channel, vm_addr_o, vm_data_o, head_drop, head_last} <= buf_out;
+    end
+  end
+
+  assign vm_valid_o = head_valid_q && !head_drop;
 
   always_comb begin
     done_o = '0;
     fail_o = '0;
-    done_o[head_channel] = buf_pop && head_last;
+    done_o[head_channel] = head_pop && head_last;
     fail_o[r_channel]    = r_fire && r_error;
   end
 
