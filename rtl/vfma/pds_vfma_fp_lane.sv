@@ -215,13 +215,14 @@ module pds_vfma_fp_lane
   // ---------------------------------------------------------------------------
   // The partial products enter the sum window directly, which lets synthesis build each
   // result below as one carry-save tree with a single carry chain.
+  // The choice between the difference and its reverse waits for E4, where its
+  // select is a register, because it hangs on the carry out of the difference.
   logic [W-1:0] prod_lo;
   logic [W-1:0] prod_hi;
   logic         effective_sub;
   logic [W-1:0] sum;
   logic [W:0]   diff;
   logic [W-1:0] diff_rev;
-  logic [W-1:0] magnitude;
 
   assign prod_lo = s2_clamp ? W'(!s2_prod_zero) : (W'(s2_pp_lo) << GUARD);
   assign prod_hi = s2_clamp ? '0 : (W'(s2_pp_hi) << (HALF_P + GUARD));
@@ -230,9 +231,10 @@ module pds_vfma_fp_lane
   assign sum           = prod_lo + prod_hi + s2_add;
   assign diff          = {1'b0, prod_lo} + {1'b0, prod_hi} - {1'b0, s2_add};
   assign diff_rev      = s2_add - prod_lo - prod_hi;
-  assign magnitude     = !effective_sub ? sum : (diff[W] ? diff_rev : diff[W-1:0]);
 
-  logic [W-1:0]   s3_mag;
+  logic [W-1:0]   s3_fwd;
+  logic [W-1:0]   s3_rev;
+  logic           s3_use_rev;
   xexp_t          s3_sub_shift;
   logic           s3_sign;
   logic           s3_zero_sign;
@@ -240,7 +242,9 @@ module pds_vfma_fp_lane
   rmode_e         s3_rmode;
 
   always_ff @(posedge clk_i) begin
-    s3_mag       <= magnitude;
+    s3_fwd       <= effective_sub ? diff[W-1:0] : sum;
+    s3_rev       <= diff_rev;
+    s3_use_rev   <= effective_sub && diff[W];
     s3_sub_shift <= s2_sub_shift;
     s3_sign      <= (effective_sub && diff[W]) ? s2_add_sign : s2_prod_sign;
     s3_zero_sign <= effective_sub ? (s2_rmode == RM_RDN) : s2_prod_sign;
@@ -252,15 +256,18 @@ module pds_vfma_fp_lane
   end
 
   // ---------------------------------------------------------------------------
-  // E4 LEADING ZEROS
+  // E4 MAGNITUDE AND LEADING ZEROS
   // ---------------------------------------------------------------------------
+  logic [W-1:0]    magnitude;
   logic [SH_W-1:0] lead_zeros;
+
+  assign magnitude = s3_use_rev ? s3_rev : s3_fwd;
 
   pds_vfma_lzc #(
     .WIDTH (W),
     .CNT_W (SH_W)
   ) u_lzc (
-    .value_i (s3_mag),
+    .value_i (magnitude),
     .count_o (lead_zeros)
   );
 
@@ -274,9 +281,9 @@ module pds_vfma_fp_lane
   rmode_e          s4_rmode;
 
   always_ff @(posedge clk_i) begin
-    s4_mag        <= s3_mag;
+    s4_mag        <= magnitude;
     s4_lead_zeros <= lead_zeros;
-    s4_mag_zero   <= (s3_mag == '0);
+    s4_mag_zero   <= (magnitude == '0);
     s4_sub_shift  <= s3_sub_shift;
     s4_sign       <= s3_sign;
     s4_zero_sign  <= s3_zero_sign;
