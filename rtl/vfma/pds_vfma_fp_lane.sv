@@ -271,21 +271,41 @@ module pds_vfma_fp_lane
     .count_o (lead_zeros)
   );
 
-  logic [W-1:0]    s4_mag;
-  logic [SH_W-1:0] s4_lead_zeros;
-  logic            s4_mag_zero;
-  xexp_t           s4_sub_shift;
-  logic            s4_sign;
-  logic            s4_zero_sign;
-  logic            s4_nan, s4_invalid, s4_inf, s4_inf_sign;
-  rmode_e          s4_rmode;
+  // NORMALIZE AMOUNTS
+  // A result below the normal range is aligned to the subnormal LSB, which may need a right shift.
+  xexp_t           lz_signed;
+  logic            normal;
+  xexp_t           shift;
+
+  assign lz_signed = xexp_t'(lead_zeros);
+  assign normal    = (lz_signed <= s3_sub_shift);
+  assign shift     = normal ? lz_signed : s3_sub_shift;
+
+  logic [W-1:0]      s4_mag;
+  logic              s4_mag_zero;
+  logic              s4_normal;
+  logic              s4_shift_right_en;
+  logic [SH_W-1:0]   s4_shift_left;
+  logic [SH_W-1:0]   s4_shift_right;
+  logic [XEXP_W-1:0] s4_exp_m1;
+  logic              s4_one_below;   // exactly one binade below the normal range
+  logic              s4_sign;
+  logic              s4_zero_sign;
+  logic              s4_nan, s4_invalid, s4_inf, s4_inf_sign;
+  rmode_e            s4_rmode;
 
   always_ff @(posedge clk_i) begin
-    s4_mag        <= magnitude;
-    s4_lead_zeros <= lead_zeros;
-    s4_mag_zero   <= (magnitude == '0);
-    s4_sub_shift  <= s3_sub_shift;
-    s4_sign       <= s3_sign;
+    s4_mag            <= magnitude;
+    s4_mag_zero       <= (magnitude == '0);
+    s4_normal         <= normal;
+    s4_shift_right_en <= (shift < 0);
+    s4_shift_left     <= (shift >= 0) ? SH_W'(shift) : '0;
+    s4_shift_right    <= (shift >= 0) ? '0
+                       : (-shift > xexp_t'(W)) ? SH_W'(W)
+                       : SH_W'(-shift);
+    s4_exp_m1         <= normal ? XEXP_W'(s3_sub_shift - lz_signed) : '0;
+    s4_one_below      <= (lz_signed == s3_sub_shift + xexp_t'(1));
+    s4_sign           <= s3_sign;
     s4_zero_sign  <= s3_zero_sign;
     s4_nan        <= s3_nan;
     s4_invalid    <= s3_invalid;
@@ -297,11 +317,6 @@ module pds_vfma_fp_lane
   // ---------------------------------------------------------------------------
   // E5 NORMALIZE, ROUND AND PACK
   // ---------------------------------------------------------------------------
-  xexp_t                   lz_signed;
-  logic                    normal;
-  xexp_t                   shift;
-  logic [SH_W-1:0]         shift_left;
-  logic [SH_W-1:0]         shift_right;
   logic [W-1:0]            left_win;
   logic [2*W-1:0]          right_win;
   logic [W-1:0]            window;
@@ -311,25 +326,17 @@ module pds_vfma_fp_lane
   logic                    sticky;
   logic                    inexact;
   logic                    increment;
-  logic [XEXP_W-1:0]       exp_m1;
   logic [XEXP_W+FRAC_W-1:0] packed_value;
   logic                    overflow;
   logic                    overflow_to_inf;
   logic                    carry_unbounded;
   logic                    tiny;
 
-  // A result below the normal range is aligned to the subnormal LSB, which may need a right shift.
-  assign lz_signed    = xexp_t'(s4_lead_zeros);
-  assign normal       = (lz_signed <= s4_sub_shift);
-  assign shift        = normal ? lz_signed : s4_sub_shift;
-  assign shift_left   = (shift >= 0) ? SH_W'(shift) : '0;
-  assign shift_right  = (shift >= 0) ? '0
-                      : (-shift > xexp_t'(W)) ? SH_W'(W)
-                      : SH_W'(-shift);
-  assign left_win     = s4_mag << shift_left;
-  assign right_win    = {left_win, {W{1'b0}}} >> shift_right;
-  assign window       = right_win[2*W-1:W];
-  assign right_sticky = |right_win[W-1:0];
+  // Only one of the two shifts is ever non-zero, so they run side by side.
+  assign left_win     = s4_mag << s4_shift_left;
+  assign right_win    = {s4_mag, {W{1'b0}}} >> s4_shift_right;
+  assign window       = s4_shift_right_en ? right_win[2*W-1:W] : left_win;
+  assign right_sticky = s4_shift_right_en && (|right_win[W-1:0]);
 
   assign sig       = window[W-1 -: P];
   assign rnd_bit   = window[W-1-P];
@@ -339,8 +346,7 @@ module pds_vfma_fp_lane
 
   // The significand's hidden bit carries into the exponent field, so a rounding carry
   // moves a subnormal to the normal range or a normal to the next binade.
-  assign exp_m1       = normal ? XEXP_W'(s4_sub_shift - lz_signed) : '0;
-  assign packed_value = {exp_m1, {FRAC_W{1'b0}}} + (XEXP_W+FRAC_W)'(sig) + (XEXP_W+FRAC_W)'(increment);
+  assign packed_value = {s4_exp_m1, {FRAC_W{1'b0}}} + (XEXP_W+FRAC_W)'(sig) + (XEXP_W+FRAC_W)'(increment);
   assign overflow     = (packed_value[XEXP_W+FRAC_W-1:FRAC_W] >= XEXP_W'(EXP_ONES));
 
   always_comb begin
@@ -357,7 +363,7 @@ module pds_vfma_fp_lane
   assign carry_unbounded = (&window[W-2 -: P])
                         && round_up(s4_rmode, s4_sign, window[W-1-P], window[W-2-P],
                                     (|window[W-3-P:0]) || right_sticky);
-  assign tiny = !normal && !((lz_signed == s4_sub_shift + xexp_t'(1)) && carry_unbounded);
+  assign tiny = !s4_normal && !(s4_one_below && carry_unbounded);
 
   always_comb begin
     flags_o = '0;
