@@ -98,18 +98,31 @@ module pds_agu_stream
   logic [4:0]              shift_q;
   word_t                   step_rem_q;
   word_t                   ptr_rem_q;
-  logic [47:0]             divisor;
-  logic [47:0]             step_diff;
-  logic [47:0]             ptr_diff;
+  logic [47:0]             divisor_q;    // B << shift_q
+  logic [32:0]             step_diff;
+  logic [32:0]             ptr_diff;
+  logic                    step_below;   // step_rem_q < divisor_q
+  logic                    ptr_below;
   logic [15:0]             step_q;       // L mod B
   logic [LANES16-1:0][15:0] offset_q;
   logic [4:0]              lane_q;
   logic [16:0]             offset_sum;
   logic [16:0]             offset_wrap;
 
-  assign divisor   = {32'd0, length_q} << shift_q;
-  assign step_diff = {16'd0, step_rem_q} - divisor;
-  assign ptr_diff  = {16'd0, ptr_rem_q} - divisor;
+  // The divisor is shifted one place a cycle in a register of its own, and its
+  // bits above the remainder only decide the compare, so each step is one 32-bit subtraction.
+  always_ff @(posedge clk_i) begin
+    if (cfg_write_i) begin
+      divisor_q <= {1'b0, (cfg_field_i == CFG_AGU_CLEN) ? cfg_data_i[15:0] : length_q, 31'd0};
+    end else if (engine_q == ENG_REDUCE) begin
+      divisor_q <= divisor_q >> 1;
+    end
+  end
+
+  assign step_diff  = {1'b0, step_rem_q} - {1'b0, divisor_q[31:0]};
+  assign ptr_diff   = {1'b0, ptr_rem_q} - {1'b0, divisor_q[31:0]};
+  assign step_below = (divisor_q[47:32] != '0) || step_diff[32];
+  assign ptr_below  = (divisor_q[47:32] != '0) || ptr_diff[32];
 
   assign offset_sum  = {1'b0, offset_q[lane_q - 5'd1]} + {1'b0, step_q};
   assign offset_wrap = offset_sum - {1'b0, length_q};
@@ -149,10 +162,10 @@ module pds_agu_stream
       step_rem_q <= (cfg_field_i == CFG_AGU_CSTEP) ? cfg_data_i : step_cfg_q;
       ptr_rem_q  <= (cfg_field_i == CFG_AGU_CPTR) ? cfg_data_i : ptr_cfg_q;
     end else if (engine_q == ENG_REDUCE) begin
-      if (!step_diff[47]) begin
+      if (!step_below) begin
         step_rem_q <= step_diff[31:0];
       end
-      if (!ptr_diff[47]) begin
+      if (!ptr_below) begin
         ptr_rem_q <= ptr_diff[31:0];
       end
     end
@@ -160,7 +173,7 @@ module pds_agu_stream
 
   always_ff @(posedge clk_i) begin
     if (engine_q == ENG_REDUCE && shift_q == '0) begin
-      step_q      <= step_diff[47] ? step_rem_q[15:0] : step_diff[15:0];
+      step_q      <= step_below ? step_rem_q[15:0] : step_diff[15:0];
       offset_q[0] <= '0;
     end else if (engine_q == ENG_OFFSETS) begin
       offset_q[lane_q] <= offset_wrap[16] ? offset_sum[15:0] : offset_wrap[15:0];
@@ -181,7 +194,7 @@ module pds_agu_stream
 
   always_ff @(posedge clk_i) begin
     if (engine_q == ENG_REDUCE && shift_q == '0) begin
-      ptr_q <= ptr_diff[47] ? ptr_rem_q[15:0] : ptr_diff[15:0];
+      ptr_q <= ptr_below ? ptr_rem_q[15:0] : ptr_diff[15:0];
     end else if (circular_use) begin
       ptr_q <= ptr_wrap[16] ? ptr_sum[15:0] : ptr_wrap[15:0];
     end
