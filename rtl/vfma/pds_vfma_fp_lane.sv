@@ -256,7 +256,7 @@ module pds_vfma_fp_lane
   end
 
   // ---------------------------------------------------------------------------
-  // E4 MAGNITUDE AND LEADING ZEROS
+  // E4 MAGNITUDE, LEADING ZEROS AND NORMALIZE
   // ---------------------------------------------------------------------------
   logic [W-1:0]    magnitude;
   logic [SH_W-1:0] lead_zeros;
@@ -271,22 +271,31 @@ module pds_vfma_fp_lane
     .count_o (lead_zeros)
   );
 
-  // NORMALIZE AMOUNTS
-  // A result below the normal range is aligned to the subnormal LSB, which may need a right shift.
+  // NORMALIZE
+  // A result below the normal range is aligned to the subnormal LSB, which may need
+  // a right shift. Only one of the two shifts is ever non-zero, so they run side by side.
   xexp_t           lz_signed;
   logic            normal;
   xexp_t           shift;
+  logic [SH_W-1:0] shift_left;
+  logic [SH_W-1:0] shift_right;
+  logic [W-1:0]    left_win;
+  logic [2*W-1:0]  right_win;
 
-  assign lz_signed = xexp_t'(lead_zeros);
-  assign normal    = (lz_signed <= s3_sub_shift);
-  assign shift     = normal ? lz_signed : s3_sub_shift;
+  assign lz_signed   = xexp_t'(lead_zeros);
+  assign normal      = (lz_signed <= s3_sub_shift);
+  assign shift       = normal ? lz_signed : s3_sub_shift;
+  assign shift_left  = (shift >= 0) ? SH_W'(shift) : '0;
+  assign shift_right = (shift >= 0) ? '0
+                     : (-shift > xexp_t'(W)) ? SH_W'(W)
+                     : SH_W'(-shift);
+  assign left_win    = magnitude << shift_left;
+  assign right_win   = {magnitude, {W{1'b0}}} >> shift_right;
 
-  logic [W-1:0]      s4_mag;
+  logic [W-1:0]      s4_window;
+  logic              s4_right_sticky;
   logic              s4_mag_zero;
   logic              s4_normal;
-  logic              s4_shift_right_en;
-  logic [SH_W-1:0]   s4_shift_left;
-  logic [SH_W-1:0]   s4_shift_right;
   logic [XEXP_W-1:0] s4_exp_m1;
   logic              s4_one_below;   // exactly one binade below the normal range
   logic              s4_sign;
@@ -295,32 +304,24 @@ module pds_vfma_fp_lane
   rmode_e            s4_rmode;
 
   always_ff @(posedge clk_i) begin
-    s4_mag            <= magnitude;
+    s4_window         <= (shift < 0) ? right_win[2*W-1:W] : left_win;
+    s4_right_sticky   <= (shift < 0) && (|right_win[W-1:0]);
     s4_mag_zero       <= (magnitude == '0);
     s4_normal         <= normal;
-    s4_shift_right_en <= (shift < 0);
-    s4_shift_left     <= (shift >= 0) ? SH_W'(shift) : '0;
-    s4_shift_right    <= (shift >= 0) ? '0
-                       : (-shift > xexp_t'(W)) ? SH_W'(W)
-                       : SH_W'(-shift);
     s4_exp_m1         <= normal ? XEXP_W'(s3_sub_shift - lz_signed) : '0;
     s4_one_below      <= (lz_signed == s3_sub_shift + xexp_t'(1));
     s4_sign           <= s3_sign;
-    s4_zero_sign  <= s3_zero_sign;
-    s4_nan        <= s3_nan;
-    s4_invalid    <= s3_invalid;
-    s4_inf        <= s3_inf;
-    s4_inf_sign   <= s3_inf_sign;
-    s4_rmode      <= s3_rmode;
+    s4_zero_sign      <= s3_zero_sign;
+    s4_nan            <= s3_nan;
+    s4_invalid        <= s3_invalid;
+    s4_inf            <= s3_inf;
+    s4_inf_sign       <= s3_inf_sign;
+    s4_rmode          <= s3_rmode;
   end
 
   // ---------------------------------------------------------------------------
-  // E5 NORMALIZE, ROUND AND PACK
+  // E5 ROUND AND PACK
   // ---------------------------------------------------------------------------
-  logic [W-1:0]            left_win;
-  logic [2*W-1:0]          right_win;
-  logic [W-1:0]            window;
-  logic                    right_sticky;
   logic [P-1:0]            sig;
   logic                    rnd_bit;
   logic                    sticky;
@@ -332,15 +333,9 @@ module pds_vfma_fp_lane
   logic                    carry_unbounded;
   logic                    tiny;
 
-  // Only one of the two shifts is ever non-zero, so they run side by side.
-  assign left_win     = s4_mag << s4_shift_left;
-  assign right_win    = {s4_mag, {W{1'b0}}} >> s4_shift_right;
-  assign window       = s4_shift_right_en ? right_win[2*W-1:W] : left_win;
-  assign right_sticky = s4_shift_right_en && (|right_win[W-1:0]);
-
-  assign sig       = window[W-1 -: P];
-  assign rnd_bit   = window[W-1-P];
-  assign sticky    = (|window[W-2-P:0]) || right_sticky;
+  assign sig       = s4_window[W-1 -: P];
+  assign rnd_bit   = s4_window[W-1-P];
+  assign sticky    = (|s4_window[W-2-P:0]) || s4_right_sticky;
   assign inexact   = rnd_bit || sticky;
   assign increment = round_up(s4_rmode, s4_sign, sig[0], rnd_bit, sticky);
 
@@ -360,9 +355,9 @@ module pds_vfma_fp_lane
 
   // Tininess is judged after rounding with an unbounded exponent. Only a result one binade
   // below the normal range can round up out of it, and its P-bit rounding is read one bit higher.
-  assign carry_unbounded = (&window[W-2 -: P])
-                        && round_up(s4_rmode, s4_sign, window[W-1-P], window[W-2-P],
-                                    (|window[W-3-P:0]) || right_sticky);
+  assign carry_unbounded = (&s4_window[W-2 -: P])
+                        && round_up(s4_rmode, s4_sign, s4_window[W-1-P], s4_window[W-2-P],
+                                    (|s4_window[W-3-P:0]) || s4_right_sticky);
   assign tiny = !s4_normal && !(s4_one_below && carry_unbounded);
 
   always_comb begin
