@@ -14,5 +14,5 @@ done
 python3 "$(dirname "$0")/synth_units.py" "${out_dir}/endpoints_all.txt" "${out_dir}/units.txt"
 
 grep -h -E 'wns|tns' "${out_dir}/wns.txt" "${out_dir}/tns.txt"
-grep -m1 -E "FLOW-04[012]" "${out_dir}/synth.log" || true
+grep -E "\[FLOW-04[0-4]\]" "${out_dir}/synth.log" || true
 echo "synthesis reports in ${out_dir}"
