@@ -157,7 +157,7 @@ module pds_vfma_fp_lane
   rmode_e          s1_rmode;
 
   always_ff @(posedge clk_i) begin
-    s1_a_sig     <= a_sig;
+    s1_a_sig     <= clamp ? '0 : a_sig;
     s1_b_sig     <= b_sig;
     s1_c_sig     <= add_zero ? '0 : c_sig;
     s1_align     <= align;
@@ -214,7 +214,8 @@ module pds_vfma_fp_lane
   // E3 PRODUCT AND SUM
   // ---------------------------------------------------------------------------
   // The partial products enter the sum window directly, which lets synthesis build each
-  // result below as one carry-save tree with a single carry chain.
+  // result below as one carry-save tree with a single carry chain. A clamped product was
+  // zeroed at the multiplier input in E1 and comes back here as its sticky bit alone.
   // The choice between the difference and its reverse waits for E4, where its
   // select is a register, because it hangs on the carry out of the difference.
   logic [W-1:0] prod_lo;
@@ -224,8 +225,8 @@ module pds_vfma_fp_lane
   logic [W:0]   diff;
   logic [W-1:0] diff_rev;
 
-  assign prod_lo = s2_clamp ? W'(!s2_prod_zero) : (W'(s2_pp_lo) << GUARD);
-  assign prod_hi = s2_clamp ? '0 : (W'(s2_pp_hi) << (HALF_P + GUARD));
+  assign prod_lo = (W'(s2_pp_lo) << GUARD) | W'(s2_clamp && !s2_prod_zero);
+  assign prod_hi = W'(s2_pp_hi) << (HALF_P + GUARD);
 
   assign effective_sub = s2_prod_sign ^ s2_add_sign;
   assign sum           = prod_lo + prod_hi + s2_add;
