@@ -138,8 +138,10 @@ module pds_dma_rd
   assign {r_axi_addr, r_vm_addr, r_len} = info_data[r_channel];
   assign r_last     = (beat_q[r_channel] == r_len[3:0]);
   assign r_error    = m_axi_rresp[1];
-  assign r_fire     = m_axi_rvalid && m_axi_rready;
+  assign r_fire     = m_axi_rvalid && buf_ready;
 
+  // The reset only gates the port. Inside, every register that a beat moves
+  // is reset anyway, and the reset input arrives late.
   assign m_axi_rready = buf_ready && rst_ni;
 
   pds_fifo #(

@@ -221,9 +221,11 @@ module pds_dma_wr
   logic [DMA_CHANNELS-1:0]                 b_info_valid;
   logic [DMA_CHANNELS-1:0]                 b_info_ready;
 
+  // The reset only gates the port. Inside, every register that a response
+  // moves is reset anyway, and the reset input arrives late.
   assign m_axi_bready = rst_ni;
   assign b_channel    = m_axi_bid[1:0];
-  assign b_fire       = m_axi_bvalid && m_axi_bready;
+  assign b_fire       = m_axi_bvalid;
 
   for (genvar c = 0; c < DMA_CHANNELS; c++) begin : g_resp
     logic [2:0] count;
