@@ -291,9 +291,6 @@ module pds_agu_stream
 
   assign running_o = configured_q && (circular_q || !exhausted_q);
 
-  logic unused;
-  assign unused = ^{step_diff[46:32], ptr_diff[46:32]};
-
   // READ BACK
   always_comb begin
     rd_data_o = '0;
