@@ -422,7 +422,7 @@ module pds_ctrl
             end else begin
               finish       = 1'b1;
               finish_error = dma_regs.err;
-              finish_data  = (merge_q || dma_regs.err) ? '0 : dma_regs.rdata;
+              finish_data  = merge_q ? '0 : dma_regs.rdata;
             end
           end
         end
@@ -545,7 +545,7 @@ module pds_ctrl
 
     if (finish) begin
       resp_q  <= finish_error ? RESP_SLVERR : RESP_OKAY;
-      rdata_q <= finish_error ? '0 : finish_data;
+      rdata_q <= finish_data;
     end
   end
 
@@ -556,7 +556,9 @@ module pds_ctrl
   assign s_axil_bresp   = resp_q;
   assign s_axil_rvalid  = rst_ni && (state_q == ST_READ_RESP);
   assign s_axil_rresp   = resp_q;
-  assign s_axil_rdata   = rdata_q;
+  // An error answers zero data. The zero is applied here from the response
+  // register because the DMA's error comes late from its push check.
+  assign s_axil_rdata   = (resp_q == RESP_OKAY) ? rdata_q : '0;
 
   // PROGRAM BANK PORT
   assign progwr.req   = (state_q == ST_EXEC) && ((step_q == STEP_PROG_READ) || (step_q == STEP_PROG_WRITE));
