@@ -1,46 +1,109 @@
-Unit synthesis
-==============
+Synthesis
+=========
 
-We synthesize the finished units on their own, before the top level exists, to find the long paths early. The units are the FMA slot (``pds_vfma``), the ALU slot (``pds_valu``), the scalar slots (``pds_scalar``) and the vector register file (``pds_vrf``). Each unit is the top of its own run and keeps its interface ports. Synthesis turns every interface port of the top into one plain port per modport member (``vrf_wr.data``, for example), so no wrapper modules are needed.
-
-The libraries and cell restrictions are those of ``make synth``: ASAP7 RVT cells at the slow corner, with the same cells excluded. The tool for each step is listed in the Tools notes (section Steps).
+We synthesize the whole core (``pds_top``) for ASAP7 RVT cells at the slow corner against a 3.0 ns clock (333 MHz). The two RAM macros are kept as cells of their own libraries. The tool for each step is listed in the Tools notes (section Steps). The units can also be synthesized on their own, which we did first to find their long paths before the top level existed.
 
 Running
 -------
 
-``make synth-units`` synthesizes the four units, and ``make synth-unit-vfma`` (or ``-valu``, ``-scalar``, ``-vrf``) one of them. ``FLOW_HOME`` must point at the flow that holds the ASAP7 platform. The file list of a unit is written to ``build/synth_units/<unit>/files.f`` from ``rtl/common`` and the unit's own folder, and the reports go to the same folder, in the files that the Tools notes list under Synthesis.
+``make synth`` synthesizes ``pds_top`` and writes its reports to ``build/synth``, and ``make synth-units`` (or ``make synth-unit-vfma``, ``-valu``, ``-scalar``, ``-vrf``) the units to ``build/synth_units/<unit>``. Both need ``FLOW_HOME`` to point at the flow that holds the ASAP7 platform. The reports are listed in the Tools notes under Synthesis. ``units.txt`` groups every timing endpoint by the unit that holds it and shows, for each unit, the failing endpoints, the worst slack, the total negative slack (TNS) and the worst start and end registers, and a table of the failing endpoints by start unit and end unit. A full run takes about 4 to 5 minutes on four threads and 3.5 GB.
 
 Constraints
 -----------
 
-All units share one constraint file, ``syn/pds_unit.sdc``:
+Every port has a maximum and a minimum delay. The port delays take 20 % of the period because the ports meet registered neighbours (an AXI interconnect at the top, the other units in a unit run), and half the period would charge one wire twice.
 
-=================== ==========================
-Item                Value
-=================== ==========================
-clock ``clk_i``     3.0 ns (333 MHz)
-input delay, max    600 ps (20 % of the period)
-input delay, min    0
-output delay, max   600 ps (20 % of the period)
-output delay, min   0
-=================== ==========================
+=================== ======================= =======================
+Item                ``syn/pds_top.sdc``     ``syn/pds_unit.sdc``
+=================== ======================= =======================
+clock ``clk_i``     3.0 ns                  3.0 ns
+input delay, max    600 ps                  600 ps
+input delay, min    60 ps                   0
+output delay, max   600 ps                  600 ps
+output delay, min   0                       0
+=================== ======================= =======================
 
-The units meet through wide buses, and half the period at every port would charge a 512-bit read or write port twice for one wire. We therefore give each port 20 % of the period. The minimum delays take effect only in layout, because synthesis does not time hold.
+There are no timing exceptions. Synthesis does not time hold, so the minimum delays take effect only in layout.
 
 Slack figures
 -------------
 
-Every run gives two setup slacks, and the tables show both:
+Every run gives two setup slacks:
 
-- The estimate is the slack by synthesis' own estimate of the layout (wires, clock tree and buffers at the ports). Synthesis builds for this figure, and we judge the 3.0 ns target by it.
-- The report is the worst slack of the timing report, with an ideal clock and wire loads by fan-out alone, before any buffering. It is pessimistic on nets with a wide fan-out and is shown with its total negative slack (TNS).
+- The estimate is the slack by synthesis' own estimate of the layout (wires, clock tree and buffers at the ports). Synthesis builds for this figure, and we judge the 3.0 ns target by it. It is given for the latest path of the design and of each module that is built apart (``estimate.txt``).
+- The report is the slack of the timing report, with an ideal clock and wire loads by fan-out alone, before any buffering. It is pessimistic on nets with a wide fan-out. ``units.txt`` and the tables below use it, because it is the only figure given for every endpoint.
 
-Logic depth is the number of cells on a path, counted in the full report of the 20 worst paths. A path outside those 20 has no depth in the tables.
+Full design
+-----------
 
-Results
--------
+The full design is timed as a whole. All runs below were made by ``make synth`` with the clock at 3.0 ns, on the RTL named in the second column. Each change is described under Changes for timing.
 
-All figures below were measured by ``make synth-units``, before the ALU slot's flag report was changed to OR the flags of ops that land in one cycle. They have not been measured again since.
+=== ============================================== ======= ========= ========== ======== ======= =============
+Run RTL                                            Cells   Registers Area (um2) Estimate Report  Report TNS
+=== ============================================== ======= ========= ========== ======== ======= =============
+A   before the changes below                       803,561 85,916    339,702    -110 ps  -707 ps -6,358,680 ps
+B   host window, DMA head register, FMA E3 select  798,609 89,175    340,654    -350 ps  -869 ps -8,932,517 ps
+C   B, FMA normalize amounts, stream divisor       797,487 89,763    340,316    -316 ps  -678 ps -8,219,340 ps
+D   C, FMA normalize in E4                         790,852 89,155    339,730    -318 ps  -686 ps -6,137,940 ps
+E   D, FMA clamp in E1, DMA handshake reset        785,344 89,149    339,213    -376 ps  -825 ps -6,370,795 ps
+F   E, host read data zeroed at the port           788,295 89,152    339,371    -379 ps  -796 ps -7,113,462 ps
+=== ============================================== ======= ========= ========== ======== ======= =============
+
+The clock is missed in every run, and run F is the state of the RTL. In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin or to the DMA read buffer, and the design's figure is the lower of that estimate and a timing of the whole with longer wires (run F: from ``rst_ni`` through the DMA's request gate and the arbiter to ``u_dma.u_rd.u_buffer.count_q``). No change touched the arbiter, but its path got about 200 ps worse by the estimate from run A to run B. We have not found why. Synthesis can move a path by several percent with any change of the text.
+
+Worst paths of run F
+~~~~~~~~~~~~~~~~~~~~
+
+The table gives, for each unit that holds failing endpoints, their count, the worst report slack and where that path starts. The last column is the estimate of the unit's latest path, where synthesis gives one.
+
+========== ======= ======= ================================== ==============================================
+End unit   Failing Worst   Worst start                        Estimate
+========== ======= ======= ================================== ==============================================
+u_valu     1,041   -796 ps ``u_valu.rd_seg_q``                not given
+u_vfma     3,576   -652 ps ``s3_use_rev`` (E4 select)         +28 ps (fp32 lane, E3)
+u_dma      543     -622 ps ``u_dma.u_wr.beats_left_q``        -317 ps (from ``u_vlsu.u_fixed.acc_q``)
+u_vlsu     1,928   -599 ps ``u_dma.u_wr.beats_left_q``        -305 ps (a macro write enable)
+u_fetch    1,302   -574 ps ``rst_ni``                         not given
+u_decode   640     -545 ps ``u_dma.u_wr.beats_left_q``        not given
+u_ctrl     13      -466 ps ``u_dma.u_wr.beats_left_q``        not given
+u_vrf      16,056  -431 ps ``u_valu.rd_seg_q``                not given
+u_scalar   1,006   -397 ps ``u_decode.s1_q``                  not given (multiplier +41 ps)
+========== ======= ======= ================================== ==============================================
+
+The stream generators (+349 ps) and the ports (+1,551 ps) meet the report, and every path from an input port to a register meets the estimate. Most failing endpoints outside the ALU and FMA slots lie on one cone. A request of the DMA, the host window or the fixed path reaches the bank arbiter of the load-store unit, whose grants then reach the vector-memory macros, the client ports, the DMA read buffer, the host control, the decode hold and, through it, the fetch unit and the program memory, all in one cycle. The DMA's and the host control's share of these paths is a few gates on each side of the arbiter.
+
+Changes for timing
+------------------
+
+No change alters a latency of the specification's latency table.
+
+- Host control. A host write to vector memory now finishes a cycle after its grant, like a read, so the grant no longer reaches the response registers. In run A that path was the worst of the design (``u_dma.u_rd.u_buffer.rd_idx_q`` to ``u_ctrl.rdata_q``, -707 ps). The zero read data of an error response is now applied at the port from the response register, so the DMA's error, which comes from its push check, no longer reaches ``rdata_q`` (run E -276 ps, run F -10 ps).
+- DMA. The vector-memory write request of the read engine comes from a head register behind the read-data buffer instead of the buffer's read mux. A burst still completes when its last beat is granted, so completion still means that the data is in vector memory. Of the 200 worst endpoints of run A, 111 in the fetch unit and 24 in the host control started at the buffer's read pointer. The reset now gates only the AXI read and response handshakes at the port, not their internal copies (run D, ``rst_ni`` to a channel's ``remain_q``, -42 ps by the estimate, met from run E).
+- FMA slot. E1 zeroes the multiplier input of a clamped product, whose sticky bit alone enters the E3 sum. The choice between the difference and its reverse, which hangs on the carry out of the difference, moved from E3 to E4. E4 now also normalizes, after the leading-zero count, with the left and right shifts side by side, because only one of them is ever non-zero. E5 holds only the rounding, the packing and the write to the register file. By the estimate the fp32 lane went from -11 ps (run D) to +28 ps (run E), and from run D on no register-file endpoint has its worst path in the FMA slot (run C, 14,331 failing endpoints, -602 ps).
+- Stream generators. The divisor of the circular-buffer set-up is shifted one place a cycle in a register, and its bits above the remainder decide the compare alone, so a step is one 32-bit subtraction (run B, -111 ps). They meet from run C.
+
+``make -C dv vfma``, ``ctrl``, ``dma``, ``agu`` and ``top`` pass on the RTL of run F.
+
+Remaining misses
+----------------
+
+By the report of run F, these paths fail in units that we do not change here:
+
+- Bank arbitration (load-store unit, with decode and fetch). From a request register (``u_dma.u_wr.beats_left_q``, ``u_vlsu.u_fixed.acc_q``) or ``rst_ni`` through the arbiter to the macro write enables and data, the client port registers (``u_host_port``, ``u_dma_port``), the decode hold (``u_decode.loop_q``, ``de_words_q``, ``expected_pc_q``) and the fetch state and program macros (``u_fetch.abuf_data_q``, ``fetch_line_q``, ``g_macro``). Report -599 ps, estimate -317 ps. The grants need a register of their own before they steer the banks and the hold.
+- ALU slot segmented reduction. From ``u_valu.rd_seg_q`` and the first half of the fp16 adder (``u_seg.g_single[*].u_add.mid_s``) to ``u_seg.scan_q`` (report -796 ps), and from ``rd_seg_q`` through the write data of the segmented ops to the register file (``u_vrf.slice_q``, 16,056 endpoints, -431 ps). The proposal of the unit runs (load the control state in the register-read cycle) still applies.
+- Scalar register write. From the decode issue registers (``u_decode.s0_q``, ``s1_q``) to ``u_scalar.regs_q``, report -397 ps. The scalar ALU result and the write-port select share one cycle.
+- Scalar multiplier partial products (``u_mul_s0``, ``u_mul_s1``, ``b_low_q`` to ``pp_high_low_q``), report -222 ps, met by the estimate (+227 ps).
+
+These misses remain in the units that we changed:
+
+- FMA slot. The E4 select (``s3_use_rev`` to ``s4_window``, 77 bits) misses the report by 652 ps and meets the estimate, because the report leaves its buffering out.
+- DMA. The read buffer's pop, count and head register (``u_dma.u_rd``) are reached by the grant of the arbiter cone above (estimate -317 ps, the latest register path of the design). A two-entry head that takes a beat from the buffer by its registered fill alone would take the grant off them. The kernel push check (``kern_check_base_end_q`` to a channel's ``end_q`` and ``desc_q``, run E -343 ps) holds the window-end add, the ownership compares and the channel load in one cycle. It can be split only with a change of the order between a kernel push and a host push that the specification fixes, or of the one-cycle response of the DMA's register bus.
+- Host control. ``step_q`` is reached by the vector-memory grant (-466 ps), and ``state_q`` and ``bus_wdata_q`` by the DMA's error response (-68 ps), both within the cones above.
+
+Unit runs
+---------
+
+The unit runs below were made by ``make synth-units`` before the top level existed and before the changes above, and have not been repeated.
 
 ========== ======= ========= ========== ======== ========= =========== ======
 Unit       Cells   Registers Area (um2) Estimate Report    Report TNS  Target
@@ -51,84 +114,10 @@ pds_scalar 16,992  1,496     2,329      +26 ps   +108 ps   0           met
 pds_vrf    127,240 16,608    17,637     +465 ps  +758 ps   0           met
 ========== ======= ========= ========== ======== ========= =========== ======
 
-pds_vfma
-~~~~~~~~
-
-================================== ==================================== ======= =====
-Start                              End                                  Slack   Depth
-================================== ==================================== ======= =====
-``g_fp32[13].u_lane.s2_prod_sign`` ``g_fp32[13].u_lane.s3_mag[76]``     -181 ps 68
-``g_fp32[1].u_lane.s2_clamp``      ``g_fp32[1].u_lane.s3_mag[76]``      -179 ps 72
-``g_int[10].u_lane.s1_mul_b[1]``   ``g_int[10].u_lane.s2_prod[31]``     -163 ps 48
-``g_fp32[14].u_lane.s1_b_sig[2]``  ``g_fp32[14].u_lane.s2_pp_lo[35]``   -133 ps
-================================== ==================================== ======= =====
-
-By the estimate, the latest path runs from the E4 control register to ``trace.acc_data``, through the accumulator add of E5. The trace port is for the testbench and is not connected at the top.
-
-pds_valu
-~~~~~~~~
-
-============ ========================================= ======= =====
-Start        End                                       Slack   Depth
-============ ========================================= ======= =====
-``rd_seg_q`` ``u_seg.scan_q[293]``                     -399 ps 71
-``rd_seg_q`` ``u_seg.scan_q[292]``                     -376 ps 69
-``rd_seg_q`` ``vrf_wr.data[502]``                      -225 ps
-``rd_seg_q`` ``u_seg.g_single[3].u_add.mid_s[29]``     -209 ps
-============ ========================================= ======= =====
-
-pds_scalar
-~~~~~~~~~~
-
-=============================== ===================================== ======= =====
-Start                           End                                   Slack   Depth
-=============================== ===================================== ======= =====
-``u_mul_s0.b_low_q[2]``         ``u_mul_s0.pp_high_low_q[31]``        +108 ps 50
-``u_mul_s1.b_high_q[1]``        ``u_mul_s1.pp_low_high_q[32]``        +112 ps 50
-``sissue.s1[89]``               ``trace.sreg_data[58]``               +141 ps 28
-=============================== ===================================== ======= =====
-
-pds_vrf
-~~~~~~~
-
-===================== ======================= ======= =====
-Start                 End                     Slack   Depth
-===================== ======================= ======= =====
-``dbg.vreg_addr[3]``  ``dbg.vreg_data[30]``   +758 ps 17
-``rd.addr[16]``       ``rd.data[1962]``       +852 ps 10
-===================== ======================= ======= =====
-
-Both are paths from port to port. The read mux of the register file takes about 950 ps from ``rd.addr`` to ``rd.data``.
-
-Changes to the FMA slot
------------------------
-
-In the first run the FMA slot missed the clock by 132 ps by the estimate (report -309 ps, TNS -36,749 ps, 220,683 cells). Of the 200 worst endpoints, 180 were in E4 of the fp32 lanes, which held the 77-bit sum, the two subtractions, the magnitude select, the leading-zero count and the zero test, 71 cells deep on the worst path. The other 20 were the fp32 partial products of E2. E3 held only the 48-bit product add and its clamp select.
-
-We moved the sum into E3. The two partial products now enter the sum window directly, so synthesis builds the sum and both differences each as one carry-save tree with a single carry chain, and the separate product add is gone. E3 registers the magnitude and the result signs, and E4 keeps the leading-zero count and the zero test. The latency stays at ``LAT_VFMA`` and the register count fell by 2,098. ``make -C dv/unit/vfma test`` passes with both seeds after the change.
-
-A second rebalancing was tried and not kept. It zeroed a clamped product at the multiplier input, registered the effective subtraction in E2, and split the INT16 multiply into two partial products in E2, summed in E3 and negated in E4. It met the estimate by only 37 ps, with a report slack of -195 ps and a TNS of -54,629 ps, which is worse than the first change on all three figures.
-
-The fp32 partial products in E2 (two 24x12 multiplies) and the 17x16 INT16 multiply in E2 now lead the report. They are within the estimate, and we leave them to layout.
-
-Changes to the ALU slot
------------------------
-
-In the first run the ALU slot missed by 501 ps by the estimate (report -484 ps, TNS -221,464 ps). The 200 worst endpoints were the write port, the flags port and the first half of the fp32 adders in the segmented-reduction unit, nearly all fed from the opcode register. We made two changes, and ``make -C dv/unit/valu test`` passes after them:
-
-- A float segmented op takes no step in its write cycle, so the write data, the flags and the carry now read the scan register there instead of the adder outputs. This removed the fp adders from the paths to ``vrf_wr.data`` and ``fflags.flags``.
-- The start of a segmented op is decoded in the register-read cycle into ``rd_seg_q``, which takes the opcode decode off the scan path.
-
-The unit still misses by 44 ps. The remaining paths are the one-cycle fp16 scan step, from ``rd_seg_q`` through the start muxes, the partner shift, a complete fp16 add with rounding and the result select into ``scan_q``, and the first half of the fp32 add into ``mid_s``. About 800 ps of the worst path is control, from ``rd_seg_q`` through the count and width muxes and their fan-out to the partner and scan muxes.
-
-We propose the following fix, which keeps ``LAT_SEG_F16``, ``LAT_SEG_F32`` and ``LAT_VALU_C``. The unit's control state (count, operation, type, rounding mode, segment ends and enables) is loaded in the register-read cycle from the issue and predicate ports, so that the first execute cycle is an ordinary busy cycle. The start muxes on the control then disappear, and the step schedule (partner distance, carry, latch) can be registered one cycle ahead from the next count. Only the mux that selects the first data into the scan remains. This is safe because a segmented op never starts while the previous one is busy (the ALU slot checker asserts it), so a load at the end of the register-read cycle cannot disturb the write cycle of the previous op. We have not tried it yet.
-
-The integer segmented ops take two scan steps a cycle, so their write cycle holds two 32-bit adds in series, more than a stage should hold. The fix would be to build the two steps as one masked four-input sum. The reports do not separate these paths from the float ones.
-
 Limitations
 -----------
 
-- The 20 % port budget hides paths that cross units. The register-read path runs from the decode register through the VRF read mux (about 950 ps) into the operand registers of a slot. Each unit assumes 600 ps for its own share, and the whole path is timed only at the top level.
-- Hold is not timed, and no unit has been through layout. The FMA slot meets by 88 ps, which is within the few percent by which a layout can differ from the estimate.
-- The testbench trace ports are timed like real outputs. The latest path of the FMA slot by the estimate ends on one of them.
-- No equivalence check was run. Synthesis checked its own netlist against the RTL as a full proof for the scalar slots and the VRF, and partly by simulation for the FMA and ALU slots.
+- The clock is missed at the top level by the estimate and by the report. The worst paths are listed above with their figures.
+- The unit runs give each port 20 % of the period, which hides the paths that cross units. The top-level run times them, and most of its misses cross units.
+- Hold is not timed, and the design has not been through layout.
+- No equivalence check was run. Synthesis checked its own netlist against the RTL in part, by proof and by simulation.
