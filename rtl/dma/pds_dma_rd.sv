@@ -164,36 +164,49 @@ module pds_dma_rd
     .count_o     (buf_count)
   );
 
-  // HEAD REGISTER
-  // The vector-memory request is driven from a register, not from the buffer's
-  // read mux, because the bank arbiter and everything behind its grants sit in
-  // the same cycle. A burst completes when its last beat is granted here, so
-  // completion still means that the data is in vector memory.
-  logic                  head_valid_q;
+  // HEAD REGISTERS
+  // The vector-memory request is driven from two registers behind the buffer.
+  // A beat leaves the buffer by their registered fill alone, so the grant of
+  // the bank arbiter, which comes late, moves only the read side and the fill
+  // count. A burst completes when its last beat is granted here, so completion
+  // still means that the data is in vector memory.
+  logic [1:0][BUF_W-1:0] head_q;
+  logic                  head_wr_q;
+  logic                  head_rd_q;
+  logic [1:0]            head_fill_q;
+  logic                  head_valid;
   logic                  head_pop;
-  logic                  head_load;
 
-  assign head_pop  = head_valid_q && (head_drop || vm_ready_i);
-  assign head_load = !head_valid_q || head_pop;
-  assign buf_pop   = buf_valid && head_load;
+  assign head_valid = (head_fill_q != '0);
+  assign head_pop   = head_valid && (head_drop || vm_ready_i);
+  assign buf_pop    = buf_valid && (head_fill_q != 2'd2);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else if (head_load) begin
-      head_valid_q <= buf_valid;
+      head_wr_q   <= 1'b0;
+      head_rd_q   <= 1'b0;
+      head_fill_q <= '0;
+    end else begin
+      if (buf_pop) begin
+        head_wr_q <= !head_wr_q;
+      end
+      if (head_pop) begin
+        head_rd_q <= !head_rd_q;
+      end
+      head_fill_q <= head_fill_q + 2'(buf_pop) - 2'(head_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buf_pop) begin
+      head_q[head_wr_q] <= buf_out;
     end
   end
 
   // Beats with an error response are not written, but still pass the buffer
   // so that the burst completes in order.
-  always_ff @(posedge clk_i) begin
-    if (buf_pop) begin
-      {head_channel, vm_addr_o, vm_data_o, head_drop, head_last} <= buf_out;
-    end
-  end
-
-  assign vm_valid_o = head_valid_q && !head_drop;
+  assign {head_channel, vm_addr_o, vm_data_o, head_drop, head_last} = head_q[head_rd_q];
+  assign vm_valid_o = head_valid && !head_drop;
 
   always_comb begin
     done_o = '0;
