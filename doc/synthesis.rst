@@ -6,7 +6,7 @@ We synthesize the whole core (``pds_top``) for ASAP7 RVT cells at the slow corne
 Running
 -------
 
-``make synth`` synthesizes ``pds_top`` and writes its reports to ``build/synth``, and ``make synth-units`` (or ``make synth-unit-vfma``, ``-valu``, ``-scalar``, ``-vrf``) the units to ``build/synth_units/<unit>``. Both need ``FLOW_HOME`` to point at the flow that holds the ASAP7 platform. The reports are listed in the Tools notes under Synthesis. ``units.txt`` groups every timing endpoint by the unit that holds it and shows, for each unit, the failing endpoints, the worst slack, the total negative slack (TNS) and the worst start and end registers, and a table of the failing endpoints by start unit and end unit. A full run takes about 4 to 5 minutes on four threads and 3.5 GB.
+``make synth`` synthesizes ``pds_top`` and writes its reports to ``build/synth``, and ``make synth-units`` (or ``make synth-unit-vfma``, ``-valu``, ``-scalar``, ``-vrf``) the units to ``build/synth_units/<unit>``. Both need ``FLOW_HOME`` to point at the flow that holds the ASAP7 platform. The reports are listed in the Tools notes under Synthesis. ``units.txt`` groups every timing endpoint by the unit that holds it and shows, for each unit, the failing endpoints, the worst slack, the total negative slack (TNS) and the worst start and end registers, and a table of the failing endpoints by start unit and end unit. A full run takes 4 to 9 minutes on four threads, with the machine's load, and 3.5 GB.
 
 Constraints
 -----------
@@ -30,7 +30,7 @@ Slack figures
 
 Every run gives two setup slacks:
 
-- The estimate is the slack by synthesis' own estimate of the layout (wires, clock tree and buffers at the ports). Synthesis builds for this figure, and we judge the 3.0 ns target by it. It is given for the latest path of the design and of each module that is built apart (``estimate.txt``).
+- The estimate is the slack by synthesis' own estimate of the layout (wires, clock tree and buffers at the ports). Synthesis builds for this figure, and we judge the 3.0 ns target by it. It is given for the latest paths of the design and of each module that is built apart (``estimate.txt``). The design's figure, in the Estimate column below, is the lower of the estimate and a timing of the whole with longer wires.
 - The report is the slack of the timing report, with an ideal clock and wire loads by fan-out alone, before any buffering. It is pessimistic on nets with a wide fan-out. ``units.txt`` and the tables below use it, because it is the only figure given for every endpoint.
 
 Full design
