@@ -493,7 +493,7 @@ module pds_ctrl
             end else begin
               finish       = 1'b1;
               finish_error = dma_regs.err;
-              finish_data  = (merge_q || dma_regs.err) ? '0 : dma_regs.rdata;
+              finish_data  = merge_q ? '0 : dma_regs.rdata;
             end
           end
         end
@@ -507,19 +507,21 @@ module pds_ctrl
           finish_error = dma_regs.err;
         end
 
+        // A write also waits a cycle after its grant. The grant comes late from the
+        // bank arbiter and must not reach the response registers.
         STEP_VM_REQ: begin
           if (vm.gnt) begin
-            if (is_write_q) begin
-              finish = 1'b1;
-            end else begin
-              step_next = STEP_VM_WAIT;
-            end
+            step_next = STEP_VM_WAIT;
           end
         end
 
         STEP_VM_WAIT: begin
-          finish      = vm.rvalid;
-          finish_data = vm.rdata;
+          if (is_write_q) begin
+            finish = 1'b1;
+          end else begin
+            finish      = vm.rvalid;
+            finish_data = vm.rdata;
+          end
         end
 
         STEP_WAIT_RUN: begin
@@ -614,7 +616,7 @@ module pds_ctrl
 
     if (finish) begin
       resp_q  <= finish_error ? RESP_SLVERR : RESP_OKAY;
-      rdata_q <= finish_error ? '0 : finish_data;
+      rdata_q <= finish_data;
     end
   end
 
@@ -625,7 +627,9 @@ module pds_ctrl
   assign s_axil_bresp   = resp_q;
   assign s_axil_rvalid  = rst_ni && (state_q == ST_READ_RESP);
   assign s_axil_rresp   = resp_q;
-  assign s_axil_rdata   = rdata_q;
+  // An error answers zero data. The zero is applied here from the response
+  // register because the DMA's error comes late from its push check.
+  assign s_axil_rdata   = (resp_q == RESP_OKAY) ? rdata_q : '0;
 
   // PROGRAM BANK PORT
   assign progwr.req   = (state_q == ST_EXEC) && ((step_q == STEP_PROG_READ) || (step_q == STEP_PROG_WRITE));

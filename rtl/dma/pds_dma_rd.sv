@@ -138,8 +138,10 @@ module pds_dma_rd
   assign {r_axi_addr, r_vm_addr, r_len} = info_data[r_channel];
   assign r_last     = (beat_q[r_channel] == r_len[3:0]);
   assign r_error    = m_axi_rresp[1];
-  assign r_fire     = m_axi_rvalid && m_axi_rready;
+  assign r_fire     = m_axi_rvalid && buf_ready;
 
+  // The reset only gates the port. Inside, every register that a beat moves
+  // is reset anyway, and the reset input arrives late.
   assign m_axi_rready = buf_ready && rst_ni;
 
   pds_fifo #(
@@ -162,16 +164,54 @@ module pds_dma_rd
     .count_o     (buf_count)
   );
 
+  // HEAD REGISTERS
+  // The vector-memory request is driven from two registers behind the buffer.
+  // A beat leaves the buffer by their registered fill alone, so the grant of
+  // the bank arbiter, which comes late, moves only the read side and the fill
+  // count. A burst completes when its last beat is granted here, so completion
+  // still means that the data is in vector memory.
+  logic [1:0][BUF_W-1:0] head_q;
+  logic                  head_wr_q;
+  logic                  head_rd_q;
+  logic [1:0]            head_fill_q;
+  logic                  head_valid;
+  logic                  head_pop;
+
+  assign head_valid = (head_fill_q != '0);
+  assign head_pop   = head_valid && (head_drop || vm_ready_i);
+  assign buf_pop    = buf_valid && (head_fill_q != 2'd2);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      head_wr_q   <= 1'b0;
+      head_rd_q   <= 1'b0;
+      head_fill_q <= '0;
+    end else begin
+      if (buf_pop) begin
+        head_wr_q <= !head_wr_q;
+      end
+      if (head_pop) begin
+        head_rd_q <= !head_rd_q;
+      end
+      head_fill_q <= head_fill_q + 2'(buf_pop) - 2'(head_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buf_pop) begin
+      head_q[head_wr_q] <= buf_out;
+    end
+  end
+
   // Beats with an error response are not written, but still pass the buffer
   // so that the burst completes in order.
-  assign {head_channel, vm_addr_o, vm_data_o, head_drop, head_last} = buf_out;
-  assign vm_valid_o = buf_valid && !head_drop;
-  assign buf_pop    = buf_valid && (head_drop || vm_ready_i);
+  assign {head_channel, vm_addr_o, vm_data_o, head_drop, head_last} = head_q[head_rd_q];
+  assign vm_valid_o = head_valid && !head_drop;
 
   always_comb begin
     done_o = '0;
     fail_o = '0;
-    done_o[head_channel] = buf_pop && head_last;
+    done_o[head_channel] = head_pop && head_last;
     fail_o[r_channel]    = r_fire && r_error;
   end
 

@@ -157,7 +157,7 @@ module pds_vfma_fp_lane
   rmode_e          s1_rmode;
 
   always_ff @(posedge clk_i) begin
-    s1_a_sig     <= a_sig;
+    s1_a_sig     <= clamp ? '0 : a_sig;
     s1_b_sig     <= b_sig;
     s1_c_sig     <= add_zero ? '0 : c_sig;
     s1_align     <= align;
@@ -214,25 +214,28 @@ module pds_vfma_fp_lane
   // E3 PRODUCT AND SUM
   // ---------------------------------------------------------------------------
   // The partial products enter the sum window directly, which lets synthesis build each
-  // result below as one carry-save tree with a single carry chain.
+  // result below as one carry-save tree with a single carry chain. A clamped product was
+  // zeroed at the multiplier input in E1 and comes back here as its sticky bit alone.
+  // The choice between the difference and its reverse waits for E4, where its
+  // select is a register, because it hangs on the carry out of the difference.
   logic [W-1:0] prod_lo;
   logic [W-1:0] prod_hi;
   logic         effective_sub;
   logic [W-1:0] sum;
   logic [W:0]   diff;
   logic [W-1:0] diff_rev;
-  logic [W-1:0] magnitude;
 
-  assign prod_lo = s2_clamp ? W'(!s2_prod_zero) : (W'(s2_pp_lo) << GUARD);
-  assign prod_hi = s2_clamp ? '0 : (W'(s2_pp_hi) << (HALF_P + GUARD));
+  assign prod_lo = (W'(s2_pp_lo) << GUARD) | W'(s2_clamp && !s2_prod_zero);
+  assign prod_hi = W'(s2_pp_hi) << (HALF_P + GUARD);
 
   assign effective_sub = s2_prod_sign ^ s2_add_sign;
   assign sum           = prod_lo + prod_hi + s2_add;
   assign diff          = {1'b0, prod_lo} + {1'b0, prod_hi} - {1'b0, s2_add};
   assign diff_rev      = s2_add - prod_lo - prod_hi;
-  assign magnitude     = !effective_sub ? sum : (diff[W] ? diff_rev : diff[W-1:0]);
 
-  logic [W-1:0]   s3_mag;
+  logic [W-1:0]   s3_fwd;
+  logic [W-1:0]   s3_rev;
+  logic           s3_use_rev;
   xexp_t          s3_sub_shift;
   logic           s3_sign;
   logic           s3_zero_sign;
@@ -240,7 +243,9 @@ module pds_vfma_fp_lane
   rmode_e         s3_rmode;
 
   always_ff @(posedge clk_i) begin
-    s3_mag       <= magnitude;
+    s3_fwd       <= effective_sub ? diff[W-1:0] : sum;
+    s3_rev       <= diff_rev;
+    s3_use_rev   <= effective_sub && diff[W];
     s3_sub_shift <= s2_sub_shift;
     s3_sign      <= (effective_sub && diff[W]) ? s2_add_sign : s2_prod_sign;
     s3_zero_sign <= effective_sub ? (s2_rmode == RM_RDN) : s2_prod_sign;
@@ -252,88 +257,92 @@ module pds_vfma_fp_lane
   end
 
   // ---------------------------------------------------------------------------
-  // E4 LEADING ZEROS
+  // E4 MAGNITUDE, LEADING ZEROS AND NORMALIZE
   // ---------------------------------------------------------------------------
+  logic [W-1:0]    magnitude;
   logic [SH_W-1:0] lead_zeros;
+
+  assign magnitude = s3_use_rev ? s3_rev : s3_fwd;
 
   pds_vfma_lzc #(
     .WIDTH (W),
     .CNT_W (SH_W)
   ) u_lzc (
-    .value_i (s3_mag),
+    .value_i (magnitude),
     .count_o (lead_zeros)
   );
 
-  logic [W-1:0]    s4_mag;
-  logic [SH_W-1:0] s4_lead_zeros;
-  logic            s4_mag_zero;
-  xexp_t           s4_sub_shift;
-  logic            s4_sign;
-  logic            s4_zero_sign;
-  logic            s4_nan, s4_invalid, s4_inf, s4_inf_sign;
-  rmode_e          s4_rmode;
+  // NORMALIZE
+  // A result below the normal range is aligned to the subnormal LSB, which may need
+  // a right shift. Only one of the two shifts is ever non-zero, so they run side by side.
+  xexp_t           lz_signed;
+  logic            normal;
+  xexp_t           shift;
+  logic [SH_W-1:0] shift_left;
+  logic [SH_W-1:0] shift_right;
+  logic [W-1:0]    left_win;
+  logic [2*W-1:0]  right_win;
+
+  assign lz_signed   = xexp_t'(lead_zeros);
+  assign normal      = (lz_signed <= s3_sub_shift);
+  assign shift       = normal ? lz_signed : s3_sub_shift;
+  assign shift_left  = (shift >= 0) ? SH_W'(shift) : '0;
+  assign shift_right = (shift >= 0) ? '0
+                     : (-shift > xexp_t'(W)) ? SH_W'(W)
+                     : SH_W'(-shift);
+  assign left_win    = magnitude << shift_left;
+  assign right_win   = {magnitude, {W{1'b0}}} >> shift_right;
+
+  logic [W-1:0]      s4_window;
+  logic              s4_right_sticky;
+  logic              s4_mag_zero;
+  logic              s4_normal;
+  logic [XEXP_W-1:0] s4_exp_m1;
+  logic              s4_one_below;   // exactly one binade below the normal range
+  logic              s4_sign;
+  logic              s4_zero_sign;
+  logic              s4_nan, s4_invalid, s4_inf, s4_inf_sign;
+  rmode_e            s4_rmode;
 
   always_ff @(posedge clk_i) begin
-    s4_mag        <= s3_mag;
-    s4_lead_zeros <= lead_zeros;
-    s4_mag_zero   <= (s3_mag == '0);
-    s4_sub_shift  <= s3_sub_shift;
-    s4_sign       <= s3_sign;
-    s4_zero_sign  <= s3_zero_sign;
-    s4_nan        <= s3_nan;
-    s4_invalid    <= s3_invalid;
-    s4_inf        <= s3_inf;
-    s4_inf_sign   <= s3_inf_sign;
-    s4_rmode      <= s3_rmode;
+    s4_window         <= (shift < 0) ? right_win[2*W-1:W] : left_win;
+    s4_right_sticky   <= (shift < 0) && (|right_win[W-1:0]);
+    s4_mag_zero       <= (magnitude == '0);
+    s4_normal         <= normal;
+    s4_exp_m1         <= normal ? XEXP_W'(s3_sub_shift - lz_signed) : '0;
+    s4_one_below      <= (lz_signed == s3_sub_shift + xexp_t'(1));
+    s4_sign           <= s3_sign;
+    s4_zero_sign      <= s3_zero_sign;
+    s4_nan            <= s3_nan;
+    s4_invalid        <= s3_invalid;
+    s4_inf            <= s3_inf;
+    s4_inf_sign       <= s3_inf_sign;
+    s4_rmode          <= s3_rmode;
   end
 
   // ---------------------------------------------------------------------------
-  // E5 NORMALIZE, ROUND AND PACK
+  // E5 ROUND AND PACK
   // ---------------------------------------------------------------------------
-  xexp_t                   lz_signed;
-  logic                    normal;
-  xexp_t                   shift;
-  logic [SH_W-1:0]         shift_left;
-  logic [SH_W-1:0]         shift_right;
-  logic [W-1:0]            left_win;
-  logic [2*W-1:0]          right_win;
-  logic [W-1:0]            window;
-  logic                    right_sticky;
   logic [P-1:0]            sig;
   logic                    rnd_bit;
   logic                    sticky;
   logic                    inexact;
   logic                    increment;
-  logic [XEXP_W-1:0]       exp_m1;
   logic [XEXP_W+FRAC_W-1:0] packed_value;
   logic                    overflow;
   logic                    overflow_to_inf;
   logic                    carry_unbounded;
   logic                    tiny;
 
-  // A result below the normal range is aligned to the subnormal LSB, which may need a right shift.
-  assign lz_signed    = xexp_t'(s4_lead_zeros);
-  assign normal       = (lz_signed <= s4_sub_shift);
-  assign shift        = normal ? lz_signed : s4_sub_shift;
-  assign shift_left   = (shift >= 0) ? SH_W'(shift) : '0;
-  assign shift_right  = (shift >= 0) ? '0
-                      : (-shift > xexp_t'(W)) ? SH_W'(W)
-                      : SH_W'(-shift);
-  assign left_win     = s4_mag << shift_left;
-  assign right_win    = {left_win, {W{1'b0}}} >> shift_right;
-  assign window       = right_win[2*W-1:W];
-  assign right_sticky = |right_win[W-1:0];
-
-  assign sig       = window[W-1 -: P];
-  assign rnd_bit   = window[W-1-P];
-  assign sticky    = (|window[W-2-P:0]) || right_sticky;
+  assign sig       = s4_window[W-1 -: P];
+  assign rnd_bit   = s4_window[W-1-P];
+  assign sticky    = (|s4_window[W-2-P:0]) || s4_right_sticky;
   assign inexact   = rnd_bit || sticky;
   assign increment = round_up(s4_rmode, s4_sign, sig[0], rnd_bit, sticky);
 
   // The significand's hidden bit carries into the exponent field, so a rounding carry
   // moves a subnormal to the normal range or a normal to the next binade.
-  assign exp_m1       = normal ? XEXP_W'(s4_sub_shift - lz_signed) : '0;
-  assign packed_value = {exp_m1, {FRAC_W{1'b0}}} + (XEXP_W+FRAC_W)'(sig) + (XEXP_W+FRAC_W)'(increment);
+  assign packed_value = {s4_exp_m1, {FRAC_W{1'b0}}} + (XEXP_W+FRAC_W)'(sig) + (XEXP_W+FRAC_W)'(increment);
   assign overflow     = (packed_value[XEXP_W+FRAC_W-1:FRAC_W] >= XEXP_W'(EXP_ONES));
 
   always_comb begin
@@ -347,10 +356,10 @@ module pds_vfma_fp_lane
 
   // Tininess is judged after rounding with an unbounded exponent. Only a result one binade
   // below the normal range can round up out of it, and its P-bit rounding is read one bit higher.
-  assign carry_unbounded = (&window[W-2 -: P])
-                        && round_up(s4_rmode, s4_sign, window[W-1-P], window[W-2-P],
-                                    (|window[W-3-P:0]) || right_sticky);
-  assign tiny = !normal && !((lz_signed == s4_sub_shift + xexp_t'(1)) && carry_unbounded);
+  assign carry_unbounded = (&s4_window[W-2 -: P])
+                        && round_up(s4_rmode, s4_sign, s4_window[W-1-P], s4_window[W-2-P],
+                                    (|s4_window[W-3-P:0]) || s4_right_sticky);
+  assign tiny = !s4_normal && !(s4_one_below && carry_unbounded);
 
   always_comb begin
     flags_o = '0;
