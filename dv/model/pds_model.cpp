@@ -15,7 +15,8 @@ namespace {
 enum SlotIndex : unsigned { kS0 = 0, kS1 = 1, kLs = 2, kFma = 3, kAlu = 4 };
 enum PortClass : unsigned { kVector = 0, kScalar = 1, kPredicate = 2 };
 
-constexpr unsigned kKeyS = 0, kKeyV = 32, kKeyP = 64, kKeyAcc = 72, kKeyCarry = 74, kKeyFlags = 75;
+constexpr unsigned kKeyS = 0, kKeyV = 32, kKeyP = 64, kKeyAcc = 72, kKeyCarry = 74, kKeyFlags = 75,
+                   kKeyJaccStatus = 76;
 
 // latencies in bundles
 constexpr unsigned kLatSalu = 1, kLatSmul = 3, kLatLoad = 4, kLatDmaGo = 4, kLatFma = 6;
@@ -681,8 +682,12 @@ void Model::cfg_write(unsigned group, unsigned fieldno, uint32_t value) {
     uint32_t* f[6] = {nullptr, &walk_.rp_base, &walk_.col_base, &walk_.val_base, &walk_.first, &walk_.end};
     *f[fieldno] = fieldno >= 4 ? value & 0xFFFF : value;
   } else if (group == 8 && fieldno <= 1 && !base_core_) {
-    if (fieldno == 0) jacc_.shape = value & 3;
-    else jacc_.status = value & 3;
+    if (fieldno == 0) {
+      jacc_.shape = value & 3;
+    } else {
+      jacc_status_land(bundle_);
+      jacc_.status = value & 3;
+    }
   }
 }
 
@@ -734,8 +739,12 @@ bool Model::cfg_read(unsigned group, unsigned fieldno, uint32_t& v) {
       case 7: case 8: case 9: v = walk_.position[fieldno - 7]; break;
     }
   } else if (group == 8 && !base_core_) {
-    if (fieldno == 0) v = jacc_.shape;
-    else if (fieldno == 1) v = jacc_.status;
+    if (fieldno == 0) {
+      v = jacc_.shape;
+    } else if (fieldno == 1) {
+      jacc_status_land(bundle_);
+      v = jacc_.status;
+    }
   } else {
     return false;
   }
@@ -888,6 +897,7 @@ StepResult Model::step() {
         unsigned group = bits(a, 12, 5), fieldno = bits(a, 2, 5);
         uint32_t value = op == 0x34 ? b.s(rs1) : s.ext;
         if (group == 0 && fieldno == 1) b.reserve(kKeyFlags, kLatSalu, s.slot, -1, "FP status");
+        if (group == 8 && fieldno == 1 && !base_core_) b.reserve(kKeyJaccStatus, kLatSalu, s.slot, -1, "JACC status");
         if (!go) continue;
         if (group == 0 && fieldno == 1) {
           uint32_t flags = value & 0xF;
@@ -906,6 +916,7 @@ StepResult Model::step() {
       if (op == 0x36) {
         unsigned group = bits(a, 12, 5), fieldno = bits(a, 2, 5), dest = bits(a, 7, 5);
         if (group == 0 && fieldno == 1) b.touch(kKeyFlags, "FP status");
+        if (group == 8 && fieldno == 1 && !base_core_) b.touch(kKeyJaccStatus, "JACC status");
         if (dest) b.reserve(kKeyS + dest, kLatSalu, s.slot, kScalar, "rd");
         if (!go) continue;
         uint32_t v = 0;
@@ -1297,6 +1308,10 @@ StepResult Model::step() {
       bool any = false;
       if (jacc_read(sub & 3, rm_field, pred & 0xFFFF, out, flags, any)) {
         b.commits_.push_back([this] { jacc_release(); });
+      }
+      if (!jacc_.readout_full) {
+        b.reserve(kKeyJaccStatus, latency, kAlu, -1, "JACC status");
+        jacc_.status_events.push_back({bundle_ + latency, 1});
       }
       b.write_v(Port::alu, vd, out, wide_lanes(pred), latency);
       if (any && !r.writes.empty() && r.writes.back().kind == WriteKind::vreg) r.writes.back().any_data = true;

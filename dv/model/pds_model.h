@@ -150,7 +150,7 @@ struct CsrLayout {
 struct JaccBlock {
   std::array<__int128, kJaccSums> sums{};
   uint64_t rows = 0;
-  bool invalid = false;        // a row had an infinite or NaN entry
+  uint32_t invalid = 0;        // Inf or NaN seen: bit 0 in J0 to J5, bit 1 in J6 to J8, bit 2 in r
 };
 
 struct Jacc {
@@ -161,6 +161,11 @@ struct Jacc {
   uint32_t readout_shape = 0;
   uint32_t shape = 0;                    // group 8 field 0
   uint32_t status = 0;                   // group 8 field 1: bit 0 no block, bit 1 overflow
+  struct StatusEvent {
+    uint64_t lands;
+    uint32_t bits;
+  };
+  std::vector<StatusEvent> status_events;  // no-block bits of jacc.rd ops not yet at their write point
 };
 
 // Shadow configuration page of one kernel slot.
@@ -361,6 +366,7 @@ class Model {
   bool jacc_read(unsigned part, uint32_t rmode, uint32_t elements, VReg& out, uint32_t& flags,
                  bool& undefined_values);
   void jacc_release();
+  void jacc_status_land(uint64_t bundle);
 
   // KERNEL SWITCHING
   struct Context;
@@ -429,8 +435,8 @@ class Model {
 
   // LATENCY TRACKING
   // keys: scalar 0-31, vector 32-63, predicate 64-71, accumulators 72-73,
-  // segmented carry 74, FP status 75
-  static constexpr unsigned kKeys = 76;
+  // segmented carry 74, FP status 75, JACC status 76
+  static constexpr unsigned kKeys = 77;
   std::array<uint64_t, kKeys> ready_{};
   std::array<uint64_t, kKeys> landing_{};
   std::array<bool, kKeys> written_{};

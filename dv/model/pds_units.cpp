@@ -47,6 +47,9 @@ std::vector<unsigned> layout_of(uint32_t shape) {
 
 unsigned parts_of(uint32_t shape) { return shape == 0 ? 4 : shape == 1 ? 2 : 1; }
 
+// Entries a shape reads, as JaccBlock::invalid bits
+uint32_t entries_read(uint32_t shape) { return shape == 1 ? 5 : shape == 2 ? 6 : 7; }
+
 uint32_t effective_shape(uint32_t shape) { return (shape & 3) == 3 ? 0 : shape & 3; }
 
 }  // namespace
@@ -180,7 +183,7 @@ void Model::jacc_feed_row(const std::array<uint16_t, 10>& row) {
   JaccBlock& block = jacc_.open;
   std::array<int64_t, 10> units{};
   for (unsigned i = 0; i < 10; ++i) {
-    if ((row[i] & 0x7C00) == 0x7C00) block.invalid = true;
+    if ((row[i] & 0x7C00) == 0x7C00) block.invalid |= i < 6 ? 1u : i < 9 ? 2u : 4u;
     units[i] = half_units(row[i]);
   }
   unsigned index = 0;
@@ -244,10 +247,7 @@ bool Model::jacc_read(unsigned part, uint32_t rmode, uint32_t elements, VReg& ou
                       bool& undefined_values) {
   out.fill(0);
   undefined_values = false;
-  if (!jacc_fill_readout()) {
-    jacc_.status |= 1;
-    return false;
-  }
+  if (!jacc_fill_readout()) return false;
   const JaccBlock& block = jacc_.readout;
   std::vector<unsigned> order = layout_of(jacc_.readout_shape);
   undefined_values = block.rows > 65536;
@@ -256,7 +256,7 @@ bool Model::jacc_read(unsigned part, uint32_t rmode, uint32_t elements, VReg& ou
     if (position >= order.size()) continue;
     bool enabled = elements >> j & 1;
     uint32_t value;
-    if (block.invalid) {
+    if (block.invalid & entries_read(jacc_.readout_shape)) {
       value = 0x7FC00000u;
       if (enabled) flags |= 8;
     } else {
@@ -267,6 +267,15 @@ bool Model::jacc_read(unsigned part, uint32_t rmode, uint32_t elements, VReg& ou
     for (unsigned b = 0; b < 4; ++b) out[4 * j + b] = static_cast<uint8_t>(value >> (8 * b));
   }
   return part == parts_of(jacc_.readout_shape) - 1;
+}
+
+// No-block bits reach the status at the write point of their jacc.rd.
+void Model::jacc_status_land(uint64_t bundle) {
+  auto& events = jacc_.status_events;
+  for (const Jacc::StatusEvent& e : events)
+    if (e.lands <= bundle) jacc_.status |= e.bits;
+  events.erase(std::remove_if(events.begin(), events.end(), [&](const Jacc::StatusEvent& e) { return e.lands <= bundle; }),
+               events.end());
 }
 
 void Model::jacc_release() {
@@ -480,6 +489,7 @@ void Model::fresh_state() {
 
 // Every issued op finishes before a switch, so every result has landed.
 void Model::settle_latencies() {
+  jacc_status_land(UINT64_MAX);
   for (unsigned k = 0; k < kKeys; ++k) {
     ready_[k] = std::min(ready_[k], bundle_);
     landing_[k] = std::min(landing_[k], bundle_);

@@ -197,13 +197,19 @@ void Harness::new_reference() {
   lockstep_.reset();
   model_ = std::make_unique<pds::Model>();
   // The core under test still decodes the CSR, JACC and commit opcodes as
-  // reserved and keeps the configuration across START.
-  model_->set_base_core(true);
+  // reserved and keeps the configuration across START, unless a test asks
+  // for the full core.
+  model_->set_base_core(base_core_);
   model_->set_axi({[this](uint32_t address) { return reference_image.read(address); },
                    [this](uint32_t address, uint8_t value) { reference_image.write(address, value); },
                    [this](uint32_t address) { return axi.error_at(address); },
                    [this](uint32_t address) { axi_undefined.insert(address); }});
   lockstep_ = std::make_unique<pds::Lockstep>(*model_);
+}
+
+void Harness::set_base_core(bool base) {
+  base_core_ = base;
+  model_->set_base_core(base);
 }
 
 bool Harness::load_program(unsigned bank, uint32_t word_address, const std::vector<uint32_t>& words) {

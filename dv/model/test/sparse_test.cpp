@@ -408,7 +408,7 @@ void jacc_special_cases() {
   {
     // NaN block, then a normal one behind it
     Model m;
-    m.set_vreg(10, row_vector({h(1), 0, 0, 0x7E00, 0, 0, 0, 0, 0, h(1)}));
+    m.set_vreg(10, row_vector({h(1), 0, 0, 0, 0, 0, 0, 0x7E00, 0, h(1)}));
     m.set_vreg(11, row_vector({h(2), 0, 0, 0, 0, 0, 0, 0, 0, 0}));
     Program p;
     p.s0(cfgi(8, 0, 2)).end();
@@ -426,6 +426,68 @@ void jacc_special_cases() {
     check_eq(element(m.vreg(20), 9), 0, "jacc NaN: zeros after the layout");
     check_eq(element(m.vreg(21), 0), 0, "jacc NaN: next block JtJ66 = 0");
     check_eq(m.fp_status(), 8, "jacc NaN: invalid");
+  }
+  {
+    // only the entries of the shape at readout entry poison a block
+    struct Case {
+      unsigned shape;
+      unsigned lane;
+      uint16_t special;
+      bool poisoned;
+    };
+    const Case cases[] = {{2, 3, 0x7E00, false}, {2, 0, 0x7C00, false}, {2, 8, 0xFC00, true},
+                          {1, 8, 0x7C00, false}, {1, 6, 0x7D00, false}, {1, 5, 0x7E00, true},
+                          {1, 9, 0x7C00, true},  {0, 6, 0x7D00, true},  {0, 0, 0xFE00, true}};
+    for (const Case& c : cases) {
+      std::string name = "jacc shape " + std::to_string(c.shape) + " special in entry " + std::to_string(c.lane) + ": ";
+      std::array<uint16_t, 10> row = {h(1), h(2), h(1), h(1), h(1), h(1), h(3), h(1), h(1), h(0.5)};
+      row[c.lane] = c.special;
+      Model m;
+      m.set_vreg(10, row_vector(row));
+      m.set_vreg(11, row_vector({h(1), h(2), h(1), h(1), h(1), h(1), h(3), h(1), h(1), h(0.5)}));
+      Program p;
+      p.s0(cfgi(8, 0, c.shape)).end();
+      p.alu(jacc_row(v10)).end();
+      p.alu(jacc_swap()).end();
+      p.alu(jacc_row(v11)).end();
+      p.alu(jacc_swap()).end();
+      unsigned parts = c.shape == 0 ? 4 : c.shape == 1 ? 2 : 1;
+      for (unsigned part = 0; part < parts; ++part) p.alu(jacc_rd(V{uint8_t(20 + part)}, part)).end();
+      for (unsigned part = 0; part < parts; ++part) p.alu(jacc_rd(V{uint8_t(24 + part)}, part)).end();
+      nops(p, 6);
+      run(m, p);
+      check(m.program_errors().empty(), name + "legal program", first_error(m));
+      unsigned values = c.shape == 0 ? 54 : c.shape == 1 ? 27 : 9;
+      bool all_nan = true, any_nan = false;
+      for (unsigned k = 0; k < values; ++k) {
+        uint32_t value = element(m.vreg(20 + k / 16), k % 16);
+        all_nan = all_nan && value == 0x7FC00000;
+        any_nan = any_nan || value == 0x7FC00000;
+      }
+      check(c.poisoned ? all_nan : !any_nan, name + (c.poisoned ? "every value NaN" : "no value NaN"));
+      if (values % 16) check_eq(element(m.vreg(20 + values / 16), values % 16), 0, name + "zero after the layout");
+      check_eq(m.fp_status() & 8, c.poisoned ? 8 : 0, name + "invalid");
+      // the clean block behind it (JtJ00 = 1, or JtJ66 = 9 in shape 2)
+      check_eq(element(m.vreg(24), 0), c.shape == 2 ? 0x41100000 : 0x3F800000, name + "next block");
+    }
+  }
+  {
+    // rows taken under shape 0, block closed under shape 1
+    Model m;
+    m.set_vreg(10, row_vector({h(1), 0, 0, 0, 0, 0, 0, 0, 0x7E00, h(1)}));
+    Program p;
+    p.s0(cfgi(8, 0, 0)).end();
+    p.alu(jacc_row(v10)).end();
+    p.s0(cfgi(8, 0, 1)).end();
+    p.alu(jacc_swap()).end();
+    p.alu(jacc_rd(v20, 0)).end();
+    p.alu(jacc_rd(v21, 1)).end();
+    nops(p, 6);
+    run(m, p);
+    check(m.program_errors().empty(), "jacc shape at entry: legal program", first_error(m));
+    check_eq(element(m.vreg(20), 0), 0x3F800000, "jacc shape at entry: shape 1 layout, J8 not read");
+    check_eq(element(m.vreg(21), 5), 0x3F800000, "jacc shape at entry: Jtr0");
+    check_eq(m.fp_status(), 0, "jacc shape at entry: no invalid");
   }
   {
     // infinite residual also poisons the block
@@ -455,6 +517,52 @@ void jacc_special_cases() {
     for (unsigned j = 0; j < 16; ++j) check_eq(element(m.vreg(20), j), 0, "jacc no block: zero " + std::to_string(j));
     check_eq(m.sreg(5), 1, "jacc no block: status bit 0");
     check_eq(m.sreg(6), 0, "jacc no block: a write replaces the status");
+    check(m.program_errors().empty(), "jacc no block: legal program", first_error(m));
+  }
+  {
+    // the no-block bit lands six bundles after its jacc.rd
+    Model m;
+    Program p;
+    p.alu(jacc_rd(v20, 0)).end();
+    nops(p, 5);
+    p.s0(rdcfg(r5, 8, 1)).end();
+    p.s0(cfgi(8, 1, 2)).end();
+    p.s0(rdcfg(r6, 8, 1)).end();
+    run(m, p);
+    check(m.program_errors().empty(), "jacc no-block landing: legal program", first_error(m));
+    check_eq(m.sreg(5), 1, "jacc no-block landing: seen at issue + 6");
+    check_eq(m.sreg(6), 2, "jacc no-block landing: replaced by a later write");
+  }
+  {
+    Model m;
+    Program p;
+    p.alu(jacc_rd(v20, 0)).end();
+    nops(p, 2);
+    p.s0(rdcfg(r5, 8, 1)).end();
+    run(m, p);
+    check(has_rule(m, 1), "jacc no-block landing: status read before the write point is flagged");
+  }
+  {
+    Model m;
+    Program p;
+    p.alu(jacc_rd(v20, 0)).end();
+    nops(p, 4);
+    p.s0(cfgi(8, 1, 0)).end();
+    run(m, p);
+    check(has_rule(m, 2), "jacc no-block landing: status write before the write point is flagged");
+  }
+  {
+    // a readout that finds a block writes no status
+    Model m;
+    m.set_vreg(10, row_vector({h(1), 0, 0, 0, 0, 0, 0, 0, 0, 0}));
+    Program p;
+    p.s0(cfgi(8, 0, 2)).alu(jacc_row(v10)).end();
+    p.alu(jacc_swap()).end();
+    p.alu(jacc_rd(v20, 0)).end();
+    p.s0(rdcfg(r5, 8, 1)).end();
+    run(m, p);
+    check(m.program_errors().empty(), "jacc readout with a block: status read at once is legal", first_error(m));
+    check_eq(m.sreg(5), 0, "jacc readout with a block: status clear");
   }
   {
     // empty block by jacc.swap with no rows; subnormal and largest products
