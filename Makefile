@@ -43,7 +43,7 @@ UNIT_SOURCES  = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv))
                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
 UNIT_COMMON_jacc := rtl/common/pds_fifo.sv
 
-.PHONY: lint lint-verilator lint-slang test elab synth synth-units perf-gather clean
+.PHONY: lint lint-verilator lint-slang test elab synth synth-units perf-gather perf-spmv perf-jacc clean
 
 lint: lint-verilator lint-slang
 
@@ -102,6 +102,31 @@ perf-gather:
 	  status=$$?; grep '^perf_gather:' $(BUILD)/perf/perf_gather.log; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS$$' $(BUILD)/perf/perf_gather.log; then \
 	    grep -m1 -E '^(FAIL|%Error)' $(BUILD)/perf/perf_gather.log; exit 1; fi
+
+# SPMV AND JACC TARGETS
+# Nonzeros per cycle of the SpMV kernel on two random matrices, and cycles of the
+# 4,096-row bundle-adjustment batch, each checked in lock-step with the model
+PERF_SPMV_TESTS := spmv_kernel_16 spmv_kernel_32
+PERF_JACC_TESTS := jacc_batch jacc_min_blocks
+
+perf-spmv:
+	$(MAKE) -C dv/top build BUILD_JOBS=2
+	@$(call perf_runs,$(PERF_SPMV_TESTS),spmv_kernel)
+
+perf-jacc:
+	$(MAKE) -C dv/top build BUILD_JOBS=2
+	@$(call perf_runs,$(PERF_JACC_TESTS),jacc_kernel)
+
+# A run that fails prints no figure, and the target fails.
+define perf_runs
+mkdir -p $(BUILD)/perf; status=0; \
+for test in $(1); do \
+  log=$(BUILD)/perf/$$test.log; \
+  $(BUILD)/top/vl/pds_top_tb --test $$test --seed 1 > $$log 2>&1; \
+  grep '^$(2):' $$log; \
+  if ! grep -q '^PASS$$' $$log; then echo "$$test: $$(grep -m1 -E '^(FAIL|%Error)' $$log || echo no PASS line)"; status=1; fi; \
+done; exit $$status
+endef
 
 # Only the folders that these targets write, so that other work under build/ survives
 CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units

@@ -22,11 +22,16 @@ RUNS := main_path:1 \
         frm_kernel:1 \
         seg_chain:1 seg_chain:2 seg_chain:3 \
         sched_overlap:1 sched_overlap:2 sched_aging:1 sched_reset:1 \
-        perf_gather:1
+        perf_gather:1 \
+        spmv_kernel_16:1 spmv_kernel_32:1 spmv_row_ptr_error:1 \
+        jacc_batch:1 jacc_min_blocks:1 jacc_short_blocks:1 jacc_walk_error:1
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
-KNOWN_ISSUES :=
+# The SpMV and JACC kernels use the CSR walk and JACC, which the top does not
+# decode yet, so the core faults on their opcodes as reserved (cause 4).
+KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32 spmv_row_ptr_error \
+                jacc_batch jacc_min_blocks jacc_short_blocks jacc_walk_error
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)

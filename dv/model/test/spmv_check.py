@@ -114,10 +114,14 @@ def check_jacc(lines):
 
 
 def main():
-    with open(sys.argv[1]) as handle:
+    jacc_only = sys.argv[1] == "--jacc"
+    with open(sys.argv[-1]) as handle:
         lines = handle.read().splitlines()
+    if jacc_only:
+        sys.exit(1 if check_jacc(lines) or not lines else 0)
     failures = check_spmv(lines[:6])
-    failures += check_jacc(lines[6:])
+    if len(lines) > 6:
+        failures += check_jacc(lines[6:])
     sys.exit(1 if failures else 0)
 
 
