@@ -1331,6 +1331,15 @@ free; no row is dropped. JACC takes one row a cycle as long as every block
 has at least 4 rows for shape 0, 2 for shape 1 and 1 for shape 2, and each
 block is read out as soon as its ``jacc.rd`` ops may issue.
 
+The throughput target is measured on one batch of 4,096 rows in shape 0, fed
+by a JACC-mode walk and read out at four ``jacc.rd`` ops a block. Its 512
+non-empty blocks take their lengths from the repeating sequence 4, 12, 5, 11,
+6, 10, 7, 9, 8, 8 rows (8 on average, never below the shape's minimum). An
+empty block follows every 16th non-empty one, so the walk covers 544 CSR rows
+and ends with an empty row. Counted from the ``cfg`` write that starts the
+walk to the issue of the last block's last ``jacc.rd``, the batch must take at
+most 1.05 x 4,096 + 64 = 4,364 cycles.
+
 Rows that ``jacc.row`` and ``jacc.swap`` bring are never dropped either.
 Decode holds these two ops, with no effect on results, while the row input is
 held. Because of this, a kernel that feeds rows with ``jacc.row`` must issue

@@ -128,8 +128,10 @@ void emit_walk(Program& p, const Walk& walk, unsigned index, Schedule& schedule,
                      vst_ext(part_register(walk, b, part), address_register(b), static_cast<int32_t>(walk.out_base + 64 * part)));
     }
   }
-  schedule.emit(p, 8 * period);
+  uint32_t passes = schedule.emit(p, 8 * period);
   marks.last_readout = schedule.address(period * (blocks - 1) + period - 1);
+  std::printf("jacc_kernel: %s readout schedule of %zu bundles, loop of %u passes\n", walk.name.c_str(), schedule.size(),
+              passes);
 
   // tail: a pop after the end, and a readout with no block able to close
   uint32_t results = kResults + 0x100 * index;

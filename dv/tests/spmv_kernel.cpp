@@ -140,7 +140,9 @@ std::vector<uint32_t> build_kernel(const Matrix& m, Schedule& schedule, Marks& m
     schedule.place(base + 4 * kPeriod + 1, ALU, vsegsum(sums(j), products(j), ends(j), 2));
     schedule.place(base + 7 * kPeriod + 1, LS, vscatter_csr(sums(j), r2));
   }
-  schedule.emit(p, kPeriod * kBodyChunks / 2);
+  uint32_t passes = schedule.emit(p, kPeriod * kBodyChunks / 2);
+  std::printf("spmv_kernel: %s schedule of %zu bundles for %u chunks, loop of %u passes\n", m.name.c_str(),
+              schedule.size(), m.chunks, passes);
 
   // tail: the last scatter's completion, then a pop after the end
   marks.finished = p.ls(vsync()).end();
