@@ -1,36 +1,74 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh BINARY LOG_DIR "KNOWN_ISSUES" TEST:SEED...
+# Runs go side by side, TEST_JOBS at a time. The default is half the cores,
+# because the two simulators' suites run at the same time under make -j.
 set -u
 binary=$1
 logs=$2
 known=" $3 "
 shift 3
+jobs=${TEST_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
 
 mkdir -p "${logs}"
+
+# ONE RUN
+# Writes the verdict line to LOG_DIR/TEST.seedN.verdict.
+run_one() {
+  local run=$1
+  local test=${run%%:*}
+  local seed=${run##*:}
+  local log="${logs}/${test}.seed${seed}.log"
+  local verdict="${logs}/${test}.seed${seed}.verdict"
+  if [ ! -x "${binary}" ]; then
+    echo "FAIL ${run}: no test binary ${binary}" > "${verdict}"
+    return
+  fi
+  "${binary}" --test "${test}" --seed "${seed}" +verilator+seed+"${seed}" +verilator+rand+reset+2 > "${log}" 2>&1
+  local status=$?
+  if [ "${status}" -eq 0 ] && grep -q '^PASS$' "${log}" && ! grep -q -E '^(FAIL|%Error)' "${log}"; then
+    echo "pass ${run}" > "${verdict}"
+  elif [[ "${known}" == *" ${test} "* ]]; then
+    echo "known issue ${run}: $(grep -m1 -E '^(FAIL|%Error)' "${log}" || echo "exit ${status}")" > "${verdict}"
+  else
+    echo "FAIL ${run}: $(grep -m1 -E '^(FAIL|%Error)' "${log}" || echo "exit ${status}, no PASS line")" > "${verdict}"
+  fi
+}
+
+# RUNS
+for run in "$@"; do
+  test=${run%%:*}
+  seed=${run##*:}
+  rm -f "${logs}/${test}.seed${seed}.verdict"
+done
+for run in "$@"; do
+  while [ "$(jobs -rp | wc -l)" -ge "${jobs}" ]; do
+    wait -n
+  done
+  run_one "${run}" &
+done
+wait
+
+# VERDICTS
+# A run that left no verdict counts as failed.
 passed=0
 failed=0
 known_failed=0
 for run in "$@"; do
   test=${run%%:*}
   seed=${run##*:}
-  log="${logs}/${test}.seed${seed}.log"
-  if [ ! -x "${binary}" ]; then
-    echo "FAIL ${run}: no test binary ${binary}"
+  verdict="${logs}/${test}.seed${seed}.verdict"
+  if [ ! -f "${verdict}" ]; then
+    echo "FAIL ${run}: no verdict"
     failed=$((failed + 1))
     continue
   fi
-  "${binary}" --test "${test}" --seed "${seed}" +verilator+seed+"${seed}" +verilator+rand+reset+2 > "${log}" 2>&1
-  status=$?
-  if [ "${status}" -eq 0 ] && grep -q '^PASS$' "${log}" && ! grep -q -E '^(FAIL|%Error)' "${log}"; then
-    echo "pass ${run}"
-    passed=$((passed + 1))
-  elif [[ "${known}" == *" ${test} "* ]]; then
-    echo "known issue ${run}: $(grep -m1 -E '^(FAIL|%Error)' "${log}" || echo "exit ${status}")"
-    known_failed=$((known_failed + 1))
-  else
-    echo "FAIL ${run}: $(grep -m1 -E '^(FAIL|%Error)' "${log}" || echo "exit ${status}, no PASS line")"
-    failed=$((failed + 1))
-  fi
+  line=$(cat "${verdict}")
+  echo "${line}"
+  case "${line}" in
+    pass*) passed=$((passed + 1)) ;;
+    known*) known_failed=$((known_failed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
 done
 
 echo "known issues failing: ${known_failed}"
