@@ -18,6 +18,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/pds_agu_if.sv" -match "*'running'*"
 // on its fixed cycle, so these two strobes are kept for the checkers.
 lint_off -rule UNUSEDSIGNAL -file "*/pds_runctl_if.sv" -match "*'bp_hit'*"
 lint_off -rule UNUSEDSIGNAL -file "*/pds_dmactl_if.sv" -match "*'result_valid'*"
-
-// Decode takes the scheduler retire strobe for its exact count of free entries.
-lint_off -rule UNUSEDSIGNAL -file "*/pds_lsu_status_if.sv" -match "*'sched_retire'*"

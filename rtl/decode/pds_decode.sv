@@ -26,6 +26,7 @@ module pds_decode
 
   localparam int unsigned NUM_BP    = 4;
   localparam int unsigned SCHED_OPS = 4;
+  localparam int unsigned CREDIT_W  = $clog2(SCHED_OPS + 1);
   localparam int unsigned RESV_W    = MAX_LAT + 1;
 
   // ---------------------------------------------------------------------------
@@ -129,14 +130,14 @@ module pds_decode
   // ---------------------------------------------------------------------------
   // Unit status only covers ops received up to the previous cycle, so ops
   // issued in the last two cycles are tracked here as well.
-  logic [1:0]        recent_gather_q;
-  ridx_t [1:0]       recent_gather_vd_q;
-  logic [1:0]        recent_sched_q;
-  logic [1:0]        recent_dma_go_q;
-  logic [1:0][1:0]   recent_dma_chan_q;
-  logic [1:0]        recent_cfg_stream_q;
-  logic [1:0][1:0]   recent_stream_q;
-  logic [RESV_W-1:0] resv_q [NUM_WPORTS];
+  logic [1:0]          recent_gather_q;
+  ridx_t [1:0]         recent_gather_vd_q;
+  logic [1:0]          recent_dma_go_q;
+  logic [1:0][1:0]     recent_dma_chan_q;
+  logic [1:0]          recent_cfg_stream_q;
+  logic [1:0][1:0]     recent_stream_q;
+  logic [RESV_W-1:0]   resv_q [NUM_WPORTS];
+  logic [CREDIT_W-1:0] sched_free_q;    // entries not claimed by an issued op
 
   logic gather_hit;
   logic sched_hold;
@@ -159,10 +160,8 @@ module pds_decode
       end
     end
 
-    // Only the full flag is reported, so a scheduler op waits until two
-    // cycles have passed since the last one decode issued.
-    sched_hold = dec_sched_op && (lsu_status.sched_full || |recent_sched_q);
-    vsync_hold = dec_vsync && (!lsu_status.sched_empty || |recent_sched_q);
+    sched_hold = dec_sched_op && sched_free_q == '0;
+    vsync_hold = dec_vsync && sched_free_q != CREDIT_W'(SCHED_OPS);
 
     dma_hold = dec_dma_wait && dma_busy_i[dec_dma_chan];
 
@@ -351,15 +350,17 @@ module pds_decode
   assign bundle.loop_state  = loop_q;
 
   // ---------------------------------------------------------------------------
-  // WRITE-PORT RESERVATIONS AND RECENT OPS
+  // WRITE-PORT RESERVATIONS, SCHEDULER CREDITS AND RECENT OPS
   // ---------------------------------------------------------------------------
+  // A scheduler op takes its entry when it issues and gives it back on the
+  // retire strobe, so the count covers ops still in RR as well.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int p = 0; p < NUM_WPORTS; p++) begin
         resv_q[p] <= '0;
       end
       recent_gather_q     <= '0;
-      recent_sched_q      <= '0;
+      sched_free_q        <= CREDIT_W'(SCHED_OPS);
       recent_dma_go_q     <= '0;
       recent_cfg_stream_q <= '0;
     end else begin
@@ -370,7 +371,8 @@ module pds_decode
         end
       end
       recent_gather_q     <= {recent_gather_q[0], issue && dec_gather};
-      recent_sched_q      <= {recent_sched_q[0], issue && dec_sched_op};
+      sched_free_q        <= sched_free_q + CREDIT_W'(lsu_status.sched_retire)
+                                          - CREDIT_W'(issue && dec_sched_op);
       recent_dma_go_q     <= {recent_dma_go_q[0], issue && dec_dma_go};
       recent_cfg_stream_q <= {recent_cfg_stream_q[0], issue && dec_cfg_stream};
     end
@@ -477,7 +479,7 @@ module pds_decode
   pc_t    fault_pc_q;
   logic   slot_q;
 
-  assign drained = drain_q == '0 && !resolve_q && lsu_status.sched_empty && !(|recent_sched_q);
+  assign drained = drain_q == '0 && !resolve_q && sched_free_q == CREDIT_W'(SCHED_OPS);
   assign halted  = running_q && stopped_q && !done_q && drained;
   assign resume  = halted && !faulted_q && run.resume;
   assign step    = halted && !faulted_q && run.step && !run.resume;
