@@ -17,7 +17,9 @@ RUNS := main_path:1 \
         dma_wait_error:1 \
         gather_interlock:1 gather_interlock:2 \
         strided_bank_starvation:1 \
-        port_collision_hold:1 port_collision_hold:2
+        port_collision_hold:1 port_collision_hold:2 \
+        loop_nesting:1 loop_nesting:2 \
+        sched_credit:1
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
