@@ -16,6 +16,8 @@ module pds_fetch_chk
   input logic                                   ack,
   input logic                                   read_en,
   input logic [2:0]                             read_macro,
+  input logic                                   pair_en,
+  input logic [2:0]                             pair_macro,
   input logic                                   host_access,
   input logic [2:0]                             host_macro,
   input logic [2:0]                             abuf_count
@@ -61,8 +63,13 @@ module pds_fetch_chk
   // MACROS AND BUFFERS
   a_macro_one_user: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    read_en && host_access |-> read_macro != host_macro
+    host_access |-> !(read_en && read_macro == host_macro) && !(pair_en && pair_macro == host_macro)
   ) else $error("fetch and host on one program macro in one cycle");
+
+  a_pair_other_macro: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    pair_en |-> read_en && pair_macro != read_macro
+  ) else $error("both lines of a redirect read from one macro");
 
   a_abuf_bound: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -100,6 +107,8 @@ bind pds_fetch pds_fetch_chk u_pds_fetch_chk (
   .ack         (progwr.ack),
   .read_en     (read_en),
   .read_macro  (read_macro),
+  .pair_en     (pair_en),
+  .pair_macro  (pair_macro),
   .host_access (host_access),
   .host_macro  (host_macro_q),
   .abuf_count  (abuf_count_q)

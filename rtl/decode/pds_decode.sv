@@ -38,10 +38,14 @@ module pds_decode
   logic                                   de_too_long_q;
   pc_t                                    de_pc_q;
   logic                                   de_leave;
+  logic                                   hold_issue;
   logic                                   redirect_q;
   logic                                   running_q;
 
-  assign bundle.ready = running_q && !redirect_q && (!de_valid_q || de_leave);
+  // The bundle after a control op or sb is taken in the hold cycle rather
+  // than with the op, so that fetch predicts its loop end with the loop
+  // state the op has just set up. It issues after the hold cycle either way.
+  assign bundle.ready = running_q && !redirect_q && (!de_valid_q || de_leave) && !hold_issue;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -50,6 +54,8 @@ module pds_decode
       de_valid_q <= 1'b0;
     end else if (bundle.ready) begin
       de_valid_q <= bundle.valid;
+    end else if (de_leave) begin
+      de_valid_q <= 1'b0;
     end
   end
 
@@ -252,7 +258,8 @@ module pds_decode
   assign fault     = consider && on_path && !skip_q && !bp_stop && !run.halt_req && dec_illegal;
   assign issue     = consider && on_path && !skip_q && !bp_stop && !run.halt_req && !dec_illegal
                   && !interlock;
-  assign de_leave  = issue || mismatch || skip;
+  assign de_leave   = issue || mismatch || skip;
+  assign hold_issue = issue && dec_hold_next;
 
   // ---------------------------------------------------------------------------
   // RESOLUTION OF S0 CONTROL OPS
@@ -431,7 +438,7 @@ module pds_decode
       hold_q    <= 1'b0;
       resolve_q <= 1'b0;
     end else begin
-      hold_q    <= issue && dec_hold_next;
+      hold_q    <= hold_issue;
       resolve_q <= issue && dec_control;
       s0_q      <= s0_issue;
       s1_q      <= s1_issue;

@@ -57,41 +57,57 @@ module pds_fetch
   line_idx_t  read_line;
   macro_idx_t read_macro;
   logic       read_en;
+  line_idx_t  pair_line;
+  macro_idx_t pair_macro;
+  logic       pair_en;           // second line of a redirect target
   logic       loop_jump;         // AL hands over a predicted loop end
-  logic       lbuf_refill;       // loop buffer moved away from the lines in use
-  logic       lbuf_serving_q;    // extraction relies on the loop buffer since a jump
+  logic       lbuf_refill;       // a loop buffer moved away from the lines in use
   line_idx_t  jump_fetch_line;
   line_idx_t  refill_line;
   logic       f2_valid_q;
   line_idx_t  f2_line_q;
   macro_idx_t f2_macro_q;
+  logic       f2_pair_q;
+  macro_idx_t f2_pair_macro_q;
   logic [ABUF_CNT_W-1:0] abuf_count_q;
 
+  // Consecutive lines sit in different macros, so a redirect reads the
+  // target line and the one after it together. A target bundle that runs
+  // into the next line then costs no more than any other.
   assign read_line  = bundle.redirect ? bundle.redirect_pc[PC_W-1:OFFSET_W] : fetch_line_q;
-  assign read_macro = {slot_i, read_line[PROG_LINE_IDX_W-1 -: MACRO_SEL_W]};
+  assign read_macro = {slot_i, read_line[MACRO_SEL_W-1:0]};
+  assign pair_line  = read_line + 1'b1;
+  assign pair_macro = {slot_i, pair_line[MACRO_SEL_W-1:0]};
+  assign pair_en    = run_i && bundle.redirect;
 
   // The space test uses registered state only and ignores this cycle's pop,
   // which keeps the bundle handshake off the macro enable path.
   assign read_en = run_i
                 && (bundle.redirect
                     || (!loop_jump && !lbuf_refill
-                        && (32'(abuf_count_q) + 32'(f2_valid_q) < ABUF_DEPTH)));
+                        && (32'(abuf_count_q) + 32'(f2_valid_q) + 32'(f2_pair_q) < ABUF_DEPTH)));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      fetch_line_q <= '0;
-      f2_valid_q   <= 1'b0;
-      f2_line_q    <= '0;
-      f2_macro_q   <= '0;
+      fetch_line_q    <= '0;
+      f2_valid_q      <= 1'b0;
+      f2_line_q       <= '0;
+      f2_macro_q      <= '0;
+      f2_pair_q       <= 1'b0;
+      f2_pair_macro_q <= '0;
     end else begin
       f2_valid_q <= read_en;
+      f2_pair_q  <= pair_en;
       if (read_en) begin
         f2_line_q  <= read_line;
         f2_macro_q <= read_macro;
       end
+      if (pair_en) begin
+        f2_pair_macro_q <= pair_macro;
+      end
 
       if (bundle.redirect) begin
-        fetch_line_q <= bundle.redirect_pc[PC_W-1:OFFSET_W] + 1'b1;
+        fetch_line_q <= pair_line + 1'b1;
       end else if (loop_jump) begin
         fetch_line_q <= jump_fetch_line;
       end else if (lbuf_refill) begin
@@ -126,7 +142,8 @@ module pds_fetch
   line_t       host_read_line;
 
   // Fetch owns a macro in any cycle it reads it, and the host access waits.
-  assign host_macro_free = !(read_en && read_macro == host_macro_q);
+  assign host_macro_free = !(read_en && read_macro == host_macro_q)
+                        && !(pair_en && pair_macro == host_macro_q);
   assign host_access     = (host_state_q == HOST_READ || host_state_q == HOST_WRITE)
                         && host_macro_free;
   assign host_read_line  = macro_rdata[host_macro_q];
@@ -171,8 +188,8 @@ module pds_fetch
   always_ff @(posedge clk_i) begin
     if (host_state_q == HOST_IDLE && progwr.req) begin
       host_we_q    <= progwr.we;
-      host_macro_q <= {progwr.bank, progwr.addr[PC_W-1 -: MACRO_SEL_W]};
-      host_row_q   <= progwr.addr[OFFSET_W +: MACRO_ADDR_W];
+      host_macro_q <= {progwr.bank, progwr.addr[OFFSET_W +: MACRO_SEL_W]};
+      host_row_q   <= progwr.addr[PC_W-1 -: MACRO_ADDR_W];
       host_word_q  <= progwr.addr[OFFSET_W-1:0];
       host_wdata_q <= progwr.wdata;
     end
@@ -192,7 +209,7 @@ module pds_fetch
     for (int m = 0; m < NUM_MACROS; m++) begin
       macro_ce[m]   = 1'b0;
       macro_we[m]   = 1'b0;
-      macro_addr[m] = read_line[MACRO_ADDR_W-1:0];
+      macro_addr[m] = read_line[PROG_LINE_IDX_W-1:MACRO_SEL_W];
       if (host_access && macro_idx_t'(m) == host_macro_q) begin
         macro_ce[m]   = 1'b1;
         macro_we[m]   = (host_state_q == HOST_WRITE);
@@ -201,14 +218,21 @@ module pds_fetch
       if (read_en && macro_idx_t'(m) == read_macro) begin
         macro_ce[m] = 1'b1;
       end
+      if (pair_en && macro_idx_t'(m) == pair_macro) begin
+        macro_ce[m]   = 1'b1;
+        macro_addr[m] = pair_line[PROG_LINE_IDX_W-1:MACRO_SEL_W];
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // F2 ALIGN BUFFER AND LOOP BUFFER
+  // F2 ALIGN BUFFER
   // ---------------------------------------------------------------------------
   line_t      f2_data;
+  line_t      f2_pair_data;
+  line_idx_t  f2_pair_line;
   logic       f2_keep;
+  logic       f2_pair_keep;
   logic       flush;
 
   line_t     [ABUF_DEPTH-1:0] abuf_data_q;
@@ -218,18 +242,14 @@ module pds_fetch
   logic       abuf_pop;
   logic [ABUF_IDX_W-1:0] abuf_second;
 
-  line_t     [LBUF_LINES-1:0] lbuf_data_q;
-  logic      [LBUF_LINES-1:0] lbuf_valid_q;
-  line_idx_t                  lbuf_base_q;
-  line_idx_t                  f2_lbuf_offset;
-  line_idx_t                  lbuf_base_next;
-  logic                       lbuf_retarget;
-
-  assign f2_data = macro_rdata[f2_macro_q];
+  assign f2_data      = macro_rdata[f2_macro_q];
+  assign f2_pair_data = macro_rdata[f2_pair_macro_q];
+  assign f2_pair_line = f2_line_q + 1'b1;
 
   // A redirect or a loop jump discards every line already read.
   assign flush   = bundle.redirect || loop_jump || lbuf_refill || !run_i;
-  assign f2_keep = f2_valid_q && !flush;
+  assign f2_keep      = f2_valid_q && !flush;
+  assign f2_pair_keep = f2_pair_q && !flush;
   assign abuf_second = abuf_rd_q + 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -242,13 +262,12 @@ module pds_fetch
       abuf_wr_q    <= '0;
       abuf_count_q <= '0;
     end else begin
-      if (f2_keep) begin
-        abuf_wr_q <= abuf_wr_q + 1'b1;
-      end
+      abuf_wr_q    <= abuf_wr_q + ABUF_IDX_W'(f2_keep) + ABUF_IDX_W'(f2_pair_keep);
       if (abuf_pop) begin
         abuf_rd_q <= abuf_rd_q + 1'b1;
       end
-      abuf_count_q <= abuf_count_q + ABUF_CNT_W'(f2_keep) - ABUF_CNT_W'(abuf_pop);
+      abuf_count_q <= abuf_count_q + ABUF_CNT_W'(f2_keep) + ABUF_CNT_W'(f2_pair_keep)
+                    - ABUF_CNT_W'(abuf_pop);
     end
   end
 
@@ -257,41 +276,38 @@ module pds_fetch
       abuf_data_q[abuf_wr_q] <= f2_data;
       abuf_line_q[abuf_wr_q] <= f2_line_q;
     end
-  end
-
-  // LOOP BUFFER
-  // The first three lines of one loop body are kept. A loop end that jumps to
-  // that body is served from here while the line after them is read.
-  assign f2_lbuf_offset = f2_line_q - lbuf_base_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      lbuf_valid_q <= '0;
-      lbuf_base_q  <= '0;
-    end else if (!run_i) begin
-      lbuf_valid_q <= '0;
-    end else if (lbuf_retarget) begin
-      lbuf_valid_q <= '0;
-      lbuf_base_q  <= lbuf_base_next;
-    end else if (f2_valid_q && f2_lbuf_offset < line_idx_t'(LBUF_LINES)) begin
-      lbuf_valid_q[f2_lbuf_offset[1:0]] <= 1'b1;
+    if (f2_pair_keep) begin
+      abuf_data_q[abuf_wr_q + 1'b1] <= f2_pair_data;
+      abuf_line_q[abuf_wr_q + 1'b1] <= f2_pair_line;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (f2_valid_q && f2_lbuf_offset < line_idx_t'(LBUF_LINES)) begin
-      lbuf_data_q[f2_lbuf_offset[1:0]] <= f2_data;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // LOOP BUFFERS
+  // ---------------------------------------------------------------------------
+  // Each loop level keeps the first three lines of its body. A loop end that
+  // jumps to a body is served from its buffer while the line after them is
+  // read, so nested loops each end with no lost cycle.
+  line_t     [NUM_LOOPS-1:0][LBUF_LINES-1:0] lbuf_data_q;
+  logic      [NUM_LOOPS-1:0][LBUF_LINES-1:0] lbuf_valid_q;
+  logic      [NUM_LOOPS-1:0][LBUF_LINES-1:0] lbuf_valid_next;
+  logic      [NUM_LOOPS-1:0][LBUF_LINES-1:0] lbuf_fill_f2;
+  logic      [NUM_LOOPS-1:0][LBUF_LINES-1:0] lbuf_fill_pair;
+  logic      [NUM_LOOPS-1:0][LBUF_LINES-1:0] lbuf_fill_a;
+  logic      [NUM_LOOPS-1:0][LBUF_LINES-1:0] lbuf_fill_b;
+  line_idx_t [NUM_LOOPS-1:0]                 lbuf_base_q;
+  line_idx_t [NUM_LOOPS-1:0]                 lbuf_base_next;
+  logic      [NUM_LOOPS-1:0]                 lbuf_retarget;
+  logic                                      lbuf_serving_q;   // extraction relies on a buffer since a jump
+  logic      [1:0]                           lbuf_serving_level_q;
 
   // ---------------------------------------------------------------------------
   // AL BUNDLE EXTRACTION
   // ---------------------------------------------------------------------------
   pc_t        al_pc_q;
+  logic       redirect_wait_q;
   line_idx_t  line_a;
   line_idx_t  line_b;
-  line_idx_t  lbuf_offset_a;
-  line_idx_t  lbuf_offset_b;
   line_t      data_a;
   line_t      data_b;
   logic       have_a;
@@ -307,33 +323,43 @@ module pds_fetch
   pc_t        fall_through_pc;
   pc_t        next_pc;
 
-  assign offset        = al_pc_q[OFFSET_W-1:0];
-  assign line_a        = al_pc_q[PC_W-1:OFFSET_W];
-  assign line_b        = line_a + 1'b1;
-  assign lbuf_offset_a = line_a - lbuf_base_q;
-  assign lbuf_offset_b = line_b - lbuf_base_q;
+  assign offset = al_pc_q[OFFSET_W-1:0];
+  assign line_a = al_pc_q[PC_W-1:OFFSET_W];
+  assign line_b = line_a + 1'b1;
 
   // LINE LOOKUP
   always_comb begin
+    line_idx_t offset_a;
+    line_idx_t offset_b;
+
     have_a = 1'b0;
     data_a = abuf_data_q[abuf_rd_q];
-    if (lbuf_offset_a < line_idx_t'(LBUF_LINES) && lbuf_valid_q[lbuf_offset_a[1:0]]) begin
-      have_a = 1'b1;
-      data_a = lbuf_data_q[lbuf_offset_a[1:0]];
-    end else if (abuf_count_q != '0 && abuf_line_q[abuf_rd_q] == line_a) begin
+    have_b = 1'b0;
+    data_b = abuf_data_q[abuf_rd_q];
+    for (int k = 0; k < NUM_LOOPS; k++) begin
+      offset_a = line_a - lbuf_base_q[k];
+      offset_b = line_b - lbuf_base_q[k];
+      if (offset_a < line_idx_t'(LBUF_LINES) && lbuf_valid_q[k][offset_a[1:0]]) begin
+        have_a = 1'b1;
+        data_a = lbuf_data_q[k][offset_a[1:0]];
+      end
+      if (offset_b < line_idx_t'(LBUF_LINES) && lbuf_valid_q[k][offset_b[1:0]]) begin
+        have_b = 1'b1;
+        data_b = lbuf_data_q[k][offset_b[1:0]];
+      end
+    end
+
+    if (!have_a && abuf_count_q != '0 && abuf_line_q[abuf_rd_q] == line_a) begin
       have_a = 1'b1;
     end
 
-    have_b = 1'b0;
-    data_b = abuf_data_q[abuf_rd_q];
-    if (lbuf_offset_b < line_idx_t'(LBUF_LINES) && lbuf_valid_q[lbuf_offset_b[1:0]]) begin
-      have_b = 1'b1;
-      data_b = lbuf_data_q[lbuf_offset_b[1:0]];
-    end else if (abuf_count_q != '0 && abuf_line_q[abuf_rd_q] == line_b) begin
-      have_b = 1'b1;
-    end else if (abuf_count_q > 1 && abuf_line_q[abuf_second] == line_b) begin
-      have_b = 1'b1;
-      data_b = abuf_data_q[abuf_second];
+    if (!have_b) begin
+      if (abuf_count_q != '0 && abuf_line_q[abuf_rd_q] == line_b) begin
+        have_b = 1'b1;
+      end else if (abuf_count_q > 1 && abuf_line_q[abuf_second] == line_b) begin
+        have_b = 1'b1;
+        data_b = abuf_data_q[abuf_second];
+      end
     end
   end
 
@@ -370,7 +396,9 @@ module pds_fetch
 
   assign need_b = 5'(offset) + 5'(length) > 5'(WORDS_PER_LINE);
 
-  assign bundle.valid    = run_i && !bundle.redirect && have_a && (!need_b || have_b);
+  // A target found in a loop buffer is held back for the cycle that the
+  // line read takes, so a taken branch costs the same wherever it lands.
+  assign bundle.valid    = run_i && !bundle.redirect && !redirect_wait_q && have_a && (!need_b || have_b);
   assign bundle.words    = words;
   assign bundle.nwords   = length[2:0];
   assign bundle.too_long = too_long;
@@ -383,28 +411,75 @@ module pds_fetch
   // LOOP PREDICTION
   // ---------------------------------------------------------------------------
   loop_state_t [NUM_LOOPS-1:0] loop_q;
+  loop_state_t [NUM_LOOPS-1:0] loop_now;
   loop_state_t [NUM_LOOPS-1:0] loop_end_state;
   logic       loop_back;
   pc_t        loop_target;
+  line_idx_t  target_line;
+  line_idx_t  end_line;
+  line_idx_t  body_span;
   logic       lbuf_hit;
+  logic [1:0] lbuf_hit_level;
+
+  // A set-up committed this cycle already counts for the bundle after it,
+  // which decode takes in this cycle.
+  always_comb begin
+    loop_now = loop_q;
+    if (loop_set_i) begin
+      loop_now[loop_set_level_i] = loop_set_state_i;
+    end
+  end
 
   // Same rule as decode applies at issue
   pds_loop_end u_loop_end (
-    .loops_i  (loop_q),
+    .loops_i  (loop_now),
     .pc_i     (al_pc_q),
     .loops_o  (loop_end_state),
     .back_o   (loop_back),
     .target_o (loop_target)
   );
 
-  assign lbuf_hit        = &lbuf_valid_q && loop_target[PC_W-1:OFFSET_W] == lbuf_base_q;
-  assign loop_jump       = fire && loop_back;
-  assign jump_fetch_line = lbuf_hit ? lbuf_base_q + line_idx_t'(LBUF_LINES) : loop_target[PC_W-1:OFFSET_W];
-  assign next_pc         = loop_back ? loop_target : fall_through_pc;
-  assign refill_line     = fire ? next_pc[PC_W-1:OFFSET_W] : line_a;
+  // The jump needs the buffered lines of the body up to the line that holds
+  // the last word of this, its last bundle.
+  assign target_line = loop_target[PC_W-1:OFFSET_W];
+  assign end_line    = fall_through_pc[PC_W-1:OFFSET_W]
+                     - line_idx_t'(fall_through_pc[OFFSET_W-1:0] == '0);
+  assign body_span   = end_line - target_line;
+
+  always_comb begin
+    logic [LBUF_LINES-1:0] needed;
+    for (int i = 0; i < LBUF_LINES; i++) begin
+      needed[i] = body_span >= line_idx_t'(i);
+    end
+    lbuf_hit       = 1'b0;
+    lbuf_hit_level = '0;
+    for (int k = NUM_LOOPS - 1; k >= 0; k--) begin
+      if (lbuf_base_next[k] == target_line && &(lbuf_valid_next[k] | ~needed)) begin
+        lbuf_hit       = 1'b1;
+        lbuf_hit_level = 2'(k);
+      end
+    end
+  end
+
+  assign loop_jump = fire && loop_back;
+  assign next_pc   = loop_back ? loop_target : fall_through_pc;
+
+  // After a hit the read resumes past the buffered lines, or right after
+  // the body when it is shorter.
+  always_comb begin
+    if (!lbuf_hit) begin
+      jump_fetch_line = target_line;
+    end else if (body_span < line_idx_t'(LBUF_LINES - 1)) begin
+      jump_fetch_line = end_line + 1'b1;
+    end else begin
+      jump_fetch_line = target_line + line_idx_t'(LBUF_LINES);
+    end
+  end
+
+  assign refill_line = fire ? next_pc[PC_W-1:OFFSET_W] : line_a;
 
   // The head line leaves the buffer once the next bundle starts past it.
-  // Extraction can also pass a line while it is served from the loop buffer
+  // Extraction can also pass a line while it is served from a loop buffer
   // and the same line is still in F2, so a head line found behind line_a is
   // dropped as well. Kept, it would fill the buffer and stop fetch for good.
   line_idx_t head_distance;
@@ -418,59 +493,110 @@ module pds_fetch
                  || (fire && !loop_back && abuf_count_q != '0
                      && abuf_line_q[abuf_rd_q] == line_a && fall_through_pc[PC_W-1:OFFSET_W] != line_a);
 
-  // LOOP BUFFER TARGET
-  // A redirect points the loop buffer at level 0 when that level is active,
-  // otherwise at the lowest active level; a loop end that misses points it at
-  // the body it jumps to.
+  // LOOP BUFFER TARGETS
+  // A set-up points its level's buffer at the new body, and a redirect
+  // points every active level at its body, as after a resume.
   always_comb begin
-    lbuf_retarget  = 1'b0;
-    lbuf_base_next = lbuf_base_q;
-    if (bundle.redirect) begin
-      for (int k = NUM_LOOPS - 1; k >= 0; k--) begin
+    for (int k = 0; k < NUM_LOOPS; k++) begin
+      lbuf_base_next[k] = lbuf_base_q[k];
+      if (bundle.redirect) begin
         if (bundle.loop_state[k].active) begin
-          lbuf_base_next = bundle.loop_state[k].start[PC_W-1:OFFSET_W];
+          lbuf_base_next[k] = bundle.loop_state[k].start[PC_W-1:OFFSET_W];
         end
+      end else if (loop_set_i && loop_set_level_i == 2'(k) && loop_set_state_i.active) begin
+        lbuf_base_next[k] = loop_set_state_i.start[PC_W-1:OFFSET_W];
       end
-      lbuf_retarget = lbuf_base_next != lbuf_base_q;
-    end else if (loop_jump) begin
-      lbuf_base_next = loop_target[PC_W-1:OFFSET_W];
-      lbuf_retarget  = !lbuf_hit;
-    end else if (loop_set_i && loop_set_state_i.active) begin
-      lbuf_base_next = loop_set_state_i.start[PC_W-1:OFFSET_W];
-      lbuf_retarget  = lbuf_base_next != lbuf_base_q;
+      lbuf_retarget[k] = lbuf_base_next[k] != lbuf_base_q[k];
     end
   end
 
-  // After a loop jump the lines of the body start sit in the loop buffer alone,
-  // so a retarget from a loop set-up reads them again from the current line.
-  assign lbuf_refill = lbuf_retarget && !bundle.redirect && !loop_jump && lbuf_serving_q;
+  // LOOP BUFFER FILL
+  // Lines are taken from F2 and from both extraction lines, so the lines of
+  // a body that were read before its set-up are kept on the first pass.
+  always_comb begin
+    line_idx_t offset_f2;
+    line_idx_t offset_pair;
+    line_idx_t offset_a;
+    line_idx_t offset_b;
+    for (int k = 0; k < NUM_LOOPS; k++) begin
+      offset_f2   = f2_line_q - lbuf_base_next[k];
+      offset_pair = f2_pair_line - lbuf_base_next[k];
+      offset_a    = line_a - lbuf_base_next[k];
+      offset_b    = line_b - lbuf_base_next[k];
+      for (int i = 0; i < LBUF_LINES; i++) begin
+        lbuf_fill_f2[k][i]   = f2_valid_q && offset_f2 == line_idx_t'(i);
+        lbuf_fill_pair[k][i] = f2_pair_q && offset_pair == line_idx_t'(i);
+        lbuf_fill_a[k][i]    = have_a && offset_a == line_idx_t'(i);
+        lbuf_fill_b[k][i]    = have_b && offset_b == line_idx_t'(i);
+      end
+      lbuf_valid_next[k] = (lbuf_retarget[k] ? '0 : lbuf_valid_q[k])
+                         | lbuf_fill_f2[k] | lbuf_fill_pair[k] | lbuf_fill_a[k] | lbuf_fill_b[k];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      lbuf_serving_q <= 1'b0;
+      lbuf_valid_q <= '0;
+      lbuf_base_q  <= '0;
+    end else if (!run_i) begin
+      lbuf_valid_q <= '0;
+    end else begin
+      lbuf_valid_q <= lbuf_valid_next;
+      lbuf_base_q  <= lbuf_base_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < NUM_LOOPS; k++) begin
+      for (int i = 0; i < LBUF_LINES; i++) begin
+        if (lbuf_fill_f2[k][i]) begin
+          lbuf_data_q[k][i] <= f2_data;
+        end else if (lbuf_fill_pair[k][i]) begin
+          lbuf_data_q[k][i] <= f2_pair_data;
+        end else if (lbuf_fill_a[k][i]) begin
+          lbuf_data_q[k][i] <= data_a;
+        end else if (lbuf_fill_b[k][i]) begin
+          lbuf_data_q[k][i] <= data_b;
+        end
+      end
+    end
+  end
+
+  // After a loop jump the lines of the body start sit in a loop buffer alone,
+  // so a set-up that moves that buffer reads them again from the current line.
+  assign lbuf_refill = lbuf_serving_q && !bundle.redirect && !loop_jump
+                    && lbuf_retarget[lbuf_serving_level_q];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lbuf_serving_q       <= 1'b0;
+      lbuf_serving_level_q <= '0;
     end else if (bundle.redirect || !run_i || lbuf_refill) begin
       lbuf_serving_q <= 1'b0;
     end else if (loop_jump) begin
-      lbuf_serving_q <= lbuf_hit;
-    end else if (fire && fall_through_pc[PC_W-1:OFFSET_W] - lbuf_base_q >= line_idx_t'(LBUF_LINES)) begin
+      lbuf_serving_q       <= lbuf_hit;
+      lbuf_serving_level_q <= lbuf_hit_level;
+    end else if (fire && fall_through_pc[PC_W-1:OFFSET_W] - lbuf_base_q[lbuf_serving_level_q]
+                         >= line_idx_t'(LBUF_LINES)) begin
       lbuf_serving_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      al_pc_q <= '0;
-      loop_q  <= '0;
-    end else if (bundle.redirect) begin
-      al_pc_q <= bundle.redirect_pc;
-      loop_q  <= bundle.loop_state;
+      al_pc_q         <= '0;
+      loop_q          <= '0;
+      redirect_wait_q <= 1'b0;
     end else begin
-      if (fire) begin
+      redirect_wait_q <= bundle.redirect;
+      if (bundle.redirect) begin
+        al_pc_q <= bundle.redirect_pc;
+        loop_q  <= bundle.loop_state;
+      end else if (fire) begin
         al_pc_q <= next_pc;
         loop_q  <= loop_end_state;
-      end
-      if (loop_set_i) begin
-        loop_q[loop_set_level_i] <= loop_set_state_i;
+      end else begin
+        loop_q  <= loop_now;
       end
     end
   end
