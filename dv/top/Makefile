@@ -18,6 +18,7 @@ RUNS := main_path:1 \
         gather_interlock:1 gather_interlock:2 \
         strided_bank_starvation:1 \
         port_collision_hold:1 port_collision_hold:2 \
+        issue_rate:1 \
         loop_nesting:1 loop_nesting:2 \
         sched_credit:1
 
