@@ -442,8 +442,7 @@ module pds_fetch
   // The jump needs the buffered lines of the body up to the line that holds
   // the last word of this, its last bundle.
   assign target_line = loop_target[PC_W-1:OFFSET_W];
-  assign end_line    = fall_through_pc[PC_W-1:OFFSET_W]
-                     - line_idx_t'(fall_through_pc[OFFSET_W-1:0] == '0);
+  assign end_line    = need_b ? line_b : line_a;
   assign body_span   = end_line - target_line;
 
   always_comb begin
@@ -562,10 +561,14 @@ module pds_fetch
     end
   end
 
-  // After a loop jump the lines of the body start sit in a loop buffer alone,
-  // so a set-up that moves that buffer reads them again from the current line.
+  // After a loop jump the lines of the body start sit in a loop buffer alone.
+  // The two lines extraction reads are copied when a set-up moves that
+  // buffer, so the lines are read again from the current line only when
+  // extraction is still in the first of them and the third is buffered.
   assign lbuf_refill = lbuf_serving_q && !bundle.redirect && !loop_jump
-                    && lbuf_retarget[lbuf_serving_level_q];
+                    && lbuf_retarget[lbuf_serving_level_q]
+                    && line_a == lbuf_base_q[lbuf_serving_level_q]
+                    && lbuf_valid_q[lbuf_serving_level_q][LBUF_LINES-1];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
