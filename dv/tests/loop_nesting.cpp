@@ -11,9 +11,10 @@ namespace {
 
 // Random programs of nested loops run in lock-step with the model: every
 // depth, counts of zero and one, shared last bundles, loop counts from
-// registers, branches inside a body, out of it and in its last bundle, and
-// one-bundle bodies right after their set-up. Branches only go forward, so
-// every program ends.
+// registers, branches inside a body, out of it and in its last bundle,
+// one-bundle bodies right after their set-up and set-ups that replace an
+// enclosing level. Branches only go forward and every loop end counts down,
+// so every program ends.
 class LoopProgram {
  public:
   explicit LoopProgram(std::mt19937_64& rng) : rng_(rng) {}
@@ -101,7 +102,8 @@ class LoopProgram {
   }
 
   void emit_loop(unsigned depth, unsigned used_levels, Label* shared_last) {
-    unsigned free_levels = 7u & ~used_levels;
+    // Now and then a set-up replaces the level of an enclosing loop.
+    unsigned free_levels = chance(10) ? 7u : 7u & ~used_levels;
     unsigned level = 0;
     do {
       level = pick(3);
