@@ -271,6 +271,30 @@ module tb_pds_fetch;
     stop_fetch();
   endtask
 
+  // Redirects to the bundle at index target and checks that it is offered
+  // in the second cycle after the redirect, whether its lines come from the
+  // macros or from a loop buffer.
+  task automatic check_redirect_latency(input int unsigned target, input loop_state_t [NUM_LOOPS-1:0] loops,
+                                        input string what);
+    int unsigned latency;
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    redirect_to(listing[target].pc, loops);
+    #1;
+    latency = 1;
+    while (!bundle.valid && latency < 10) begin
+      @(posedge clk);
+      #1;
+      latency++;
+    end
+    redirect_checks++;
+    if (latency != 2 || 32'(bundle.pc) != listing[target].pc || 32'(bundle.nwords) != listing[target].nwords) begin
+      errors++;
+      $error("redirect to pc %0d (%s): bundle pc %0d nwords %0d in cycle %0d after the redirect, expected pc %0d nwords %0d in cycle 2",
+             listing[target].pc, what, bundle.pc, bundle.nwords, latency, listing[target].pc, listing[target].nwords);
+    end
+  endtask
+
   // Expected sequence of a loop on level 0 from bundle first to bundle last,
   // run count times, then the bundles after it up to the end of the list.
   task automatic expect_loop(input int unsigned first, input int unsigned last,
@@ -310,6 +334,7 @@ module tb_pds_fetch;
   int unsigned loop_stalls_large;
   int unsigned straddles;
   int unsigned phases;
+  int unsigned redirect_checks;
 
   initial begin
     seed = 1;
@@ -416,6 +441,35 @@ module tb_pds_fetch;
       phases++;
     end
 
+    // REDIRECT LATENCY
+    // Half of the targets run into the next line. Each target is then made
+    // the start of a level-1 loop, run through and redirected to again, so
+    // that its lines come from that level's loop buffer the second time.
+    redirect_checks = 0;
+    build_program(pick(0, 6000), 200, 0);
+    load_program(1'b0);
+    slot     <= 1'b0;
+    run      <= 1'b1;
+    checking <= 1'b0;
+    for (int trial = 0; trial < 40; trial++) begin
+      loop_state_t [NUM_LOOPS-1:0] loops;
+      int unsigned target;
+      do begin
+        target = pick(0, 150);
+      end while (trial % 2 == 0 && (listing[target].pc % 8) + listing[target].nwords <= 8);
+      loops = '0;
+      loops[1].active = 1'b1;
+      loops[1].start  = pc_t'(listing[target].pc);
+      loops[1].last   = pc_t'(listing[target + 40].pc);
+      loops[1].count  = 32'd5;
+      check_redirect_latency(target, loops, "from the macros");
+      ready_percent = 100;
+      repeat (12) @(posedge clk);
+      check_redirect_latency(target, loops, "from a loop buffer");
+    end
+    stop_fetch();
+    phases++;
+
     // LOOP INSIDE THE LOOP BUFFER
     build_program(pick(0, 6000), 40, 8);
     load_program(1'b1);
@@ -493,8 +547,8 @@ module tb_pds_fetch;
       phases++;
     end
 
-    $display("tb_pds_fetch seed=%0d: %0d phases, %0d bundles checked, loop stalls %0d (inside buffer) %0d (larger body)",
-             seed, phases, delivered, loop_stalls_small, loop_stalls_large);
+    $display("tb_pds_fetch seed=%0d: %0d phases, %0d bundles checked, %0d redirect latencies, loop stalls %0d (inside buffer) %0d (larger body)",
+             seed, phases, delivered, redirect_checks, loop_stalls_small, loop_stalls_large);
 
     if (delivered < 1500) begin
       errors++;
