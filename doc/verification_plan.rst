@@ -72,6 +72,25 @@ Tests
      - top
      - reset in mid-traffic on both AXI ports (the AXI path reset with it),
        and an access in the first cycle after reset ends
+   * - issue rate
+     - top
+     - each code shape run at two lengths, the cycle difference equal to
+       the bundle difference plus the specified costs of branches, loop
+       set-ups and ``sb``: straight lines, loops of every level inside and
+       past the loop buffers, nesting to three levels, shared ends, one
+       level reused for two bodies, taken branches to bundles across lines
+   * - nested loops
+     - top
+     - random loop nests to three levels in lock-step, with counts of zero
+       and one, counts from registers, shared ends, branches inside, out of
+       and in the last bundle of a body, one-bundle bodies and set-ups that
+       replace an enclosing level
+   * - scheduler credits
+     - top
+     - four strided loads issue on consecutive cycles into an empty
+       scheduler and a fifth waits, ``vsync`` orders a strided store before
+       loads of its bytes, and a halt with four ops in flight drains them
+       before the debug window and memory are compared
 
 Cover points
 ------------
