@@ -298,8 +298,8 @@ module pds_fetch
   line_idx_t [NUM_LOOPS-1:0]                 lbuf_base_q;
   line_idx_t [NUM_LOOPS-1:0]                 lbuf_base_next;
   logic      [NUM_LOOPS-1:0]                 lbuf_retarget;
-  logic                                      lbuf_serving_q;   // extraction relies on a buffer since a jump
-  logic      [1:0]                           lbuf_serving_level_q;
+  logic      [NUM_LOOPS-1:0]                 lbuf_serving_q;   // extraction relies on it since a jump
+  logic      [NUM_LOOPS-1:0]                 lbuf_refill_level;
 
   // ---------------------------------------------------------------------------
   // AL BUNDLE EXTRACTION
@@ -339,13 +339,15 @@ module pds_fetch
     for (int k = 0; k < NUM_LOOPS; k++) begin
       offset_a = line_a - lbuf_base_q[k];
       offset_b = line_b - lbuf_base_q[k];
-      if (offset_a < line_idx_t'(LBUF_LINES) && lbuf_valid_q[k][offset_a[1:0]]) begin
-        have_a = 1'b1;
-        data_a = lbuf_data_q[k][offset_a[1:0]];
-      end
-      if (offset_b < line_idx_t'(LBUF_LINES) && lbuf_valid_q[k][offset_b[1:0]]) begin
-        have_b = 1'b1;
-        data_b = lbuf_data_q[k][offset_b[1:0]];
+      for (int i = 0; i < LBUF_LINES; i++) begin
+        if (lbuf_valid_q[k][i] && offset_a == line_idx_t'(i)) begin
+          have_a = 1'b1;
+          data_a = lbuf_data_q[k][i];
+        end
+        if (lbuf_valid_q[k][i] && offset_b == line_idx_t'(i)) begin
+          have_b = 1'b1;
+          data_b = lbuf_data_q[k][i];
+        end
       end
     end
 
@@ -419,7 +421,7 @@ module pds_fetch
   line_idx_t  end_line;
   line_idx_t  body_span;
   logic       lbuf_hit;
-  logic [1:0] lbuf_hit_level;
+  logic [NUM_LOOPS-1:0] lbuf_hit_level;   // one-hot
 
   // A set-up committed this cycle already counts for the bundle after it,
   // which decode takes in this cycle.
@@ -452,10 +454,10 @@ module pds_fetch
     end
     lbuf_hit       = 1'b0;
     lbuf_hit_level = '0;
-    for (int k = NUM_LOOPS - 1; k >= 0; k--) begin
-      if (lbuf_base_next[k] == target_line && &(lbuf_valid_next[k] | ~needed)) begin
-        lbuf_hit       = 1'b1;
-        lbuf_hit_level = 2'(k);
+    for (int k = 0; k < NUM_LOOPS; k++) begin
+      if (!lbuf_hit && lbuf_base_next[k] == target_line && &(lbuf_valid_next[k] | ~needed)) begin
+        lbuf_hit          = 1'b1;
+        lbuf_hit_level[k] = 1'b1;
       end
     end
   end
@@ -565,23 +567,28 @@ module pds_fetch
   // The two lines extraction reads are copied when a set-up moves that
   // buffer, so the lines are read again from the current line only when
   // extraction is still in the first of them and the third is buffered.
-  assign lbuf_refill = lbuf_serving_q && !bundle.redirect && !loop_jump
-                    && lbuf_retarget[lbuf_serving_level_q]
-                    && line_a == lbuf_base_q[lbuf_serving_level_q]
-                    && lbuf_valid_q[lbuf_serving_level_q][LBUF_LINES-1];
+  always_comb begin
+    for (int k = 0; k < NUM_LOOPS; k++) begin
+      lbuf_refill_level[k] = lbuf_serving_q[k] && lbuf_retarget[k] && line_a == lbuf_base_q[k]
+                          && lbuf_valid_q[k][LBUF_LINES-1];
+    end
+  end
+
+  assign lbuf_refill = !bundle.redirect && !loop_jump && |lbuf_refill_level;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      lbuf_serving_q       <= 1'b0;
-      lbuf_serving_level_q <= '0;
+      lbuf_serving_q <= '0;
     end else if (bundle.redirect || !run_i || lbuf_refill) begin
-      lbuf_serving_q <= 1'b0;
+      lbuf_serving_q <= '0;
     end else if (loop_jump) begin
-      lbuf_serving_q       <= lbuf_hit;
-      lbuf_serving_level_q <= lbuf_hit_level;
-    end else if (fire && fall_through_pc[PC_W-1:OFFSET_W] - lbuf_base_q[lbuf_serving_level_q]
-                         >= line_idx_t'(LBUF_LINES)) begin
-      lbuf_serving_q <= 1'b0;
+      lbuf_serving_q <= lbuf_hit_level;
+    end else if (fire) begin
+      for (int k = 0; k < NUM_LOOPS; k++) begin
+        if (fall_through_pc[PC_W-1:OFFSET_W] - lbuf_base_q[k] >= line_idx_t'(LBUF_LINES)) begin
+          lbuf_serving_q[k] <= 1'b0;
+        end
+      end
     end
   end
 
