@@ -418,8 +418,12 @@ module pds_fetch
   logic       loop_back;
   pc_t        loop_target;
   line_idx_t  target_line;
-  line_idx_t  end_line;
-  line_idx_t  body_span;
+  line_idx_t  span_a;
+  line_idx_t  span_b;
+  logic       hit_a;
+  logic       hit_b;
+  logic [NUM_LOOPS-1:0] hit_level_a;
+  logic [NUM_LOOPS-1:0] hit_level_b;
   logic       lbuf_hit;
   logic [NUM_LOOPS-1:0] lbuf_hit_level;   // one-hot
 
@@ -442,38 +446,57 @@ module pds_fetch
   );
 
   // The jump needs the buffered lines of the body up to the line that holds
-  // the last word of this, its last bundle.
+  // the last word of this, its last bundle. That line is line_a or line_b,
+  // and both cases are worked out before the bundle length selects one.
   assign target_line = loop_target[PC_W-1:OFFSET_W];
-  assign end_line    = need_b ? line_b : line_a;
-  assign body_span   = end_line - target_line;
+  assign span_a      = line_a - target_line;
+  assign span_b      = line_b - target_line;
 
   always_comb begin
-    logic [LBUF_LINES-1:0] needed;
+    logic [LBUF_LINES-1:0] needed_a;
+    logic [LBUF_LINES-1:0] needed_b;
     for (int i = 0; i < LBUF_LINES; i++) begin
-      needed[i] = body_span >= line_idx_t'(i);
+      needed_a[i] = span_a >= line_idx_t'(i);
+      needed_b[i] = span_b >= line_idx_t'(i);
     end
-    lbuf_hit       = 1'b0;
-    lbuf_hit_level = '0;
+    hit_a       = 1'b0;
+    hit_b       = 1'b0;
+    hit_level_a = '0;
+    hit_level_b = '0;
     for (int k = 0; k < NUM_LOOPS; k++) begin
-      if (!lbuf_hit && lbuf_base_next[k] == target_line && &(lbuf_valid_next[k] | ~needed)) begin
-        lbuf_hit          = 1'b1;
-        lbuf_hit_level[k] = 1'b1;
+      if (!hit_a && lbuf_base_next[k] == target_line && &(lbuf_valid_next[k] | ~needed_a)) begin
+        hit_a          = 1'b1;
+        hit_level_a[k] = 1'b1;
+      end
+      if (!hit_b && lbuf_base_next[k] == target_line && &(lbuf_valid_next[k] | ~needed_b)) begin
+        hit_b          = 1'b1;
+        hit_level_b[k] = 1'b1;
       end
     end
   end
+
+  assign lbuf_hit       = need_b ? hit_b : hit_a;
+  assign lbuf_hit_level = need_b ? hit_level_b : hit_level_a;
 
   assign loop_jump = fire && loop_back;
   assign next_pc   = loop_back ? loop_target : fall_through_pc;
 
   // After a hit the read resumes past the buffered lines, or right after
   // the body when it is shorter.
+  line_idx_t resume_a;
+  line_idx_t resume_b;
+
+  assign resume_a = (span_a < line_idx_t'(LBUF_LINES - 1)) ? line_b : target_line + line_idx_t'(LBUF_LINES);
+  assign resume_b = (span_b < line_idx_t'(LBUF_LINES - 1)) ? line_a + line_idx_t'(2)
+                                                            : target_line + line_idx_t'(LBUF_LINES);
+
   always_comb begin
     if (!lbuf_hit) begin
       jump_fetch_line = target_line;
-    end else if (body_span < line_idx_t'(LBUF_LINES - 1)) begin
-      jump_fetch_line = end_line + 1'b1;
+    end else if (need_b) begin
+      jump_fetch_line = resume_b;
     end else begin
-      jump_fetch_line = target_line + line_idx_t'(LBUF_LINES);
+      jump_fetch_line = resume_a;
     end
   end
 
