@@ -26,7 +26,10 @@ RUNS := main_path:1 \
         commit_live_stream:1 commit_half_written:1 page_armed_withdraw:1 page_at_start:1 \
         bank_swap_next:1 \
         spmv_kernel_16:1 spmv_kernel_32:1 spmv_row_ptr_error:1 \
-        jacc_batch:1 jacc_min_blocks:1 jacc_short_blocks:1 jacc_walk_error:1
+        jacc_batch:1 jacc_min_blocks:1 jacc_short_blocks:1 jacc_walk_error:1 \
+        issue_rate:1 \
+        loop_nesting:1 loop_nesting:2 \
+        sched_credit:1
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
