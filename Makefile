@@ -93,8 +93,15 @@ synth-unit-%:
 	@printf '%s\n' $(call UNIT_SOURCES,$*) > $(BUILD)/synth_units/$*/files.f
 	@$(call synth_run,pds_$*,$(BUILD)/synth_units/$*/files.f,$(UNIT_SDC),$(BUILD)/synth_units/$*,$(SLOW_LIBS),$(DONT_USE))
 
+# COVERAGE
+# Line, branch and cover-point coverage of the unit and top-level tests, from builds of their
+# own under build/cov. The report is build/cov/report.txt.
+.PHONY: coverage
+coverage:
+	$(MAKE) -C dv coverage
+
 # Only the folders that these targets write, so that other work under build/ survives
-CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units
+CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units $(BUILD)/cov
 
 # FRM filter design, its committed table and the fixed-point model (outside CI, about four minutes)
 frm-check:

@@ -138,3 +138,99 @@ fetch-sim:
 	  $(call sim_run,$(FETCH_LIST),tb_pds_fetch,$$seed,,$(BUILD)/fetch_sim.seed$$seed) || exit 1; \
 	done
 .PHONY: fetch fetch-sim
+
+# COVERAGE
+# Line and user coverage builds of the unit testbenches, kept under build/cov apart from the
+# test builds. Each run writes its own data file, and dv/cov/report.py merges and checks them.
+# The cover modules that are bound only in the top build are added where their unit is tested.
+COV       := build/cov
+COV_JOBS  ?= $(or $(BUILD_JOBS),2)
+COV_FLAGS := --binary --assert --timing --timescale 1ns/1ps -Wno-fatal rtl/lint_waivers.vlt \
+             --coverage-line --coverage-user --output-split-cfuncs 1000 -j $(COV_JOBS) \
+             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+COV_XFLAGS := --x-assign unique --x-initial unique
+comma      := ,
+COV_RAND   := +verilator+rand+reset+2 +verilator+error+limit+100
+
+VALU_SRC := rtl/common/pds_pkg.sv \
+            $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/common/pds_*_if.sv))) \
+            rtl/valu/pds_valu_pkg.sv \
+            $(filter-out %/pds_valu_pkg.sv,$(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/valu/*.sv)))) \
+            rtl/checkers/pds_valu_chk.sv dv/unit/valu/tb_pds_valu.sv
+VFMA_SEEDS := 1 2
+JACC_RUNS  := 1 2 3 rate long
+
+# $(call cov_build,NAME,TOP,SOURCES,EXTRA_FLAGS)
+cov_build = mkdir -p $(ROOT)/$(COV)/$(1) && cd $(ROOT) && \
+  verilator $(COV_FLAGS) $(4) --top-module $(2) $(3) --Mdir $(COV)/$(1)/obj -o tb \
+    > $(COV)/$(1)/build.log 2>&1 || { tail -n 30 $(COV)/$(1)/build.log; exit 1; }
+
+# $(call cov_run,NAME,RUN,ARGUMENTS,PASS_PATTERN), run from the repository root
+cov_run = log=$(COV)/$(1)/$(2).log; rm -f $(COV)/$(1)/$(2).dat; \
+  $(COV)/$(1)/obj/tb $(3) +verilator+coverage+file+$(COV)/$(1)/$(2).dat > $$log 2>&1; \
+  grep -q -E '$(4)' $$log || { echo "FAIL $(1) $(2), see $$log"; tail -n 10 $$log; exit 1; }; \
+  echo "pass $(1) $(2)"
+
+COV_DATA := $(foreach config,$(FIFO_CONFIGS),$(foreach seed,$(FIFO_SEEDS),fifo_$(config)/seed$(seed).dat)) \
+            $(foreach seed,$(RAM_SEEDS),ram/seed$(seed).dat) \
+            $(foreach seed,$(CTRL_SEEDS),ctrl/seed$(seed).dat) \
+            $(foreach seed,$(FETCH_SEEDS),fetch/seed$(seed).dat) \
+            valu/seed1.dat $(foreach seed,$(VFMA_SEEDS),vfma/seed$(seed).dat) vlsu/run.dat \
+            dma/seed1.dat agu/seed1.dat $(foreach run,$(JACC_RUNS),jacc/$(run).dat)
+COV_UNITS := $(addprefix cov-fifo-,$(FIFO_CONFIGS)) $(addprefix cov-,ram ctrl fetch valu vfma vlsu dma agu jacc)
+
+.PHONY: coverage coverage-units cov-top $(COV_UNITS)
+
+coverage: coverage-units cov-top
+	@cd $(ROOT) && python3 dv/cov/report.py --list rtl/pds_top.f --waivers dv/cov/waivers.txt \
+	  --points dv/cov/points.txt --out $(COV)/report.txt \
+	  $(addprefix $(COV)/,$(COV_DATA)) $(COV)/top/data.list
+
+coverage-units: $(COV_UNITS)
+
+cov-top:
+	$(MAKE) -C top test-cov
+
+$(addprefix cov-fifo-,$(FIFO_CONFIGS)): cov-fifo-%:
+	@$(call cov_build,fifo_$*,tb_pds_fifo,-f $(FIFO_LIST),-GWIDTH=$(call fifo_width,$*) -GDEPTH=$(call fifo_depth,$*))
+	@cd $(ROOT) && for seed in $(FIFO_SEEDS); do $(call cov_run,fifo_$*,seed$$seed,+seed=$$seed,^PASS$$) || exit 1; done
+
+cov-ram:
+	@$(call cov_build,ram,tb_pds_ram,-f $(RAM_LIST))
+	@cd $(ROOT) && for seed in $(RAM_SEEDS); do $(call cov_run,ram,seed$$seed,+seed=$$seed,^PASS$$) || exit 1; done
+
+cov-ctrl:
+	@$(call cov_build,ctrl,tb_pds_ctrl,-f $(CTRL_LIST))
+	@cd $(ROOT) && for seed in $(CTRL_SEEDS); do $(call cov_run,ctrl,seed$$seed,+seed=$$seed,^PASS$$) || exit 1; done
+
+cov-fetch:
+	@$(call cov_build,fetch,tb_pds_fetch,-f $(FETCH_LIST))
+	@cd $(ROOT) && for seed in $(FETCH_SEEDS); do $(call cov_run,fetch,seed$$seed,+seed=$$seed,^PASS$$) || exit 1; done
+
+cov-valu:
+	$(MAKE) -C unit/valu BUILD=$(abspath $(ROOT))/$(COV)/valu $(abspath $(ROOT))/$(COV)/valu/stim.hex
+	@$(call cov_build,valu,tb_pds_valu,$(VALU_SRC) rtl/checkers/pds_vop_cov.sv)
+	@cd $(ROOT) && $(call cov_run,valu,seed1,+stim=$(COV)/valu/stim.hex +expect=$(COV)/valu/expect.hex,^1 passed$(comma) 0 failed)
+
+cov-vfma:
+	$(MAKE) -C unit/vfma BUILD=$(abspath $(ROOT))/$(COV)/vfma vectors
+	@$(call cov_build,vfma,tb_pds_vfma,-f dv/unit/vfma/files.f rtl/checkers/pds_vop_cov.sv)
+	@cd $(ROOT) && for seed in $(VFMA_SEEDS); do $(call cov_run,vfma,seed$$seed,+vectors=$(COV)/vfma/vec_$$seed,^PASS$$) || exit 1; done
+
+cov-vlsu:
+	@$(call cov_build,vlsu,tb_pds_vlsu,-f dv/unit/vlsu/files.f rtl/checkers/pds_vop_cov.sv)
+	@cd $(ROOT) && $(call cov_run,vlsu,run,,^vlsu: [0-9]* passed$(comma) 0 failed)
+
+cov-dma:
+	@$(call cov_build,dma,tb_pds_dma,-f dv/unit/dma/files.f rtl/checkers/pds_dma_channel_cov.sv,$(COV_XFLAGS))
+	@cd $(ROOT) && $(call cov_run,dma,seed1,+seed=1 $(COV_RAND),^1 passed$(comma) 0 failed)
+
+cov-agu:
+	@$(call cov_build,agu,tb_pds_agu,-f dv/unit/agu/files.f,$(COV_XFLAGS))
+	@cd $(ROOT) && $(call cov_run,agu,seed1,+seed=1 $(COV_RAND),^1 passed$(comma) 0 failed)
+
+cov-jacc:
+	$(MAKE) -C unit/jacc BUILD=$(abspath $(ROOT))/$(COV)/jacc vectors \
+	  $(abspath $(ROOT))/$(COV)/jacc/vec_rate/prog.hex $(abspath $(ROOT))/$(COV)/jacc/vec_long/prog.hex
+	@$(call cov_build,jacc,tb_pds_jacc,-f dv/unit/jacc/files.f)
+	@cd $(ROOT) && for run in $(JACC_RUNS); do $(call cov_run,jacc,$$run,+vectors=$(COV)/jacc/vec_$$run,^PASS$$) || exit 1; done

@@ -6,6 +6,9 @@
 
 #include "harness.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -74,6 +77,9 @@ int main(int argc, char** argv) {
     bundles = harness.lockstep().bundles_checked();
     writes = harness.lockstep().writes_checked();
   }
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
 
   std::printf("%s seed %llu: %llu cycles, %llu bundles and %llu writes in the last lock-step run\n",
               options.test.c_str(), static_cast<unsigned long long>(options.seed),

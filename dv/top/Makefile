@@ -82,3 +82,38 @@ build-trace:
 	@mkdir -p $(ROOT)/$(BUILD)
 	@cd $(ROOT) && verilator $(VL_ARGS) --trace --Mdir $(BUILD)/trace > $(BUILD)/build_trace.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/build_trace.log; exit 1; }
+
+# COVERAGE
+# A separate build with line and user coverage. The coverage set-up function is split, as
+# the compiler takes many minutes over it in one piece. Every run writes its own data file, listed
+# in data.list for dv/cov/report.py. Known issues run as in the test target and their data
+# is kept.
+COV := build/cov/top
+
+.PHONY: build-cov test-cov
+
+build-cov: $(ROOT)/$(COV)/vl/$(TB_BIN)
+
+$(ROOT)/$(COV)/vl/$(TB_BIN): $(addprefix $(ROOT)/,$(SV_SRCS) $(CPP_SRCS)) $(HEADERS)
+	@mkdir -p $(ROOT)/$(COV)
+	@cd $(ROOT) && verilator $(VL_ARGS) --coverage-line --coverage-user --output-split-cfuncs 1000 --Mdir $(COV)/vl \
+	  > $(COV)/build.log 2>&1 || { tail -n 40 $(COV)/build.log; exit 1; }
+
+test-cov: build-cov
+	@cd $(ROOT) && rm -f $(COV)/data.list && failed=0; \
+	for run in $(RUNS); do \
+	  test=$${run%%:*}; seed=$${run##*:}; base=$(COV)/$$test.seed$$seed; \
+	  rm -f $$base.dat; \
+	  $(COV)/vl/$(TB_BIN) --test $$test --seed $$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$$base.dat > $$base.log 2>&1; \
+	  status=$$?; \
+	  echo $$base.dat >> $(COV)/data.list; \
+	  if [ $$status -eq 0 ] && grep -q '^PASS$$' $$base.log && ! grep -q -E '^(FAIL|%Error)' $$base.log; then \
+	    echo "pass $$run"; \
+	  elif echo " $(KNOWN_ISSUES) " | grep -q " $$test "; then \
+	    echo "known issue $$run"; \
+	  else \
+	    echo "FAIL $$run, see $$base.log"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed

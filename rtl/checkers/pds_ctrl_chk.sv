@@ -37,7 +37,10 @@ module pds_ctrl_chk
   input logic                   vm_we,
   input vmaddr_t                vm_addr,
   input word_t                  vm_wdata,
-  input logic [3:0]             vm_wstrb
+  input logic [3:0]             vm_wstrb,
+  input logic                   finish_error,
+  input logic                   unmapped,
+  input logic                   bank_refused
 );
 
   // RESET
@@ -162,6 +165,17 @@ module pds_ctrl_chk
     run_abort |-> core_halted
   ) else $error("abort while not halted");
 
+  // COVER POINTS
+  c_slverr_unmapped: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    finish_error && unmapped
+  );
+
+  c_slverr_bank: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    finish_error && bank_refused
+  );
+
 endmodule
 
 bind pds_ctrl pds_ctrl_chk u_pds_ctrl_chk (
@@ -200,5 +214,8 @@ bind pds_ctrl pds_ctrl_chk u_pds_ctrl_chk (
   .vm_we        (vm.we),
   .vm_addr      (vm.addr),
   .vm_wdata     (vm.wdata),
-  .vm_wstrb     (vm.wstrb)
+  .vm_wstrb     (vm.wstrb),
+  .finish_error (finish && finish_error),
+  .unmapped     (unmapped),
+  .bank_refused (host_refused)
 );

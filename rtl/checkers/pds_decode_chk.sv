@@ -18,7 +18,32 @@ module pds_decode_chk
   input logic [3:0]                drain,
   input logic [2:0]                op_valid,         // LS, FMA, ALU
   input vport_t [8:0]              op_ports,         // port_a, port_b, port_c of each
-  input logic [VRF_RD_PORTS-1:0]   vrd_en
+  input logic [VRF_RD_PORTS-1:0]   vrd_en,
+  input logic [2:0]                issue_nwords,
+  input fault_e                    fault_cause,
+  input logic                      consider,
+  input logic                      on_path,
+  input logic                      interlock,
+  input logic                      gather_hit,
+  input logic                      sched_hold,
+  input logic                      sched_full,
+  input logic                      vsync_hold,
+  input logic                      port_hold,
+  input logic                      resolve,
+  input logic                      br_valid,
+  input pc_t                       br_target,
+  input logic                      loop_valid,
+  input word_t                     loop_count,
+  input pc_t                       loop_start,
+  input pc_t                       next_pc,
+  input loop_state_t [2:0]         loops,
+  input logic                      loop_back,
+  input pc_t                       de_pc,
+  input logic                      bp_stop,
+  input logic [3:0]                bp_en,
+  input pc_t [3:0]                 bp_pc,
+  input logic                      resume,
+  input logic                      step
 );
 
   // ISSUE ORDER
@@ -88,6 +113,145 @@ module pds_decode_chk
     ports_ok
   ) else $error("VRF read ports disagree with the issued ops");
 
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LINE_WORDS = PROG_LINE_W / SYL_W;
+
+  // BUNDLE LENGTHS
+  for (genvar words = 1; words <= MAX_BUNDLE_WORDS; words++) begin : g_len
+    c_issue: cover property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      issue && issue_nwords == 3'(words)
+    );
+  end
+
+  c_straddle: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    issue && 32'(issue_pc % LINE_WORDS) + 32'(issue_nwords) > LINE_WORDS
+  );
+
+  // ILLEGAL BUNDLES
+  for (genvar cause = int'(FAULT_SLOT_ORDER); cause <= int'(FAULT_TOO_LONG); cause++) begin : g_fault
+    c_cause: cover property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      fault && fault_cause == fault_e'(cause)
+    );
+  end
+
+  // LOOPS
+  logic [2:0] ends_here;
+  logic       exits_body;
+
+  always_comb begin
+    exits_body = 1'b0;
+    for (int level = 0; level < 3; level++) begin
+      ends_here[level] = loops[level].active && loops[level].last == de_pc;
+      if (loops[level].active && (br_target < loops[level].start || br_target > loops[level].last)) begin
+        exits_body = 1'b1;
+      end
+    end
+  end
+
+  c_loop_count_zero: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve && loop_valid && loop_count == '0
+  );
+
+  c_loop_count_one: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve && loop_valid && loop_count == 32'd1
+  );
+
+  c_loop_nested_end: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    issue && loop_back && !$onehot0(ends_here)
+  );
+
+  c_loop_branch_out: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve && br_valid && exits_body
+  );
+
+  c_loop_body_next: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve && loop_valid && loop_count != '0 && loop_start == next_pc
+  );
+
+  // INTERLOCKS
+  logic waits;
+
+  assign waits = consider && on_path && interlock;
+
+  c_port_hold: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    waits && port_hold
+  );
+
+  c_gather_hold: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    waits && gather_hit
+  );
+
+  c_sched_fifth: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    waits && sched_hold && sched_full
+  );
+
+  c_vsync_hold: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    waits && vsync_hold
+  );
+
+  // RUN CONTROL
+  logic from_bp_q;      // halted at a breakpoint, not yet resumed
+  logic resumed_q;      // resumed from a breakpoint, next bundle not yet issued
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      from_bp_q <= 1'b0;
+      resumed_q <= 1'b0;
+    end else begin
+      if (bp_stop) begin
+        from_bp_q <= 1'b1;
+      end else if (resume || step) begin
+        from_bp_q <= 1'b0;
+      end
+      if (resume && from_bp_q) begin
+        resumed_q <= 1'b1;
+      end else if (issue || !running) begin
+        resumed_q <= 1'b0;
+      end
+    end
+  end
+
+  c_halted: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    halted && !from_bp_q
+  );
+
+  c_step: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    step
+  );
+
+  for (genvar bp = 0; bp < 4; bp++) begin : g_bp
+    c_hit: cover property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      bp_stop && bp_en[bp] && bp_pc[bp] == de_pc
+    );
+  end
+
+  c_resume_in_loop: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resume && from_bp_q && (loops[0].active || loops[1].active || loops[2].active)
+  );
+
+  c_resume_interlock: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resumed_q && waits
+  );
+
 endmodule
 
 bind pds_decode pds_decode_chk u_pds_decode_chk (
@@ -109,5 +273,30 @@ bind pds_decode pds_decode_chk u_pds_decode_chk (
   .op_ports    ({vissue_alu.op.port_c, vissue_alu.op.port_b, vissue_alu.op.port_a,
                  vissue_fma.op.port_c, vissue_fma.op.port_b, vissue_fma.op.port_a,
                  vissue_ls.op.port_c, vissue_ls.op.port_b, vissue_ls.op.port_a}),
-  .vrd_en      (vrf_rd.en)
+  .vrd_en      (vrf_rd.en),
+  .issue_nwords (trace.issue_nwords),
+  .fault_cause (run.fault_cause),
+  .consider    (consider),
+  .on_path     (on_path),
+  .interlock   (interlock),
+  .gather_hit  (gather_hit),
+  .sched_hold  (sched_hold),
+  .sched_full  (lsu_status.sched_full),
+  .vsync_hold  (vsync_hold),
+  .port_hold   (port_hold),
+  .resolve     (resolve_q),
+  .br_valid    (sissue.br_valid),
+  .br_target   (sissue.br_target),
+  .loop_valid  (sissue.loop_valid),
+  .loop_count  (sissue.loop_count),
+  .loop_start  (sissue.loop_start),
+  .next_pc     (pending_next_pc_q),
+  .loops       (loop_q),
+  .loop_back   (loop_back),
+  .de_pc       (de_pc_q),
+  .bp_stop     (bp_stop),
+  .bp_en       (run.bp_en),
+  .bp_pc       (run.bp_pc),
+  .resume      (resume),
+  .step        (step)
 );

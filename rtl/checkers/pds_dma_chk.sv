@@ -37,7 +37,11 @@ module pds_dma_chk
   input vmaddr_t [2*DMA_CHANNELS-1:0]   slot_lo,
   input logic [2*DMA_CHANNELS-1:0][VM_ADDR_W:0] slot_end,
   input logic                           quiesce,
-  input logic                           idle
+  input logic                           idle,
+  input logic                           kern_check,
+  input dma_result_e                    kern_result,
+  input logic                           host_check,
+  input dma_result_e                    host_result
 );
 
   localparam int unsigned MAX_OUTSTANDING = 4;
@@ -200,6 +204,20 @@ module pds_dma_chk
     regs_req |=> !regs_req
   ) else $error("register requests in back-to-back cycles");
 
+  // COVER POINTS
+  // Push results from dma.go and from the host count alike.
+  for (genvar code = int'(DMA_OK); code <= int'(DMA_CHAN_ERR); code++) begin : g_result
+    c_push: cover property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      (kern_check && kern_result == dma_result_e'(code)) || (host_check && host_result == dma_result_e'(code))
+    );
+  end
+
+  c_quiesce_idle: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    quiesce && idle && $past(quiesce && !idle)
+  );
+
 endmodule
 
 bind pds_dma pds_dma_chk u_pds_dma_chk (
@@ -235,5 +253,9 @@ bind pds_dma pds_dma_chk u_pds_dma_chk (
   .slot_lo    (slot_lo),
   .slot_end   (slot_end),
   .quiesce    (quiesce_q),
-  .idle       (dma_idle)
+  .idle       (dma_idle),
+  .kern_check  (kern_check_q),
+  .kern_result (kern_result),
+  .host_check  (host_check_q),
+  .host_result (host_result)
 );

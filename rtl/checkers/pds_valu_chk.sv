@@ -11,7 +11,11 @@ module pds_valu_chk
   input logic    c_valid,        // conversion in its write cycle
   input logic    seg_write,
   input logic    seg_busy,
-  input logic    fflags_en
+  input logic    fflags_en,
+  input logic    issue_valid,    // op at issue
+  input opcode_t issue_code,
+  input logic [2:0] issue_sub,
+  input rmode_e  rmode
 );
 
   logic a_vrf;
@@ -67,6 +71,22 @@ module pds_valu_chk
     !(seg_clear && (seg_busy || seg_write))
   ) else $error("vsegclr while a segmented op is in flight");
 
+  // COVER POINTS
+  // Each rounding mode with the conversions that round and with the fp segmented sums.
+  logic [1:0] fp_class;
+
+  assign fp_class = {issue_code == A_SEGSUM && issue_sub[1],
+                     issue_code == A_CVT && issue_sub inside {[CVT_S2H:CVT_I2S]}};
+
+  for (genvar mode = int'(RM_RNE); mode <= int'(RM_RMM); mode++) begin : g_rmode
+    for (genvar class_index = 0; class_index < 2; class_index++) begin : g_class
+      c_issue: cover property (
+        @(posedge clk_i) disable iff (!rst_ni)
+        issue_valid && fp_class[class_index] && rmode == rmode_e'(mode)
+      );
+    end
+  end
+
 endmodule
 
 bind pds_valu pds_valu_chk u_pds_valu_chk (
@@ -79,5 +99,9 @@ bind pds_valu pds_valu_chk u_pds_valu_chk (
   .c_valid   (c_valid_q[1]),
   .seg_write (u_seg.write),
   .seg_busy  (u_seg.busy_q),
-  .fflags_en (fflags.en)
+  .fflags_en (fflags.en),
+  .issue_valid (op.valid),
+  .issue_code (op.op),
+  .issue_sub (op.sub),
+  .rmode     (issue.rmode)
 );

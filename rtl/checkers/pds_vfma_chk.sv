@@ -16,7 +16,9 @@ module pds_vfma_chk
   input logic    acc_we_i,
   input logic    acc_idx_i,
   input pmask_t  acc_lane_en_i,
-  input tag_t    acc_tag_i
+  input tag_t    acc_tag_i,
+  input rmode_e  rmode_i,
+  input fflags_t fflags_i
 );
 
   // Cycles from the register-read cycle to the write cycle.
@@ -113,6 +115,29 @@ module pds_vfma_chk
     end
   end
 
+  // COVER POINTS
+  // Each rounding mode with each fp op class, and each flag raised.
+  localparam int unsigned CLASSES = 6;
+
+  logic [CLASSES-1:0] fp_class;
+
+  assign fp_class = {op_i.op inside {F_ADD_S, F_SUB_S}, op_i.op == F_MUL_S, op_i.op inside {[F_FMA_S:F_FNMS_S]},
+                     op_i.op inside {F_ADD_H, F_SUB_H}, op_i.op == F_MUL_H, op_i.op inside {[F_FMA_H:F_FNMS_H]}};
+
+  for (genvar mode = int'(RM_RNE); mode <= int'(RM_RMM); mode++) begin : g_rmode
+    for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_class
+      c_issue: cover property (
+        @(posedge clk_i) disable iff (!rst_ni)
+        op_i.valid && fp_class[class_index] && rmode_i == rmode_e'(mode)
+      );
+    end
+  end
+
+  c_flag_nv: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.nv);
+  c_flag_of: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.of);
+  c_flag_uf: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.uf);
+  c_flag_nx: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.nx);
+
   // Lane enables are checked against data by the unit testbench.
   logic unused_inputs;
   assign unused_inputs = ^{acc_lane_en_i, op_i.va, op_i.vb, op_i.imm, op_i.has_ext,
@@ -135,5 +160,7 @@ bind pds_vfma pds_vfma_chk u_pds_vfma_chk (
   .acc_we_i         (trace.acc_we),
   .acc_idx_i        (trace.acc_idx),
   .acc_lane_en_i    (trace.acc_lane_en),
-  .acc_tag_i        (trace.acc_tag)
+  .acc_tag_i        (trace.acc_tag),
+  .rmode_i          (issue.rmode),
+  .fflags_i         (fflags.flags)
 );

@@ -145,6 +145,20 @@ module pds_vlsu_chk
     !(fixed_trace && sched_trace)
   ) else $error("scheduler store in a fixed-path store cycle");
 
+  // COVER POINTS
+  // An aged client held out by a scheduler op, then granted.
+  for (genvar x = 0; x < 2; x++) begin : g_aged
+    c_hold_on_sched: cover property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      client_hold[x] && (client_need[x] & sched_use) != '0
+    );
+
+    c_aged_grant: cover property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      client_grant[x] && client_aged[x]
+    );
+  end
+
 endmodule
 
 bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
