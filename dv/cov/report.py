@@ -90,15 +90,15 @@ def line_span(fields):
 
 def user_name(fields):
     # The checker instance and anything above it differ between testbenches, so a cover
-    # point is named by its checker module, generate scope and label.
-    scope = fields.get("h", "").split(".")
+    # point is named by its checker instance, generate scope and label.
+    path = fields.get("h", "")
+    for escaped, plain in (("__DOT__", "."), ("__BRA__", "["), ("__KET__", "]")):
+        path = path.replace(escaped, plain)
+    scope = path.split(".")
     for index, part in enumerate(scope):
         if part.startswith("u_pds_") and part.endswith(("_chk", "_cov")):
-            scope = [part[2:]] + scope[index + 1:]
-            break
-    else:
-        scope = [os.path.splitext(os.path.basename(fields["f"]))[0]]
-    return ".".join(scope + [fields.get("o", "")])
+            return ".".join([part[2:]] + scope[index + 1:])
+    return os.path.splitext(os.path.basename(fields["f"]))[0] + "." + fields.get("o", "")
 
 
 def read_waivers(path):
@@ -120,11 +120,21 @@ def waived_lines(waivers, path):
     for number, source, text, _reason in waivers:
         if not os.path.isfile(source):
             raise CheckError(f"{path}:{number}: no file {source}")
+        # ANCHOR >> TEXT names the first line holding TEXT after the one line holding ANCHOR.
+        anchor, _, wanted = text.rpartition(">>")
+        anchor, wanted = anchor.strip(), wanted.strip()
         with open(source) as handle:
-            hits = [index for index, line in enumerate(handle, start=1) if text in line]
-        if len(hits) != 1:
-            raise CheckError(f"{path}:{number}: '{text}' found on {len(hits)} lines of {source}")
-        lines[os.path.normpath(source)].add(hits[0])
+            source_lines = handle.read().split("\n")
+        start = 0
+        if anchor:
+            anchors = [index for index, line in enumerate(source_lines) if anchor in line]
+            if len(anchors) != 1:
+                raise CheckError(f"{path}:{number}: '{anchor}' found on {len(anchors)} lines of {source}")
+            start = anchors[0] + 1
+        hits = [index for index, line in enumerate(source_lines) if index >= start and wanted in line]
+        if not hits or (not anchor and len(hits) != 1):
+            raise CheckError(f"{path}:{number}: '{wanted}' found on {len(hits)} lines of {source}")
+        lines[os.path.normpath(source)].add(hits[0] + 1)
     return lines
 
 
@@ -269,6 +279,13 @@ def main():
         verdict.append("cover points of the plan missed")
     out.append("FAIL " + ", ".join(verdict) if verdict else "PASS")
     text = "\n".join(out) + "\n"
+
+    # Unreached points of the shipped files, for choosing tests to add
+    missed = sorted((source, line, page, comment) for (source, page, line, _column, comment, _spec), count
+                    in code.items() if count == 0 and source in shipped and line not in waived.get(source, ()))
+    with open(os.path.splitext(args.out)[0] + "_missed.txt", "w") as handle:
+        for source, line, page, comment in missed:
+            handle.write(f"{source}:{line} {page} {comment}\n")
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
     with open(args.out, "w") as handle:
         handle.write(text)

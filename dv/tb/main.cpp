@@ -76,10 +76,11 @@ int main(int argc, char** argv) {
     cycles = harness.cycle();
     bundles = harness.lockstep().bundles_checked();
     writes = harness.lockstep().writes_checked();
-  }
 #if VM_COVERAGE
-  context->coveragep()->write();
+    // The counters live in the model, so they are written before the harness deletes it.
+    context->coveragep()->write();
 #endif
+  }
 
   std::printf("%s seed %llu: %llu cycles, %llu bundles and %llu writes in the last lock-step run\n",
               options.test.c_str(), static_cast<unsigned long long>(options.seed),

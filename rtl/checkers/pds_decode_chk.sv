@@ -119,12 +119,18 @@ module pds_decode_chk
   localparam int unsigned LINE_WORDS = PROG_LINE_W / SYL_W;
 
   // BUNDLE LENGTHS
-  for (genvar words = 1; words <= MAX_BUNDLE_WORDS; words++) begin : g_len
-    c_issue: cover property (
-      @(posedge clk_i) disable iff (!rst_ni)
-      issue && issue_nwords == 3'(words)
-    );
-  end
+  // Coverage in Verilator merges the cover points of a generate loop into one, so
+  // every value has a line of its own here.
+`define PDS_COVER_LEN(words) \
+  c_len_``words: cover property (@(posedge clk_i) disable iff (!rst_ni) issue && issue_nwords == 3'(words));
+  `PDS_COVER_LEN(1)
+  `PDS_COVER_LEN(2)
+  `PDS_COVER_LEN(3)
+  `PDS_COVER_LEN(4)
+  `PDS_COVER_LEN(5)
+  `PDS_COVER_LEN(6)
+  `PDS_COVER_LEN(7)
+`undef PDS_COVER_LEN
 
   c_straddle: cover property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -132,12 +138,18 @@ module pds_decode_chk
   );
 
   // ILLEGAL BUNDLES
-  for (genvar cause = int'(FAULT_SLOT_ORDER); cause <= int'(FAULT_TOO_LONG); cause++) begin : g_fault
-    c_cause: cover property (
-      @(posedge clk_i) disable iff (!rst_ni)
-      fault && fault_cause == fault_e'(cause)
-    );
-  end
+`define PDS_COVER_CAUSE(cause) \
+  c_``cause: cover property (@(posedge clk_i) disable iff (!rst_ni) fault && fault_cause == cause);
+  `PDS_COVER_CAUSE(FAULT_SLOT_ORDER)
+  `PDS_COVER_CAUSE(FAULT_BAD_SLOT)
+  `PDS_COVER_CAUSE(FAULT_BAD_OP)
+  `PDS_COVER_CAUSE(FAULT_RESERVED)
+  `PDS_COVER_CAUSE(FAULT_S1_BRANCH)
+  `PDS_COVER_CAUSE(FAULT_VRF_PORTS)
+  `PDS_COVER_CAUSE(FAULT_DUP_DEST)
+  `PDS_COVER_CAUSE(FAULT_EXT)
+  `PDS_COVER_CAUSE(FAULT_TOO_LONG)
+`undef PDS_COVER_CAUSE
 
   // LOOPS
   logic [2:0] ends_here;
@@ -235,12 +247,13 @@ module pds_decode_chk
     step
   );
 
-  for (genvar bp = 0; bp < 4; bp++) begin : g_bp
-    c_hit: cover property (
-      @(posedge clk_i) disable iff (!rst_ni)
-      bp_stop && bp_en[bp] && bp_pc[bp] == de_pc
-    );
-  end
+`define PDS_COVER_BP(bp) \
+  c_bp_``bp: cover property (@(posedge clk_i) disable iff (!rst_ni) bp_stop && bp_en[bp] && bp_pc[bp] == de_pc);
+  `PDS_COVER_BP(0)
+  `PDS_COVER_BP(1)
+  `PDS_COVER_BP(2)
+  `PDS_COVER_BP(3)
+`undef PDS_COVER_BP
 
   c_resume_in_loop: cover property (
     @(posedge clk_i) disable iff (!rst_ni)

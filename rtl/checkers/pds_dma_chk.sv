@@ -206,12 +206,17 @@ module pds_dma_chk
 
   // COVER POINTS
   // Push results from dma.go and from the host count alike.
-  for (genvar code = int'(DMA_OK); code <= int'(DMA_CHAN_ERR); code++) begin : g_result
-    c_push: cover property (
-      @(posedge clk_i) disable iff (!rst_ni)
-      (kern_check && kern_result == dma_result_e'(code)) || (host_check && host_result == dma_result_e'(code))
-    );
-  end
+  // Coverage in Verilator merges the cover points of a generate loop into one, so
+  // every value has a line of its own here.
+`define PDS_COVER_PUSH(code) \
+  c_``code: cover property (@(posedge clk_i) disable iff (!rst_ni) \
+    (kern_check && kern_result == code) || (host_check && host_result == code));
+  `PDS_COVER_PUSH(DMA_OK)
+  `PDS_COVER_PUSH(DMA_QFULL)
+  `PDS_COVER_PUSH(DMA_OVERLAP)
+  `PDS_COVER_PUSH(DMA_ALIGN)
+  `PDS_COVER_PUSH(DMA_CHAN_ERR)
+`undef PDS_COVER_PUSH
 
   c_quiesce_idle: cover property (
     @(posedge clk_i) disable iff (!rst_ni)

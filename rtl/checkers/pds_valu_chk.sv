@@ -73,19 +73,23 @@ module pds_valu_chk
 
   // COVER POINTS
   // Each rounding mode with the conversions that round and with the fp segmented sums.
-  logic [1:0] fp_class;
+  logic is_cvt;
+  logic is_fseg;
 
-  assign fp_class = {issue_code == A_SEGSUM && issue_sub[1],
-                     issue_code == A_CVT && issue_sub inside {[CVT_S2H:CVT_I2S]}};
+  assign is_cvt  = issue_code == A_CVT && issue_sub inside {[CVT_S2H:CVT_I2S]};
+  assign is_fseg = issue_code == A_SEGSUM && issue_sub[1];
 
-  for (genvar mode = int'(RM_RNE); mode <= int'(RM_RMM); mode++) begin : g_rmode
-    for (genvar class_index = 0; class_index < 2; class_index++) begin : g_class
-      c_issue: cover property (
-        @(posedge clk_i) disable iff (!rst_ni)
-        issue_valid && fp_class[class_index] && rmode == rmode_e'(mode)
-      );
-    end
-  end
+  // Coverage in Verilator merges the cover points of a generate loop into one, so
+  // every value has a line of its own here.
+`define PDS_COVER_ROUND(mode, class_name) \
+  c_``mode``_``class_name: cover property (@(posedge clk_i) disable iff (!rst_ni) \
+    issue_valid && is_``class_name && rmode == mode);
+  `PDS_COVER_ROUND(RM_RNE, cvt) `PDS_COVER_ROUND(RM_RNE, fseg)
+  `PDS_COVER_ROUND(RM_RTZ, cvt) `PDS_COVER_ROUND(RM_RTZ, fseg)
+  `PDS_COVER_ROUND(RM_RDN, cvt) `PDS_COVER_ROUND(RM_RDN, fseg)
+  `PDS_COVER_ROUND(RM_RUP, cvt) `PDS_COVER_ROUND(RM_RUP, fseg)
+  `PDS_COVER_ROUND(RM_RMM, cvt) `PDS_COVER_ROUND(RM_RMM, fseg)
+`undef PDS_COVER_ROUND
 
 endmodule
 

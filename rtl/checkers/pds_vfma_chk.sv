@@ -117,21 +117,36 @@ module pds_vfma_chk
 
   // COVER POINTS
   // Each rounding mode with each fp op class, and each flag raised.
-  localparam int unsigned CLASSES = 6;
+  logic is_fma_h;
+  logic is_mul_h;
+  logic is_add_h;
+  logic is_fma_s;
+  logic is_mul_s;
+  logic is_add_s;
 
-  logic [CLASSES-1:0] fp_class;
+  assign is_fma_h = op_i.op inside {[F_FMA_H:F_FNMS_H]};
+  assign is_mul_h = op_i.op == F_MUL_H;
+  assign is_add_h = op_i.op inside {F_ADD_H, F_SUB_H};
+  assign is_fma_s = op_i.op inside {[F_FMA_S:F_FNMS_S]};
+  assign is_mul_s = op_i.op == F_MUL_S;
+  assign is_add_s = op_i.op inside {F_ADD_S, F_SUB_S};
 
-  assign fp_class = {op_i.op inside {F_ADD_S, F_SUB_S}, op_i.op == F_MUL_S, op_i.op inside {[F_FMA_S:F_FNMS_S]},
-                     op_i.op inside {F_ADD_H, F_SUB_H}, op_i.op == F_MUL_H, op_i.op inside {[F_FMA_H:F_FNMS_H]}};
-
-  for (genvar mode = int'(RM_RNE); mode <= int'(RM_RMM); mode++) begin : g_rmode
-    for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_class
-      c_issue: cover property (
-        @(posedge clk_i) disable iff (!rst_ni)
-        op_i.valid && fp_class[class_index] && rmode_i == rmode_e'(mode)
-      );
-    end
-  end
+  // Coverage in Verilator merges the cover points of a generate loop into one, so
+  // every value has a line of its own here.
+`define PDS_COVER_ROUND(mode, class_name) \
+  c_``mode``_``class_name: cover property (@(posedge clk_i) disable iff (!rst_ni) \
+    op_i.valid && is_``class_name && rmode_i == mode);
+  `PDS_COVER_ROUND(RM_RNE, fma_h) `PDS_COVER_ROUND(RM_RNE, mul_h) `PDS_COVER_ROUND(RM_RNE, add_h)
+  `PDS_COVER_ROUND(RM_RNE, fma_s) `PDS_COVER_ROUND(RM_RNE, mul_s) `PDS_COVER_ROUND(RM_RNE, add_s)
+  `PDS_COVER_ROUND(RM_RTZ, fma_h) `PDS_COVER_ROUND(RM_RTZ, mul_h) `PDS_COVER_ROUND(RM_RTZ, add_h)
+  `PDS_COVER_ROUND(RM_RTZ, fma_s) `PDS_COVER_ROUND(RM_RTZ, mul_s) `PDS_COVER_ROUND(RM_RTZ, add_s)
+  `PDS_COVER_ROUND(RM_RDN, fma_h) `PDS_COVER_ROUND(RM_RDN, mul_h) `PDS_COVER_ROUND(RM_RDN, add_h)
+  `PDS_COVER_ROUND(RM_RDN, fma_s) `PDS_COVER_ROUND(RM_RDN, mul_s) `PDS_COVER_ROUND(RM_RDN, add_s)
+  `PDS_COVER_ROUND(RM_RUP, fma_h) `PDS_COVER_ROUND(RM_RUP, mul_h) `PDS_COVER_ROUND(RM_RUP, add_h)
+  `PDS_COVER_ROUND(RM_RUP, fma_s) `PDS_COVER_ROUND(RM_RUP, mul_s) `PDS_COVER_ROUND(RM_RUP, add_s)
+  `PDS_COVER_ROUND(RM_RMM, fma_h) `PDS_COVER_ROUND(RM_RMM, mul_h) `PDS_COVER_ROUND(RM_RMM, add_h)
+  `PDS_COVER_ROUND(RM_RMM, fma_s) `PDS_COVER_ROUND(RM_RMM, mul_s) `PDS_COVER_ROUND(RM_RMM, add_s)
+`undef PDS_COVER_ROUND
 
   c_flag_nv: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.nv);
   c_flag_of: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.of);

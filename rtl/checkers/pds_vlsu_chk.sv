@@ -146,18 +146,26 @@ module pds_vlsu_chk
   ) else $error("scheduler store in a fixed-path store cycle");
 
   // COVER POINTS
-  // An aged client held out by a scheduler op, then granted.
-  for (genvar x = 0; x < 2; x++) begin : g_aged
-    c_hold_on_sched: cover property (
-      @(posedge clk_i) disable iff (!rst_ni)
-      client_hold[x] && (client_need[x] & sched_use) != '0
-    );
+  // An aged client held out by a scheduler op, then granted. Client 0 is the DMA and 1 the host.
+  c_dma_hold_on_sched: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    client_hold[0] && (client_need[0] & sched_use) != '0
+  );
 
-    c_aged_grant: cover property (
-      @(posedge clk_i) disable iff (!rst_ni)
-      client_grant[x] && client_aged[x]
-    );
-  end
+  c_host_hold_on_sched: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    client_hold[1] && (client_need[1] & sched_use) != '0
+  );
+
+  c_dma_aged_grant: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    client_grant[0] && client_aged[0]
+  );
+
+  c_host_aged_grant: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    client_grant[1] && client_aged[1]
+  );
 
 endmodule
 
