@@ -76,8 +76,9 @@ Tests
 Cover points
 ------------
 
-The coverage run checks these points in addition to 90 percent of lines and
-branches of the RTL.
+The coverage run (``make coverage``) checks these points in addition to 90
+percent of lines and branches of the RTL. Its figures, waivers and the
+unreached parts are given in the coverage notes.
 
 - Every release-1 opcode of every slot issued at least once, with a true and
   a false guard or an all-off and a partial predicate.

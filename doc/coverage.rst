@@ -1,0 +1,222 @@
+Coverage
+========
+
+We measure line and branch coverage of the shipped RTL with Verilator and
+check the cover points of the verification plan in the same run. The target
+is 90 percent of lines and 90 percent of branches over the whole RTL, with
+every cover point of the plan hit. ``make coverage`` builds every testbench a
+second time with ``--coverage-line --coverage-user`` (toggle coverage off)
+under ``build/cov``, apart from the test builds, runs the tests of
+``make test``, merges the data and fails when a target is missed. The other
+simulator counts no coverage, so its runs are not part of it.
+
+Counting
+--------
+
+The RTL is every file of the shipped list ``rtl/pds_top.f``. The macro models
+(``rtl/macros``), the bound checkers and cover modules (``rtl/checkers``) and
+the testbenches are left out. The checker script ``dv/cov/report.py`` merges
+the data of all runs by source position, so a line counts as reached when any
+instance in any testbench reached it.
+
+- A line is a source line inside one of Verilator's line or branch points. It
+  is reached when one of the points that hold it was hit.
+- A branch is one of Verilator's branch points: each arm of an ``if``,
+  including the implied ``else``, and each arm of a ``?:``. Case items are
+  counted as lines.
+- A cover point is a ``cover property`` in a bound checker. Verilator merges
+  the points of a generate loop into one, so every value that a plan item
+  lists (an opcode, a length, a cause) has a cover on a line of its own.
+
+The check fails when a data file is missing, a line of it cannot be parsed, a
+waiver matches no line or no point, a cover pattern matches no cover, or a
+shipped file with processes has no points at all (no testbench simulated it).
+The report is ``build/cov/report.txt`` and the unreached points are listed in
+``build/cov/report_missed.txt``.
+
+What was run
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - runs
+   * - FIFO
+     - widths and depths 8x4, 33x2 and 64x16, seeds 1 to 5
+   * - RAM wrappers
+     - seeds 1 and 2
+   * - host control block
+     - seeds 1 to 3
+   * - fetch align buffer
+     - seeds 1 to 4
+   * - VALU, VFMA
+     - the vector sets of their test targets (VALU seed 1, VFMA seeds 1 and 2)
+   * - VLSU, DMA, AGU
+     - the runs of their test targets
+   * - JACC
+     - seeds 1 to 3, the rate set and the long set
+   * - top level
+     - every run of the test list of ``dv/top/Makefile``, 25 runs
+
+The unit runs and their seeds are repeated in ``dv/Makefile`` under the
+coverage section, so a change to a unit's test list must be made there too.
+JACC is not in ``pds_top`` yet, so its RTL is measured by its unit test only.
+The cover modules for opcodes and the DMA channel are bound in the top-level
+build and are added to the coverage builds of the VALU, VFMA, VLSU and DMA
+unit tests.
+
+Results
+-------
+
+Measured with ``make coverage`` on the first release, with
+``BUILD_JOBS=2`` on a shared eight-core machine. The whole target took 18.7
+minutes from an empty ``build/cov``: about 8.5 for the unit builds, vector
+generation and runs, and the rest for the top-level build and its 25 runs.
+It fails at present on the cover points below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure (``make coverage``)
+     - reached
+     - percent
+     - target
+   * - lines
+     - 3123 of 3156
+     - 99.0
+     - 90
+   * - branches
+     - 1009 of 1028
+     - 98.2
+     - 90
+   * - cover points of the plan
+     - 25 of 29 items (400 of 410 covers)
+     - 
+     - all
+
+Two files are below 90 percent on their own (``make coverage``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - branches
+     - unreached
+   * - ``rtl/valu/pds_valu_cmp.sv``
+     - 61 of 73 (83.6)
+     - 17 of 18 (94.4)
+     - every arm of ``fp_cond`` and ``int_cond``, and the ``if`` of
+       ``fp_cond_invalid``
+   * - ``rtl/vlsu/pds_vlsu_port.sv``
+     - 48 of 48 (100)
+     - 7 of 8 (87.5)
+     - the implied ``else`` of the saturating wait counter, a request held
+       until the counter is full
+
+In ``pds_valu_cmp.sv`` even the ``CMP_EQ`` arm shows no count, although the
+compare ops are issued in both the unit and the top-level tests. The same
+shows in ``preg_read`` of ``pds_vrf.sv``, whose p0 arm has no count although
+every guard on p0 reads it, and in ``read_port`` of ``pds_valu.sv`` and
+``int_combine`` of ``pds_valu_seg.sv``. We suspect that Verilator does not
+count the code of a function that returns early. We have not confirmed this,
+and these lines and branches stay counted as unreached.
+
+Other unreached code, for tests to add (line numbers of the first release):
+
+- Read-back by ``rdcfg`` of the JACC shape and status fields, a configuration
+  read of another group at the JACC block, and writes of an unused AGU
+  configuration field.
+- Five duplicate-destination checks between the LS scalar result and the
+  scalar slots (``pds_decode_bundle.sv`` lines 262 to 269), a bundle that
+  reads all five VRF ports (the ``else`` at line 211), and an ``rdcfg`` of a
+  stream held by a ``cfg`` of the same stream issued in the two cycles before
+  (``pds_decode.sv`` line 180).
+- In the host control block, a write with all strobes off, a DMA register
+  access that waits for its acknowledge, and an AXI4-Lite address phase
+  without its write data or read address (the ``ST_IDLE`` arms of lines 489
+  and 494).
+- A JACC block opened while the row count is at its maximum, the ``default``
+  arm of the VALU write-lane select, and a host access that waits in the
+  fetch write state.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - plan item
+     - result (``make coverage``)
+   * - every release-1 opcode of every slot with a true and a false guard
+     - missed: a false guard on ``jal``, ``jr``, ``cfg``, ``rdcfg`` and
+       ``dma.wait``
+   * - every release-1 vector opcode with an all-off and a partial predicate
+     - missed: ``vsync`` with either, ``vsegclr`` with an all-off predicate
+   * - bundle lengths, a bundle straddling a line, illegal-bundle causes
+     - hit
+   * - the five loop cases
+     - hit
+   * - rounding modes with op classes, each FP flag raised
+     - hit
+   * - DR1 collision hold, gather interlock, fifth scheduler op, ``vsync``
+       hold
+     - hit
+   * - DR5 aged DMA and host clients on a bank busy with a strided op
+     - missed: the DMA held out by a scheduler op (the host case and both
+       aged grants are hit)
+   * - DMA push codes, fence waiting, error with a queued descriptor,
+       quiesce then idle
+     - hit
+   * - AXI4-Lite SLVERR for an unmapped address and a refused bank write
+     - hit
+   * - halt, single step, each breakpoint, resume inside a loop
+     - hit
+   * - resume from a breakpoint while an interlock waits
+     - missed
+
+The opcode lists of the cover modules are written from the opcode table of
+the interface specification and leave out the NOPs and the reserved CSR and
+JACC opcodes. A partial predicate is one that is neither all zeros nor all
+ones over the 32 lane bits, so a 32-bit op with only its 16 element bits set
+also counts as partial. The FP classes of the FMA slot are FMA, multiply and
+add for each format. In the ALU slot they are the conversions that round and
+the fp segmented sums. DZ is not listed because no release-1 op raises it.
+
+The cases planned for later releases are listed in the report as not
+measured: the CSR queues (R2-1), the kernel switch (R2-2), shadow pages
+(R2-5), preemption (DR2), commits against live streams (DR3), JACC batches
+(DR6) and the performance targets (DR7, DR8). Their units are not in
+``pds_top`` yet.
+
+Waivers
+-------
+
+Waivers are kept in ``dv/cov/waivers.txt``, one line each with the file, the
+source text that finds the line, and the reason. A waiver removes the points
+that start on that line. Only code that cannot be reached by construction is
+waived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - line
+     - reason
+   * - ``rtl/ctrl/pds_ctrl.sv``
+     - ``default`` of the ``step_q`` case
+     - every named state has its own item and the register is loaded only
+       with named states, reset included
+   * - ``rtl/ctrl/pds_ctrl.sv``
+     - ``default`` of the ``state_q`` case
+     - as above
+   * - ``rtl/dma/pds_dma_channel.sv``
+     - ``default`` of the ``state_q`` case
+     - as above
+   * - ``rtl/fetch/pds_fetch.sv``
+     - ``default`` of the host state case
+     - the four states fill the two-bit encoding
+   * - ``rtl/vlsu/pds_vlsu_sched.sv``
+     - ``default`` of the ``state_q`` case
+     - the four states fill the two-bit encoding
