@@ -6,9 +6,10 @@ check the cover points of the verification plan in the same run. The target
 is 90 percent of lines and 90 percent of branches over the whole RTL, with
 every cover point of the plan hit. ``make coverage`` builds every testbench a
 second time with ``--coverage-line --coverage-user`` (toggle coverage off)
-under ``build/cov``, apart from the test builds, runs the tests of
+under ``build/cov``, apart from the test builds, runs the Verilator tests of
 ``make test``, merges the data and fails when a target is missed. The other
-simulator counts no coverage, so its runs are not part of it.
+simulator counts no coverage, so its runs are not part of it, and the C++
+model test holds no RTL.
 
 Counting
 --------
@@ -31,8 +32,9 @@ instance in any testbench reached it.
 The check fails when a data file is missing, a line of it cannot be parsed, a
 waiver matches no line or no point, a cover pattern matches no cover, or a
 shipped file with processes has no points at all (no testbench simulated it).
-The report is ``build/cov/report.txt`` and the unreached points are listed in
-``build/cov/report_missed.txt``.
+A failing test also fails the target, except a known issue of the top-level
+list, whose data is kept. The report is ``build/cov/report.txt`` and the
+unreached points are listed in ``build/cov/report_missed.txt``.
 
 What was run
 ------------
@@ -182,7 +184,7 @@ JACC opcodes. A partial predicate is one that is neither all zeros nor all
 ones over the 32 lane bits, so a 32-bit op with only its 16 element bits set
 also counts as partial. The FP classes of the FMA slot are FMA, multiply and
 add for each format. In the ALU slot they are the conversions that round and
-the fp segmented sums. DZ is not listed because no release-1 op raises it.
+the fp segmented sums. The FP status has four flags (NV, OF, UF, NX), and each must be raised by the FMA slot.
 
 The cases planned for later releases are listed in the report as not
 measured: the CSR queues (R2-1), the kernel switch (R2-2), shadow pages
