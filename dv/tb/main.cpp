@@ -6,6 +6,9 @@
 
 #include "harness.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -73,6 +76,10 @@ int main(int argc, char** argv) {
     cycles = harness.cycle();
     bundles = harness.lockstep().bundles_checked();
     writes = harness.lockstep().writes_checked();
+#if VM_COVERAGE
+    // The counters live in the model, so they are written before the harness deletes it.
+    context->coveragep()->write();
+#endif
   }
 
   std::printf("%s seed %llu: %llu cycles, %llu bundles and %llu writes in the last lock-step run\n",

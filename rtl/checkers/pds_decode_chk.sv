@@ -23,7 +23,31 @@ module pds_decode_chk
   input logic                      sched_rr,         // scheduler op in RR this cycle
   input logic                      sched_retire,
   input logic                      sched_full,
-  input logic                      sched_empty
+  input logic                      sched_empty,
+  input logic [2:0]                issue_nwords,
+  input fault_e                    fault_cause,
+  input logic                      consider,
+  input logic                      on_path,
+  input logic                      interlock,
+  input logic                      gather_hit,
+  input logic                      sched_hold,
+  input logic                      vsync_hold,
+  input logic                      port_hold,
+  input logic                      resolve,
+  input logic                      br_valid,
+  input pc_t                       br_target,
+  input logic                      loop_valid,
+  input word_t                     loop_count,
+  input pc_t                       loop_start,
+  input pc_t                       next_pc,
+  input loop_state_t [2:0]         loops,
+  input logic                      loop_back,
+  input pc_t                       de_pc,
+  input logic                      bp_stop,
+  input logic [3:0]                bp_en,
+  input pc_t [3:0]                 bp_pc,
+  input logic                      resume,
+  input logic                      step
 );
 
   localparam int unsigned SCHED_OPS = 4;
@@ -127,6 +151,158 @@ module pds_decode_chk
     ports_ok
   ) else $error("VRF read ports disagree with the issued ops");
 
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LINE_WORDS = PROG_LINE_W / SYL_W;
+
+  // BUNDLE LENGTHS
+  // Coverage in Verilator merges the cover points of a generate loop into one, so
+  // every value has a line of its own here.
+`define PDS_COVER_LEN(words) \
+  c_len_``words: cover property (@(posedge clk_i) disable iff (!rst_ni) issue && issue_nwords == 3'(words));
+  `PDS_COVER_LEN(1)
+  `PDS_COVER_LEN(2)
+  `PDS_COVER_LEN(3)
+  `PDS_COVER_LEN(4)
+  `PDS_COVER_LEN(5)
+  `PDS_COVER_LEN(6)
+  `PDS_COVER_LEN(7)
+`undef PDS_COVER_LEN
+
+  c_straddle: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    issue && 32'(issue_pc % LINE_WORDS) + 32'(issue_nwords) > LINE_WORDS
+  );
+
+  // ILLEGAL BUNDLES
+`define PDS_COVER_CAUSE(cause) \
+  c_``cause: cover property (@(posedge clk_i) disable iff (!rst_ni) fault && fault_cause == cause);
+  `PDS_COVER_CAUSE(FAULT_SLOT_ORDER)
+  `PDS_COVER_CAUSE(FAULT_BAD_SLOT)
+  `PDS_COVER_CAUSE(FAULT_BAD_OP)
+  `PDS_COVER_CAUSE(FAULT_RESERVED)
+  `PDS_COVER_CAUSE(FAULT_S1_BRANCH)
+  `PDS_COVER_CAUSE(FAULT_VRF_PORTS)
+  `PDS_COVER_CAUSE(FAULT_DUP_DEST)
+  `PDS_COVER_CAUSE(FAULT_EXT)
+  `PDS_COVER_CAUSE(FAULT_TOO_LONG)
+`undef PDS_COVER_CAUSE
+
+  // LOOPS
+  logic [2:0] ends_here;
+  logic       exits_body;
+
+  always_comb begin
+    exits_body = 1'b0;
+    for (int level = 0; level < 3; level++) begin
+      ends_here[level] = loops[level].active && loops[level].last == de_pc;
+      if (loops[level].active && (br_target < loops[level].start || br_target > loops[level].last)) begin
+        exits_body = 1'b1;
+      end
+    end
+  end
+
+  c_loop_count_zero: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve && loop_valid && loop_count == '0
+  );
+
+  c_loop_count_one: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve && loop_valid && loop_count == 32'd1
+  );
+
+  c_loop_nested_end: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    issue && loop_back && !$onehot0(ends_here)
+  );
+
+  c_loop_branch_out: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve && br_valid && exits_body
+  );
+
+  c_loop_body_next: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resolve && loop_valid && loop_count != '0 && loop_start == next_pc
+  );
+
+  // INTERLOCKS
+  logic waits;
+
+  assign waits = consider && on_path && interlock;
+
+  c_port_hold: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    waits && port_hold
+  );
+
+  c_gather_hold: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    waits && gather_hit
+  );
+
+  c_sched_fifth: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    waits && sched_hold && sched_full
+  );
+
+  c_vsync_hold: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    waits && vsync_hold
+  );
+
+  // RUN CONTROL
+  logic from_bp_q;      // halted at a breakpoint, not yet resumed
+  logic resumed_q;      // resumed from a breakpoint, next bundle not yet issued
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      from_bp_q <= 1'b0;
+      resumed_q <= 1'b0;
+    end else begin
+      if (bp_stop) begin
+        from_bp_q <= 1'b1;
+      end else if (resume || step) begin
+        from_bp_q <= 1'b0;
+      end
+      if (resume && from_bp_q) begin
+        resumed_q <= 1'b1;
+      end else if (issue || !running) begin
+        resumed_q <= 1'b0;
+      end
+    end
+  end
+
+  c_halted: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    halted && !from_bp_q
+  );
+
+  c_step: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    step
+  );
+
+`define PDS_COVER_BP(bp) \
+  c_bp_``bp: cover property (@(posedge clk_i) disable iff (!rst_ni) bp_stop && bp_en[bp] && bp_pc[bp] == de_pc);
+  `PDS_COVER_BP(0)
+  `PDS_COVER_BP(1)
+  `PDS_COVER_BP(2)
+  `PDS_COVER_BP(3)
+`undef PDS_COVER_BP
+
+  c_resume_in_loop: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resume && from_bp_q && (loops[0].active || loops[1].active || loops[2].active)
+  );
+
+  c_resume_interlock: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    resumed_q && waits
+  );
+
 endmodule
 
 bind pds_decode pds_decode_chk u_pds_decode_chk (
@@ -153,5 +329,29 @@ bind pds_decode pds_decode_chk u_pds_decode_chk (
   .sched_rr     (vissue_ls.op.valid && vissue_ls.op.op >= LS_VLDST && vissue_ls.op.op <= LS_VLDC),
   .sched_retire (lsu_status.sched_retire),
   .sched_full   (lsu_status.sched_full),
-  .sched_empty  (lsu_status.sched_empty)
+  .sched_empty  (lsu_status.sched_empty),
+  .issue_nwords (trace.issue_nwords),
+  .fault_cause (run.fault_cause),
+  .consider    (consider),
+  .on_path     (on_path),
+  .interlock   (interlock),
+  .gather_hit  (gather_hit),
+  .sched_hold  (sched_hold),
+  .vsync_hold  (vsync_hold),
+  .port_hold   (port_hold),
+  .resolve     (resolve_q),
+  .br_valid    (sissue.br_valid),
+  .br_target   (sissue.br_target),
+  .loop_valid  (sissue.loop_valid),
+  .loop_count  (sissue.loop_count),
+  .loop_start  (sissue.loop_start),
+  .next_pc     (pending_next_pc_q),
+  .loops       (loop_q),
+  .loop_back   (loop_back),
+  .de_pc       (de_pc_q),
+  .bp_stop     (bp_stop),
+  .bp_en       (run.bp_en),
+  .bp_pc       (run.bp_pc),
+  .resume      (resume),
+  .step        (step)
 );

@@ -37,7 +37,11 @@ module pds_dma_chk
   input vmaddr_t [2*DMA_CHANNELS-1:0]   slot_lo,
   input logic [2*DMA_CHANNELS-1:0][VM_ADDR_W:0] slot_end,
   input logic                           quiesce,
-  input logic                           idle
+  input logic                           idle,
+  input logic                           kern_check,
+  input dma_result_e                    kern_result,
+  input logic                           host_check,
+  input dma_result_e                    host_result
 );
 
   localparam int unsigned MAX_OUTSTANDING = 4;
@@ -200,6 +204,25 @@ module pds_dma_chk
     regs_req |=> !regs_req
   ) else $error("register requests in back-to-back cycles");
 
+  // COVER POINTS
+  // Push results from dma.go and from the host count alike.
+  // Coverage in Verilator merges the cover points of a generate loop into one, so
+  // every value has a line of its own here.
+`define PDS_COVER_PUSH(code) \
+  c_``code: cover property (@(posedge clk_i) disable iff (!rst_ni) \
+    (kern_check && kern_result == code) || (host_check && host_result == code));
+  `PDS_COVER_PUSH(DMA_OK)
+  `PDS_COVER_PUSH(DMA_QFULL)
+  `PDS_COVER_PUSH(DMA_OVERLAP)
+  `PDS_COVER_PUSH(DMA_ALIGN)
+  `PDS_COVER_PUSH(DMA_CHAN_ERR)
+`undef PDS_COVER_PUSH
+
+  c_quiesce_idle: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    quiesce && idle && $past(quiesce && !idle)
+  );
+
 endmodule
 
 bind pds_dma pds_dma_chk u_pds_dma_chk (
@@ -235,5 +258,9 @@ bind pds_dma pds_dma_chk u_pds_dma_chk (
   .slot_lo    (slot_lo),
   .slot_end   (slot_end),
   .quiesce    (quiesce_q),
-  .idle       (dma_idle)
+  .idle       (dma_idle),
+  .kern_check  (kern_check_q),
+  .kern_result (kern_result),
+  .host_check  (host_check_q),
+  .host_result (host_result)
 );

@@ -10,7 +10,11 @@ module pds_valu_chk
   input opcode_t b_code,
   input logic    c_valid,        // conversion in its write cycle
   input logic    seg_write,
-  input logic    fflags_en
+  input logic    fflags_en,
+  input logic    issue_valid,    // op at issue
+  input opcode_t issue_code,
+  input logic [2:0] issue_sub,
+  input rmode_e  rmode
 );
 
   logic a_vrf;
@@ -69,6 +73,26 @@ module pds_valu_chk
     seg_write == seg_started_q[LAT_SEG-2]
   ) else $error("segmented write not at the latency of an op started before it");
 
+  // COVER POINTS
+  // Each rounding mode with the conversions that round and with the fp segmented sums.
+  logic is_cvt;
+  logic is_fseg;
+
+  assign is_cvt  = issue_code == A_CVT && issue_sub inside {[CVT_S2H:CVT_I2S]};
+  assign is_fseg = issue_code == A_SEGSUM && issue_sub[1];
+
+  // Coverage in Verilator merges the cover points of a generate loop into one, so
+  // every value has a line of its own here.
+`define PDS_COVER_ROUND(mode, class_name) \
+  c_``mode``_``class_name: cover property (@(posedge clk_i) disable iff (!rst_ni) \
+    issue_valid && is_``class_name && rmode == mode);
+  `PDS_COVER_ROUND(RM_RNE, cvt) `PDS_COVER_ROUND(RM_RNE, fseg)
+  `PDS_COVER_ROUND(RM_RTZ, cvt) `PDS_COVER_ROUND(RM_RTZ, fseg)
+  `PDS_COVER_ROUND(RM_RDN, cvt) `PDS_COVER_ROUND(RM_RDN, fseg)
+  `PDS_COVER_ROUND(RM_RUP, cvt) `PDS_COVER_ROUND(RM_RUP, fseg)
+  `PDS_COVER_ROUND(RM_RMM, cvt) `PDS_COVER_ROUND(RM_RMM, fseg)
+`undef PDS_COVER_ROUND
+
 endmodule
 
 bind pds_valu pds_valu_chk u_pds_valu_chk (
@@ -80,5 +104,9 @@ bind pds_valu pds_valu_chk u_pds_valu_chk (
   .b_code    (b_code_q),
   .c_valid   (c_valid_q[1]),
   .seg_write (u_seg.wr_en_o),
-  .fflags_en (fflags.en)
+  .fflags_en (fflags.en),
+  .issue_valid (op.valid),
+  .issue_code (op.op),
+  .issue_sub (op.sub),
+  .rmode     (issue.rmode)
 );

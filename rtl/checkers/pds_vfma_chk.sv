@@ -16,7 +16,9 @@ module pds_vfma_chk
   input logic    acc_we_i,
   input logic    acc_idx_i,
   input pmask_t  acc_lane_en_i,
-  input tag_t    acc_tag_i
+  input tag_t    acc_tag_i,
+  input rmode_e  rmode_i,
+  input fflags_t fflags_i
 );
 
   // Cycles from the register-read cycle to the write cycle.
@@ -113,6 +115,44 @@ module pds_vfma_chk
     end
   end
 
+  // COVER POINTS
+  // Each rounding mode with each fp op class, and each flag raised.
+  logic is_fma_h;
+  logic is_mul_h;
+  logic is_add_h;
+  logic is_fma_s;
+  logic is_mul_s;
+  logic is_add_s;
+
+  assign is_fma_h = op_i.op inside {[F_FMA_H:F_FNMS_H]};
+  assign is_mul_h = op_i.op == F_MUL_H;
+  assign is_add_h = op_i.op inside {F_ADD_H, F_SUB_H};
+  assign is_fma_s = op_i.op inside {[F_FMA_S:F_FNMS_S]};
+  assign is_mul_s = op_i.op == F_MUL_S;
+  assign is_add_s = op_i.op inside {F_ADD_S, F_SUB_S};
+
+  // Coverage in Verilator merges the cover points of a generate loop into one, so
+  // every value has a line of its own here.
+`define PDS_COVER_ROUND(mode, class_name) \
+  c_``mode``_``class_name: cover property (@(posedge clk_i) disable iff (!rst_ni) \
+    op_i.valid && is_``class_name && rmode_i == mode);
+  `PDS_COVER_ROUND(RM_RNE, fma_h) `PDS_COVER_ROUND(RM_RNE, mul_h) `PDS_COVER_ROUND(RM_RNE, add_h)
+  `PDS_COVER_ROUND(RM_RNE, fma_s) `PDS_COVER_ROUND(RM_RNE, mul_s) `PDS_COVER_ROUND(RM_RNE, add_s)
+  `PDS_COVER_ROUND(RM_RTZ, fma_h) `PDS_COVER_ROUND(RM_RTZ, mul_h) `PDS_COVER_ROUND(RM_RTZ, add_h)
+  `PDS_COVER_ROUND(RM_RTZ, fma_s) `PDS_COVER_ROUND(RM_RTZ, mul_s) `PDS_COVER_ROUND(RM_RTZ, add_s)
+  `PDS_COVER_ROUND(RM_RDN, fma_h) `PDS_COVER_ROUND(RM_RDN, mul_h) `PDS_COVER_ROUND(RM_RDN, add_h)
+  `PDS_COVER_ROUND(RM_RDN, fma_s) `PDS_COVER_ROUND(RM_RDN, mul_s) `PDS_COVER_ROUND(RM_RDN, add_s)
+  `PDS_COVER_ROUND(RM_RUP, fma_h) `PDS_COVER_ROUND(RM_RUP, mul_h) `PDS_COVER_ROUND(RM_RUP, add_h)
+  `PDS_COVER_ROUND(RM_RUP, fma_s) `PDS_COVER_ROUND(RM_RUP, mul_s) `PDS_COVER_ROUND(RM_RUP, add_s)
+  `PDS_COVER_ROUND(RM_RMM, fma_h) `PDS_COVER_ROUND(RM_RMM, mul_h) `PDS_COVER_ROUND(RM_RMM, add_h)
+  `PDS_COVER_ROUND(RM_RMM, fma_s) `PDS_COVER_ROUND(RM_RMM, mul_s) `PDS_COVER_ROUND(RM_RMM, add_s)
+`undef PDS_COVER_ROUND
+
+  c_flag_nv: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.nv);
+  c_flag_of: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.of);
+  c_flag_uf: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.uf);
+  c_flag_nx: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.nx);
+
   // Lane enables are checked against data by the unit testbench.
   logic unused_inputs;
   assign unused_inputs = ^{acc_lane_en_i, op_i.va, op_i.vb, op_i.imm, op_i.has_ext,
@@ -135,5 +175,7 @@ bind pds_vfma pds_vfma_chk u_pds_vfma_chk (
   .acc_we_i         (trace.acc_we),
   .acc_idx_i        (trace.acc_idx),
   .acc_lane_en_i    (trace.acc_lane_en),
-  .acc_tag_i        (trace.acc_tag)
+  .acc_tag_i        (trace.acc_tag),
+  .rmode_i          (issue.rmode),
+  .fflags_i         (fflags.flags)
 );

@@ -200,6 +200,28 @@ module pds_vlsu_chk
     sched_vrf_we |-> sched_retire && sched_vrf_tag == op_tag_q[oldest_q]
   ) else $error("gather tag %0d written out of issue order", sched_vrf_tag);
 
+  // COVER POINTS
+  // An aged client held out by a scheduler op, then granted. Client 0 is the DMA and 1 the host.
+  c_dma_hold_on_sched: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    client_hold[0] && (client_need[0] & sched_use) != '0
+  );
+
+  c_host_hold_on_sched: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    client_hold[1] && (client_need[1] & sched_use) != '0
+  );
+
+  c_dma_aged_grant: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    client_grant[0] && client_aged[0]
+  );
+
+  c_host_aged_grant: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    client_grant[1] && client_aged[1]
+  );
+
 endmodule
 
 bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
