@@ -147,26 +147,39 @@ m016 valu  datapath arith    valu   killed
 m017 valu  datapath eq       valu   killed
 m018 valu  datapath andor    valu   killed
 m019 valu  datapath const    valu   killed
-m020 valu  datapath not      valu   killed
+m020 valu  datapath not      valu   line gone removed from the table
 m021 vfma  control  stuck0   vfma   killed
 m022 vfma  datapath const    vfma   killed
 m023 vfma  datapath stuck0   vfma   killed
 m024 vfma  datapath const    vfma   killed   new test, see below
-m025 vlsu  control  stuck0   vlsu   killed
-m026 vlsu  control  andor    vlsu   killed
+m025 vlsu  control  stuck0   vlsu   line gone removed from the table
+m026 vlsu  control  andor    vlsu   line gone removed from the table
 m027 vlsu  control  andor    vlsu   killed   new check, see below
-m028 vlsu  control  stuck0   vlsu   killed
+m028 vlsu  control  stuck0   vlsu   line gone removed from the table
 m029 vlsu  datapath andor    vlsu   killed
-m030 vlsu  datapath arith    vlsu   killed
+m030 vlsu  datapath arith    vlsu   line gone removed from the table
 m031 valu  datapath stuck0   valu   killed   drawn to replace m014
 ==== ===== ======== ======== ====== ======== ==================================
 
 Row m014 left the table when the ALU slot's flag report was rewritten to OR
 the flags of ops that land in one cycle, because its line no longer holds the
 old text. A later draw from the ALU slot added m031, which was run with
-``python3 dv/mutants/run.py m031`` and killed. The table now holds 30 rows,
-14 control and 16 datapath, all killed. The next draw, for the units whose
-tests arrived after the first one, will restore the balance.
+``python3 dv/mutants/run.py m031`` and killed. The table then held 30 rows,
+14 control and 16 datapath, all killed.
+
+The load-store scheduler was rewritten (with the new ``pds_vlsu_pick``) and
+the segmented reduction of the ALU slot was rebuilt. We ran the VLSU and VALU
+rows again with ``python3 dv/mutants/run.py --tests vlsu valu --parallel 2
+--build-jobs 2`` on copies of commit 38e2c6f. Both baselines passed, and
+m013, m015 to m019, m027, m029 and m031 were killed. Five rows left the table
+with ``draw.py --drop``, which removes a row only when its line no longer
+holds the old text:
+
+- m020, because ``pds_valu_seg.sv`` is now 320 lines long and has no line 419.
+- m025, because line 260 of ``pds_vlsu.sv`` is now a comment.
+- m026, because line 111 of ``pds_vlsu_arb.sv`` is now a declaration.
+- m028 and m030, because lines 146 and 229 of the rewritten
+  ``pds_vlsu_sched.sv`` are now a declaration and a blank line.
 
 Survivors
 ---------

@@ -575,6 +575,31 @@ def write_table(rows):
     TABLE.write_text(buffer.getvalue())
 
 
+def drop_rows(ids, rev):
+    table = read_table()
+    by_id = {row["id"]: row for row in table}
+    unknown = [row_id for row_id in ids if row_id not in by_id]
+    if unknown:
+        print(f"not in the table: {' '.join(unknown)}", file=sys.stderr)
+        return 1
+    kept = []
+    for row_id in ids:
+        row = by_id[row_id]
+        try:
+            lines = git_show(rev, row["file"]).splitlines()
+        except subprocess.CalledProcessError:
+            lines = []
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            kept.append(row_id)
+    if kept:
+        print(f"line still holds the old text, not dropped: {' '.join(kept)}", file=sys.stderr)
+        return 1
+    write_table([row for row in table if row["id"] not in ids])
+    print(f"dropped {len(ids)} rows from {TABLE.relative_to(ROOT)}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw RTL lines for mutants and append them to table.csv.")
     parser.add_argument("--units", nargs="+", default=sorted(UNITS), choices=sorted(UNITS))
@@ -582,7 +607,12 @@ def main():
     parser.add_argument("--rev", default="HEAD", help="commit whose RTL is drawn from")
     parser.add_argument("--list", action="store_true", help="print eligible lines and stop")
     parser.add_argument("--dry-run", action="store_true", help="print the draw, leave the table")
+    parser.add_argument("--drop", nargs="+", metavar="ID",
+                        help="remove these rows, each only when its line at --rev no longer holds the old text")
     args = parser.parse_args()
+
+    if args.drop:
+        return drop_rows(args.drop, args.rev)
 
     if not RANDOM_SOURCE.exists():
         write_random_source()
