@@ -31,6 +31,9 @@ UNITS = {
     "valu":  (["valu/*.sv"], "valu"),
     "vfma":  (["vfma/*.sv"], "vfma"),
     "vlsu":  (["vlsu/*.sv"], "vlsu"),
+    "jacc":  (["jacc/*.sv"], "jacc"),
+    "dma":   (["dma/*.sv"], "dma"),
+    "agu":   (["agu/*.sv"], "agu"),
 }
 
 # CLASS RULE
@@ -534,9 +537,9 @@ def largest_remainder(total, weights):
     return quota
 
 
-def quotas(per_unit, count):
+def quotas(per_unit, count, halves=None):
     """Half control and half datapath, each spread over the units by eligible lines."""
-    halves = {"control": count // 2, "datapath": count - count // 2}
+    halves = halves or {"control": count // 2, "datapath": count - count // 2}
     quota = {}
     for cls, total in halves.items():
         weights = {unit: sum(1 for c in lines if c["class"] == cls) for unit, lines in per_unit.items()}
@@ -604,12 +607,20 @@ def main():
     parser = argparse.ArgumentParser(description="Draw RTL lines for mutants and append them to table.csv.")
     parser.add_argument("--units", nargs="+", default=sorted(UNITS), choices=sorted(UNITS))
     parser.add_argument("--count", type=int, default=30, help="rows to add in this draw")
+    parser.add_argument("--control", type=int, help="control rows, with --datapath, instead of half of --count")
+    parser.add_argument("--datapath", type=int, help="datapath rows, with --control, instead of half of --count")
+    parser.add_argument("--share-of", nargs="+", choices=sorted(UNITS),
+                        help="spread --count over these units and draw only the shares of --units")
     parser.add_argument("--rev", default="HEAD", help="commit whose RTL is drawn from")
     parser.add_argument("--list", action="store_true", help="print eligible lines and stop")
     parser.add_argument("--dry-run", action="store_true", help="print the draw, leave the table")
     parser.add_argument("--drop", nargs="+", metavar="ID",
                         help="remove these rows, each only when its line at --rev no longer holds the old text")
     args = parser.parse_args()
+    if (args.control is None) != (args.datapath is None):
+        parser.error("--control and --datapath go together")
+    if args.share_of and (args.control is not None or not set(args.units) <= set(args.share_of)):
+        parser.error("--share-of takes --count and must hold every unit of --units")
 
     if args.drop:
         return drop_rows(args.drop, args.rev)
@@ -619,7 +630,7 @@ def main():
 
     package_enums = enum_types_of(git_show(args.rev, "rtl/common/pds_pkg.sv"))
     per_unit = {}
-    for unit in args.units:
+    for unit in args.share_of or args.units:
         patterns, _target = UNITS[unit]
         paths = [path for pattern in patterns for path in git_files(args.rev, pattern)]
         unit_enums = dict(package_enums)
@@ -634,6 +645,8 @@ def main():
 
     if args.list:
         for unit, lines in per_unit.items():
+            if unit not in args.units:
+                continue
             for c in lines:
                 print(f"{unit:6} {c['class']:8} {c['operator'] or '-':8} {c['file']}:{c['line']}: "
                       f"{c['old']}  =>  {c['new']}")
@@ -643,7 +656,8 @@ def main():
     taken = {(row["file"], int(row["line"])) for row in table}
     next_id = 1 + max((int(row["id"][1:]) for row in table), default=0)
 
-    quota = quotas(per_unit, args.count)
+    halves = None if args.control is None else {"control": args.control, "datapath": args.datapath}
+    quota = quotas(per_unit, args.count, halves)
     drawn = []
     for unit in args.units:
         for cls in ("control", "datapath"):
