@@ -126,10 +126,13 @@ frm-kernel:
 
 # MUTANTS
 # Units whose own tests pass; their rows of dv/mutants/table.csv run here
-MUTANT_TESTS := fifo ctrl fetch valu vfma vlsu
+MUTANT_TESTS    := fifo ctrl fetch valu vfma vlsu jacc dma
+MUTANT_PARALLEL ?= $(shell nproc)
+MUTANT_TIMEOUT  ?= 600
 
+.PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --tests $(MUTANT_TESTS) --parallel 3
+	python3 dv/mutants/run.py --tests $(MUTANT_TESTS) --parallel $(MUTANT_PARALLEL) --timeout $(MUTANT_TIMEOUT)
 
 clean:
 	rm -rf $(CLEAN_DIRS)

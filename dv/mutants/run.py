@@ -51,7 +51,16 @@ TARGETS = {
     "valu":  ("dv/unit/valu", lambda tree: [f"{tree}/build/valu/obj/Vtb_pds_valu"]),
     "vfma":  ("dv/unit/vfma", lambda tree: [f"{tree}/build/vfma/obj/tb"]),
     "vlsu":  ("dv/unit/vlsu", lambda tree: [f"{tree}/build/vlsu/obj_dir/Vtb_pds_vlsu"]),
+    "jacc":  ("dv/unit/jacc", lambda tree: [f"{tree}/build/jacc/obj/tb"]),
+    "dma":   ("dv/unit/dma", lambda tree: ["build", f"BUILD={tree}/build/dma"]),
+    "agu":   ("dv/unit/agu", lambda tree: ["build", f"BUILD={tree}/build/agu"]),
 }
+
+
+# Under make -j the caller's MAKEFLAGS would hand its job count and jobserver to
+# every copy, so the copies run without them and --build-jobs alone sets the width.
+CHILD_ENV = {key: value for key, value in os.environ.items()
+             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 
 
 def run_logged(command, cwd, log, deadline):
@@ -63,7 +72,7 @@ def run_logged(command, cwd, log, deadline):
         out.write(f"$ {' '.join(command)}\n")
         out.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=CHILD_ENV)
         try:
             return process.wait(timeout=remaining)
         except subprocess.TimeoutExpired:
