@@ -418,6 +418,18 @@ module tb_pds_dma;
   int unsigned  fences_checked;
   int unsigned  result_count [5];
 
+  // Every refused push, by the host or by dma.go, pulses refused on its own channel.
+  int unsigned  refused_expected [4];
+  int unsigned  refused_seen [4];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < 4; c++) begin
+        if (irq.refused[c]) refused_seen[c]++;
+      end
+    end
+  end
+
   function automatic logic [127:0] ref_axi_line(bit [27:0] line);
     return ref_axi.exists(line) ? ref_axi[line] : axi_pattern(line);
   endfunction
@@ -662,6 +674,7 @@ module tb_pds_dma;
       $error("host push on channel %0d: STATUS result %0d, model %0d", channel, code, expected);
     end
     result_count[expected]++;
+    if (expected != DMA_OK) refused_expected[channel]++;
   endtask
 
   task automatic kernel_stage(logic [31:0] field [7]);
@@ -710,6 +723,7 @@ module tb_pds_dma;
       void'(accept(channel, 1'b1, field, 1'b0));
     end
     result_count[expected]++;
+    if (expected != DMA_OK) refused_expected[channel]++;
     @(posedge clk);
     #1;
     if (ctl.result_valid !== 1'b0) begin
@@ -938,6 +952,8 @@ module tb_pds_dma;
       end
       result_count[expected_kernel]++;
       result_count[expected_host]++;
+      if (expected_kernel != DMA_OK) refused_expected[2]++;
+      if (expected_host != DMA_OK) refused_expected[round == 0 ? 2 : 3]++;
       @(posedge clk);
       #1;
       wait_channel(2);
@@ -1266,6 +1282,13 @@ module tb_pds_dma;
              finished, failed, read_bursts, write_bursts, error_responses, fences_checked, r_stalls);
     $display("tb_pds_dma: results ok %0d, full %0d, overlap %0d, format %0d, stopped %0d",
              result_count[0], result_count[1], result_count[2], result_count[3], result_count[4]);
+    $display("tb_pds_dma: refused pulses %0d %0d %0d %0d, model %0d %0d %0d %0d",
+             refused_seen[0], refused_seen[1], refused_seen[2], refused_seen[3],
+             refused_expected[0], refused_expected[1], refused_expected[2], refused_expected[3]);
+    if (refused_seen != refused_expected) begin
+      errors++;
+      $error("refused pulses do not match the refused pushes of each channel");
+    end
     if (finished < 200 || failed < ERROR_ROUNDS * 2 || error_responses < ERROR_ROUNDS
         || fences_checked < 10 || result_count[1] < 3 || result_count[2] < 5
         || result_count[3] < 8 || result_count[4] < ERROR_ROUNDS) begin

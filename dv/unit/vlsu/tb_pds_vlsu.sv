@@ -598,6 +598,28 @@ module tb_pds_vlsu;
     $error("aged host request not granted within %0d cycles", AGED_BOUND);
   end
 
+  // STREAM USES
+  // vld.s, vst.s and vldc each use the stream in the top two bits of va once,
+  // in their register-read cycle, and no other op uses a stream.
+  int unsigned stream_uses [NUM_STREAMS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic       uses_stream;
+      logic [1:0] stream;
+      uses_stream = issue.op.valid && (issue.op.op == LS_VLDS || issue.op.op == LS_VSTS
+                                       || issue.op.op == LS_VLDC);
+      stream      = issue.op.va[4:3];
+      if (uses_stream || agu.req) begin
+        check(agu.req == uses_stream && (!uses_stream || (agu.stream == stream
+                                                          && agu.per_lane == (issue.op.op == LS_VLDC))),
+              $sformatf("stream request %b, stream %0d, per-lane %b for op %h with va %h", agu.req,
+                        agu.stream, agu.per_lane, issue.op.op, issue.op.va));
+      end
+      if (uses_stream) stream_uses[stream]++;
+    end
+  end
+
   // DMA AND HOST DRIVERS
   // A write takes effect in the model at its grant, and read data is
   // expected from the model at the grant.
@@ -1082,6 +1104,9 @@ module tb_pds_vlsu;
     vsync();
     sweep();
 
+    $display("  stream uses: %0d, %0d, %0d, %0d", stream_uses[0], stream_uses[1], stream_uses[2],
+             stream_uses[3]);
+    check(stream_uses[1] > 0 && stream_uses[2] > 0 && stream_uses[3] > 0, "streams 1 to 3 not all used");
     check(exp_vrf.size() == 0, $sformatf("%0d VRF writes missing", exp_vrf.size()));
     check(exp_sreg.size() == 0, $sformatf("%0d scalar writes missing", exp_sreg.size()));
     check(exp_trace.size() == 0, $sformatf("%0d fixed store traces missing", exp_trace.size()));
