@@ -125,8 +125,8 @@ frm-kernel:
 	done
 
 # MUTANTS
-# Units whose own tests pass; their rows of dv/mutants/table.csv run here
-MUTANT_TESTS    := fifo ctrl fetch valu vfma vlsu jacc dma
+# Settled units whose own tests pass; their rows of dv/mutants/table.csv run here
+MUTANT_TESTS    := fifo valu vfma vlsu jacc dma
 MUTANT_PARALLEL ?= $(shell nproc)
 MUTANT_TIMEOUT  ?= 600
 

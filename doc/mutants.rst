@@ -53,44 +53,72 @@ enum         enum constant replaced by the next member of its type
 stuck0       right-hand side replaced by ``'0``
 ============ ============================================================
 
-The draw has 30 rows, half control and half datapath. Each half is shared
-among the units by their eligible lines of that class (largest remainder),
-and every unit gets at least one row. Within a unit and class, ``shuf`` orders
-the lines with the fixed random source ``dv/mutants/random_source.bin``, and
-the first lines in that order are kept. The random source holds 64 KiB that
-``draw.py`` makes from a fixed text seed with SHA-256, so it can be rebuilt,
-and the same commit always gives the same table. The first draw was made
-from commit 205f527, and drawing it again from scratch gave the same table.
+The first draw had 30 rows, half control and half datapath. Each half is
+shared among the units by their eligible lines of that class (largest
+remainder), and every unit gets at least one row. Within a unit and class,
+``shuf`` orders the lines with the fixed random source
+``dv/mutants/random_source.bin``, and the first lines in that order are kept.
+The random source holds 64 KiB that ``draw.py`` makes from a fixed text seed
+with SHA-256, so it can be rebuilt, and the same commit always gives the same
+table.
+
+Later draws only add rows, and they skip every line already in the table.
+
+- A unit that lost rows gets replacements drawn from its own lines with
+  ``draw.py --units <unit> --control <n> --datapath <m>``.
+- A unit whose own tests pass gets its share of a 30-row draw over every unit
+  with tests, drawn with ``draw.py --units <new units> --share-of <all units>``.
+  The shares of the units that already hold rows are computed but not drawn.
+
+Rows leave the table through ``draw.py --drop <id>``, which refuses a row
+whose line still holds the old text. No row has failed to build so far, and
+``--drop`` has no form for that case yet.
+
+The counts below are eligible lines at commit 38e2c6f, where the second draw
+was made. The rows column gives the control rows and then the datapath rows
+held in the table now.
 
 ====== ========================== ====== ============= ============== ====
 Unit   RTL                        Test   Control lines Datapath lines Rows
 ====== ========================== ====== ============= ============== ====
 fifo   ``rtl/common/pds_fifo.sv`` fifo   14            6              1 0
 ctrl   ``rtl/ctrl``               ctrl   138           147            5 2
-fetch  ``rtl/fetch``              fetch  67            113            2 2
-valu   ``rtl/valu``               valu   62            507            2 6
+fetch  ``rtl/fetch``              fetch  67            108            2 2
+valu   ``rtl/valu``               valu   100           511            2 6
 vfma   ``rtl/vfma``               vfma   25            269            1 3
-vlsu   ``rtl/vlsu``               vlsu   107           191            4 2
+vlsu   ``rtl/vlsu``               vlsu   132           215            4 2
+jacc   ``rtl/jacc``               jacc   27            196            1 2
+dma    ``rtl/dma``                dma    118           270            3 2
+agu    ``rtl/agu``                agu    30            109            0 0
 ====== ========================== ====== ============= ============== ====
 
-The rows column gives the control rows and then the datapath rows. The scalar slots, decode, the VRF, the
-stream address generators and the DMA have no rows yet. They join in a later
-draw (``draw.py --units ...``) once their own tests pass, and that draw skips
-every line already in the table. The RAM wrappers are not part of the draw.
+The table holds 38 rows, 19 control and 19 datapath. The stream address
+generators have passing tests but no rows yet (see the second draw below).
+The scalar slots, decode and the VRF join in a later draw once their own
+tests pass. The RAM wrappers are not part of the draw.
 
 Running
 -------
 
-``make mutants`` runs ``dv/mutants/run.py`` on the rows of every test target
-listed in ``MUTANT_TESTS`` of the top Makefile. A unit is added to that list
-in the change where its own tests first pass. The script copies
-``rtl/``, ``dv/`` and ``tools/`` of one commit (``HEAD`` unless ``--rev`` is
-given) to ``build/mutants/<id>/``, checks that the row's line still holds the
-old text, replaces it with the new text and runs the build goals of the test
-target before the test itself. One unmutated copy of each test target runs
-first, and rows of a target whose baseline fails are not run. The copies are
-deleted after the run, and the make output of each is kept in
-``build/mutants/<id>.log`` with a summary in ``build/mutants/results.csv``.
+``dv/mutants/run.py`` copies ``rtl/``, ``dv/`` and ``tools/`` of one commit
+(``HEAD`` unless ``--rev`` is given) to ``build/mutants/<id>/``, checks that
+the row's line still holds the old text, replaces it with the new text and
+runs the build goals of the test target before the test itself. One
+unmutated copy of each test target runs first, and rows of a target whose
+baseline fails are not run. The copies are deleted after the run, and the
+make output of each is kept in ``build/mutants/<id>.log`` with a summary in
+``build/mutants/results.csv``. The script clears the caller's make flags in
+every copy, so a ``make -j`` around it does not set the build width.
+
+``make mutants`` runs the rows of every test target in ``MUTANT_TESTS`` of the
+top Makefile (fifo, valu, vfma, vlsu, jacc and dma). It runs one copy per
+core (``MUTANT_PARALLEL``, ``nproc`` by default), and each copy builds with
+one job and is stopped after 600 s (``MUTANT_TIMEOUT``). CI runs it after the
+lint, tests and elaboration. A unit is added to the list in the change where
+its rows are drawn, which is after its own tests pass. The host control block
+and fetch hold rows but are left out of the list while their RTL is being
+reworked, because the rework moves the lines of all their rows. Their rows
+are run by hand with ``run.py --tests ctrl fetch`` until they are redrawn.
 
 ============== ==============================================================
 Result         Meaning
@@ -99,8 +127,8 @@ killed         the build passed and the test failed
 survived       the build and the test both passed
 does not build the build failed, so the row leaves the table
 line gone      the line no longer holds the old text, so the row leaves it
-time-out       the copy passed the wall-clock limit (1200 s unless
-               ``--timeout`` is given), which is not a kill
+time-out       the copy passed the wall-clock limit (``--timeout``,
+               600 s under ``make mutants``), which is not a kill
 baseline fails the test fails without the fault, so the row was not run
 ============== ==============================================================
 
@@ -112,8 +140,9 @@ equivalent survivors may be waived, each with a written reason.
 Results
 -------
 
-All 30 rows were run with ``python3 dv/mutants/run.py --parallel 3`` on copies
-of commit 205f527, the script and settings that ``make mutants`` uses. Every baseline passed,
+The first draw was made from commit 205f527, and drawing it again from
+scratch gave the same table. All 30 rows were run with ``python3
+dv/mutants/run.py --parallel 3`` on copies of that commit, the script and settings that ``make mutants`` uses. Every baseline passed,
 every row built, and 28 rows were killed. The two survivors were run a second
 time with the same result. Row m002 was killed by the testbench's cycle
 watchdog, and the other kills were value or protocol checks of the
@@ -125,9 +154,9 @@ m027 were run again with ``python3 dv/mutants/run.py --parallel 2
 baselines passed and both rows were killed. The other 28 rows were not run
 again.
 
-==== ===== ======== ======== ====== ======== ==================================
-Id   Unit  Class    Operator Test   Result   Action
-==== ===== ======== ======== ====== ======== ==================================
+==== ===== ======== ======== ====== ========= ==================================
+Id   Unit  Class    Operator Test   Result    Action
+==== ===== ======== ======== ====== ========= ==================================
 m001 ctrl  control  const    ctrl   killed
 m002 ctrl  control  const    ctrl   killed
 m003 ctrl  control  const    ctrl   killed
@@ -147,19 +176,32 @@ m016 valu  datapath arith    valu   killed
 m017 valu  datapath eq       valu   killed
 m018 valu  datapath andor    valu   killed
 m019 valu  datapath const    valu   killed
-m020 valu  datapath not      valu   line gone removed from the table
+m020 valu  datapath not      valu   line gone removed, replaced by m036
 m021 vfma  control  stuck0   vfma   killed
 m022 vfma  datapath const    vfma   killed
 m023 vfma  datapath stuck0   vfma   killed
-m024 vfma  datapath const    vfma   killed   new test, see below
-m025 vlsu  control  stuck0   vlsu   line gone removed from the table
-m026 vlsu  control  andor    vlsu   line gone removed from the table
-m027 vlsu  control  andor    vlsu   killed   new check, see below
-m028 vlsu  control  stuck0   vlsu   line gone removed from the table
+m024 vfma  datapath const    vfma   killed    new test, see below
+m025 vlsu  control  stuck0   vlsu   line gone removed, replaced by m032 to m035
+m026 vlsu  control  andor    vlsu   line gone removed, replaced by m032 to m035
+m027 vlsu  control  andor    vlsu   killed    new check, see below
+m028 vlsu  control  stuck0   vlsu   line gone removed, replaced by m032 to m035
 m029 vlsu  datapath andor    vlsu   killed
-m030 vlsu  datapath arith    vlsu   line gone removed from the table
-m031 valu  datapath stuck0   valu   killed   drawn to replace m014
-==== ===== ======== ======== ====== ======== ==================================
+m030 vlsu  datapath arith    vlsu   line gone removed, replaced by m032 to m035
+m031 valu  datapath stuck0   valu   killed    drawn to replace m014
+m032 vlsu  control  eq       vlsu   killed    new check, see below
+m033 vlsu  control  const    vlsu   survived  waived, see below
+m034 vlsu  control  offbyone vlsu   killed
+m035 vlsu  datapath stuck0   vlsu   killed
+m036 valu  control  not      valu   killed
+m037 jacc  control  andor    jacc   killed
+m038 jacc  datapath andor    jacc   killed
+m039 jacc  datapath const    jacc   killed
+m040 dma   control  eq       dma    killed    new check, see below
+m041 dma   control  eq       dma    killed
+m042 dma   control  eq       dma    killed
+m043 dma   datapath andor    dma    survived  waived, see below
+m044 dma   datapath stuck0   dma    killed
+==== ===== ======== ======== ====== ========= ==================================
 
 Row m014 left the table when the ALU slot's flag report was rewritten to OR
 the flags of ops that land in one cycle, because its line no longer holds the
@@ -181,11 +223,52 @@ holds the old text:
 - m028 and m030, because lines 146 and 229 of the rewritten
   ``pds_vlsu_sched.sv`` are now a declaration and a blank line.
 
+The second draw was made from commit 38e2c6f and committed before any of its
+rows ran. It added 13 rows, m032 to m044, in three calls:
+
+- ``--units vlsu --control 3 --datapath 1`` replaces m025, m026, m028 and
+  m030 in kind.
+- ``--units valu --control 1 --datapath 0`` replaces m020. It is a control
+  row, because m031 took a datapath row for the control row m014, and this
+  brings the ALU slot back to its first-draw share of 2 control and
+  6 datapath rows.
+- ``--units jacc dma --share-of fifo ctrl fetch valu vfma vlsu jacc dma agu``
+  gives the JACC 1 control and 2 datapath rows and the DMA 3 and 2, their
+  shares of a 30-row draw over those nine units.
+
+The stream address generators' share (1 control and 1 datapath) was left out.
+Both lines it would take are in ``pds_agu_stream.sv``, which is being changed
+for the configuration load path and for timing, and both lines move in that
+work, so the rows would be gone once it lands. The DMA lines drawn hold the
+same text in that pending work.
+
+The new rows were first run with ``python3 dv/mutants/run.py m032 ... m044
+--parallel 3 --build-jobs 2`` on copies of commit a8d2f79. The four baselines
+(vlsu, valu, jacc, dma) passed, every row built, and m032, m033, m040 and
+m043 survived. Two got new checks and two were waived, as described under
+Survivors.
+
+After the new checks, every row of the table was run with ``make mutants
+MUTANT_PARALLEL=3`` with ``MUTANT_TESTS`` still holding ctrl and fetch, on
+copies of commit de0dd02. All eight baselines passed, every row built, 36
+rows were killed and the waived rows m033 and m043 survived, so the run
+passed. It took 1403 s on the shared machine. Row m002 was again killed by
+the cycle watchdog, and every other kill was a value, protocol or count check
+of a testbench or a bound checker.
+
+From the time of each copy in that run, the rows of ``MUTANT_TESTS`` (27
+rows and six baselines) take about 500 s on 8 cores, 1050 s on 3 and 1480 s
+on 2. These figures are estimates that replay the run's order with the
+measured copy times. ``make mutants`` was not run on 8 cores, because the
+machine was shared. A copy that times out and a baseline that fails both fail
+``make mutants``, which was checked with ``MUTANT_TIMEOUT=10`` on the FIFO
+row.
+
 Survivors
 ---------
 
-The first run left two survivors. Neither looked equivalent, and no
-equivalence proof was run. Both are killed now.
+The first run left two survivors, m024 and m027. Neither looked equivalent,
+and no equivalence proof was run. Both are killed now.
 
 m024 changes the reset value of the INT16 accumulators in
 ``pds_vfma_int_lane`` from zero to all ones. The Pipestone-DSP interface
@@ -219,6 +302,49 @@ and host idle for 20 to 39 cycles after every access.
   simulator's error limit raised, the assertion failed 193 times in the new
   phase, on requests of both DMA and host.
 
+The second draw left four survivors. Two are killed by new checks and two
+are waived as equivalent, which uses both waivers that the rules allow.
+
+m032 inverts the first compare of the stream request in ``pds_vlsu``, so a
+``vld.s`` no longer uses its stream and most non-stream ops do. The VLSU
+testbench stands in for the stream generators and returned the address
+without looking at the request. It now checks the request in every cycle in
+which the request or a stream op is present. A ``vld.s``, ``vst.s`` or
+``vldc`` must raise the request once, in its register-read cycle, with the
+stream from the top two bits of ``va`` and the per-lane flag set only for
+``vldc``. No other op may raise it. The expected values come from the ops that
+the testbench issues. The run ends with a check that streams 1 to 3 were each
+used (52, 48 and 186 uses in the passing run).
+
+m040 inverts the channel compare of the refused interrupt in ``pds_dma``, so
+a refused ``dma.go`` pulses the refused line of the three other channels. The
+DMA testbench checked every push's result code but not the interrupt lines.
+It now counts the refused pulses of each channel and compares them at the end
+with the refusals that its model predicted for host pushes and ``dma.go``
+(117, 74, 92 and 100 in the passing run). Note that ``pds_ctrl`` ORs the four
+lines into ``IRQ_STATUS`` bit 6, so this fault cannot be seen at the core's
+pins. The per-channel lines are still part of the DMA's interface.
+
+m033 sets the default of the client port's column write enables to one. We
+waived it as equivalent, because those defaults are kept only on columns
+outside the access, where the port's ``need_o`` is clear, and
+``pds_vlsu_arb`` reads a client's write enable only on a column that the
+client needs. ``dv/mutants/equiv/prove.py m033`` checks with Yosys's
+equivalence passes that the needed write enables (``we_o & need_o``) of both
+ports, with DMA and host widths, are unchanged. A copy with a real fault in
+the enable (``we_i || !partial``) fails the same check. The arbiter side of
+the argument was read, not proved. A full eqy run on the wrapper was stopped
+after 5 minutes, because it split the ports into thousands of one-bit
+partitions.
+
+m043 changes the DMA's register read data on writes and on unmapped offsets
+to the value of the decoded field instead of zero. We waived it as equivalent
+at the core. ``pds_ctrl`` is the only reader of that data, and it returns zero
+for a register write and for any error response, and every unmapped offset
+answers with an error. This was read, not proved by a tool. The register bus
+interface sets no value for read data in those cases, so no unit check was
+added.
+
 Limits
 ------
 
@@ -230,3 +356,9 @@ Limits
   targets were not used for mutants.
 - A fault can stay silent in one test target and show only at the top level.
   Those rows still count as survivors of their unit.
+- The DMA test's build asks the simulator for one compile job per core, and
+  ``--build-jobs`` does not reach it, so its copies can use more cores than
+  ``MUTANT_PARALLEL`` suggests for a short while.
+- A row whose line moves shows as ``line gone`` and fails ``make mutants``
+  until it is dropped and replaced. The timing work on the FMA lanes moves the
+  line of m023, and further DMA timing work may move DMA lines.

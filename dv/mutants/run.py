@@ -22,7 +22,7 @@ TREES = ["rtl", "dv", "tools"]
 
 # Lines of a failing test log worth quoting as the reason for a kill, best first
 REASONS = [re.compile(pattern) for pattern in (
-    r"^(?!.*unit test failed).*(Assertion failed|ERROR|MISMATCH|mismatch|watchdog|[Tt]imeout)",
+    r"^(?!.*unit test failed)(?!.*\b0 mismatches).*(Assertion failed|ERROR|MISMATCH|mismatch|watchdog|[Tt]imeout)",
     r"%Error|ERROR|FAIL|[1-9][0-9]* failed",
 )]
 
