@@ -112,8 +112,10 @@ every copy, so a ``make -j`` around it does not set the build width.
 
 ``make mutants`` runs the rows of every test target in ``MUTANT_TESTS`` of the
 top Makefile (fifo, valu, vfma, vlsu, jacc and dma). It runs one copy per
-core (``MUTANT_PARALLEL``, ``nproc`` by default), and each copy builds with
-one job and is stopped after 600 s (``MUTANT_TIMEOUT``). CI runs it after the
+core (``MUTANT_PARALLEL``, ``nproc`` by default), and a copy is stopped
+after 600 s (``MUTANT_TIMEOUT``). A copy builds with one job, except where
+its test's Makefile fixes the width (two for the VALU, one per core for the
+DMA). CI runs it after the
 lint, tests and elaboration. A unit is added to the list in the change where
 its rows are drawn, which is after its own tests pass. The host control block
 and fetch hold rows but are left out of the list while their RTL is being
@@ -256,13 +258,15 @@ passed. It took 1403 s on the shared machine. Row m002 was again killed by
 the cycle watchdog, and every other kill was a value, protocol or count check
 of a testbench or a bound checker.
 
-From the time of each copy in that run, the rows of ``MUTANT_TESTS`` (27
-rows and six baselines) take about 500 s on 8 cores, 1050 s on 3 and 1480 s
-on 2. These figures are estimates that replay the run's order with the
-measured copy times. ``make mutants`` was not run on 8 cores, because the
-machine was shared. A copy that times out and a baseline that fails both fail
-``make mutants``, which was checked with ``MUTANT_TIMEOUT=10`` on the FIFO
-row.
+That run queued every row behind all the baselines. ``run.py`` now queues
+the rows of a target as soon as its own baseline passes. Replaying the run's
+copy times in that order, the rows of ``MUTANT_TESTS`` (27 rows and six
+baselines) take about 410 s on 8 cores, 990 s on 3 and 1430 s on 2. These
+figures are estimates. ``make mutants`` was not run on 8 cores, because the
+machine was shared, and a copy may run slower when 8 of them share one
+machine. A baseline that times out fails ``make mutants``, which was checked
+with ``MUTANT_TIMEOUT=10`` on the FIFO row, and a row that times out or
+survives without a line in ``known.csv`` takes the same path.
 
 Survivors
 ---------
@@ -314,7 +318,8 @@ which the request or a stream op is present. A ``vld.s``, ``vst.s`` or
 stream from the top two bits of ``va`` and the per-lane flag set only for
 ``vldc``. No other op may raise it. The expected values come from the ops that
 the testbench issues. The run ends with a check that streams 1 to 3 were each
-used (52, 48 and 186 uses in the passing run).
+used (52, 48 and 186 uses in the passing run). The fault is killed at the
+first ``vld.s``, which raises no request.
 
 m040 inverts the channel compare of the refused interrupt in ``pds_dma``, so
 a refused ``dma.go`` pulses the refused line of the three other channels. The
@@ -323,7 +328,8 @@ It now counts the refused pulses of each channel and compares them at the end
 with the refusals that its model predicted for host pushes and ``dma.go``
 (117, 74, 92 and 100 in the passing run). Note that ``pds_ctrl`` ORs the four
 lines into ``IRQ_STATUS`` bit 6, so this fault cannot be seen at the core's
-pins. The per-channel lines are still part of the DMA's interface.
+pins. The per-channel lines are still part of the DMA's interface. The fault
+is killed by the new comparison, with 183, 186, 176 and 194 pulses seen.
 
 m033 sets the default of the client port's column write enables to one. We
 waived it as equivalent, because those defaults are kept only on columns
@@ -359,6 +365,9 @@ Limits
 - The DMA test's build asks the simulator for one compile job per core, and
   ``--build-jobs`` does not reach it, so its copies can use more cores than
   ``MUTANT_PARALLEL`` suggests for a short while.
+- On a machine with 2 cores the mutant run alone takes about 24 minutes,
+  which leaves too little of the half hour that CI aims at. Most of a copy's
+  time is its own build, and the VLSU copies take about 3 minutes each.
 - A row whose line moves shows as ``line gone`` and fails ``make mutants``
   until it is dropped and replaced. The timing work on the FMA lanes moves the
   line of m023, and further DMA timing work may move DMA lines.

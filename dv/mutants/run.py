@@ -196,17 +196,19 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     targets = sorted({row["test"] for row in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        baseline = {target: pool.submit(run_one, f"base_{target}", None, target, args)
-                    for target in targets}
-        baseline = {target: future.result() for target, future in baseline.items()}
-        for target, result in baseline.items():
+        # The rows of a target are queued as soon as its own baseline passes.
+        pending = {pool.submit(run_one, f"base_{target}", None, target, args): target for target in targets}
+        baseline = {}
+        futures = {}
+        for future in concurrent.futures.as_completed(pending):
+            target = pending[future]
+            result = baseline[target] = future.result()
             print(f"baseline {target}: {'passes' if result['result'] == 'survived' else result['result']} "
                   f"({result['seconds']} s)", flush=True)
-
-        futures = {}
-        for row in rows:
-            if baseline[row["test"]]["result"] == "survived":
-                futures[row["id"]] = pool.submit(run_one, row["id"], row, row["test"], args)
+            if result["result"] == "survived":
+                for row in rows:
+                    if row["test"] == target:
+                        futures[row["id"]] = pool.submit(run_one, row["id"], row, row["test"], args)
         results = {}
         for row in rows:
             if row["id"] in futures:
