@@ -31,6 +31,9 @@ UNITS = {
     "valu":  (["valu/*.sv"], "valu"),
     "vfma":  (["vfma/*.sv"], "vfma"),
     "vlsu":  (["vlsu/*.sv"], "vlsu"),
+    "jacc":  (["jacc/*.sv"], "jacc"),
+    "dma":   (["dma/*.sv"], "dma"),
+    "agu":   (["agu/*.sv"], "agu"),
 }
 
 # CLASS RULE
@@ -534,9 +537,9 @@ def largest_remainder(total, weights):
     return quota
 
 
-def quotas(per_unit, count):
+def quotas(per_unit, count, halves=None):
     """Half control and half datapath, each spread over the units by eligible lines."""
-    halves = {"control": count // 2, "datapath": count - count // 2}
+    halves = halves or {"control": count // 2, "datapath": count - count // 2}
     quota = {}
     for cls, total in halves.items():
         weights = {unit: sum(1 for c in lines if c["class"] == cls) for unit, lines in per_unit.items()}
@@ -575,21 +578,59 @@ def write_table(rows):
     TABLE.write_text(buffer.getvalue())
 
 
+def drop_rows(ids, rev):
+    table = read_table()
+    by_id = {row["id"]: row for row in table}
+    unknown = [row_id for row_id in ids if row_id not in by_id]
+    if unknown:
+        print(f"not in the table: {' '.join(unknown)}", file=sys.stderr)
+        return 1
+    kept = []
+    for row_id in ids:
+        row = by_id[row_id]
+        try:
+            lines = git_show(rev, row["file"]).splitlines()
+        except subprocess.CalledProcessError:
+            lines = []
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            kept.append(row_id)
+    if kept:
+        print(f"line still holds the old text, not dropped: {' '.join(kept)}", file=sys.stderr)
+        return 1
+    write_table([row for row in table if row["id"] not in ids])
+    print(f"dropped {len(ids)} rows from {TABLE.relative_to(ROOT)}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw RTL lines for mutants and append them to table.csv.")
     parser.add_argument("--units", nargs="+", default=sorted(UNITS), choices=sorted(UNITS))
     parser.add_argument("--count", type=int, default=30, help="rows to add in this draw")
+    parser.add_argument("--control", type=int, help="control rows, with --datapath, instead of half of --count")
+    parser.add_argument("--datapath", type=int, help="datapath rows, with --control, instead of half of --count")
+    parser.add_argument("--share-of", nargs="+", choices=sorted(UNITS),
+                        help="spread --count over these units and draw only the shares of --units")
     parser.add_argument("--rev", default="HEAD", help="commit whose RTL is drawn from")
     parser.add_argument("--list", action="store_true", help="print eligible lines and stop")
     parser.add_argument("--dry-run", action="store_true", help="print the draw, leave the table")
+    parser.add_argument("--drop", nargs="+", metavar="ID",
+                        help="remove these rows, each only when its line at --rev no longer holds the old text")
     args = parser.parse_args()
+    if (args.control is None) != (args.datapath is None):
+        parser.error("--control and --datapath go together")
+    if args.share_of and (args.control is not None or not set(args.units) <= set(args.share_of)):
+        parser.error("--share-of takes --count and must hold every unit of --units")
+
+    if args.drop:
+        return drop_rows(args.drop, args.rev)
 
     if not RANDOM_SOURCE.exists():
         write_random_source()
 
     package_enums = enum_types_of(git_show(args.rev, "rtl/common/pds_pkg.sv"))
     per_unit = {}
-    for unit in args.units:
+    for unit in args.share_of or args.units:
         patterns, _target = UNITS[unit]
         paths = [path for pattern in patterns for path in git_files(args.rev, pattern)]
         unit_enums = dict(package_enums)
@@ -604,6 +645,8 @@ def main():
 
     if args.list:
         for unit, lines in per_unit.items():
+            if unit not in args.units:
+                continue
             for c in lines:
                 print(f"{unit:6} {c['class']:8} {c['operator'] or '-':8} {c['file']}:{c['line']}: "
                       f"{c['old']}  =>  {c['new']}")
@@ -613,7 +656,8 @@ def main():
     taken = {(row["file"], int(row["line"])) for row in table}
     next_id = 1 + max((int(row["id"][1:]) for row in table), default=0)
 
-    quota = quotas(per_unit, args.count)
+    halves = None if args.control is None else {"control": args.control, "datapath": args.datapath}
+    quota = quotas(per_unit, args.count, halves)
     drawn = []
     for unit in args.units:
         for cls in ("control", "datapath"):

@@ -22,7 +22,7 @@ TREES = ["rtl", "dv", "tools"]
 
 # Lines of a failing test log worth quoting as the reason for a kill, best first
 REASONS = [re.compile(pattern) for pattern in (
-    r"^(?!.*unit test failed).*(Assertion failed|ERROR|MISMATCH|mismatch|watchdog|[Tt]imeout)",
+    r"^(?!.*unit test failed)(?!.*\b0 mismatches).*(Assertion failed|ERROR|MISMATCH|mismatch|watchdog|[Tt]imeout)",
     r"%Error|ERROR|FAIL|[1-9][0-9]* failed",
 )]
 
@@ -51,7 +51,16 @@ TARGETS = {
     "valu":  ("dv/unit/valu", lambda tree: [f"{tree}/build/valu/obj/Vtb_pds_valu"]),
     "vfma":  ("dv/unit/vfma", lambda tree: [f"{tree}/build/vfma/obj/tb"]),
     "vlsu":  ("dv/unit/vlsu", lambda tree: [f"{tree}/build/vlsu/obj_dir/Vtb_pds_vlsu"]),
+    "jacc":  ("dv/unit/jacc", lambda tree: [f"{tree}/build/jacc/obj/tb"]),
+    "dma":   ("dv/unit/dma", lambda tree: ["build", f"BUILD={tree}/build/dma"]),
+    "agu":   ("dv/unit/agu", lambda tree: ["build", f"BUILD={tree}/build/agu"]),
 }
+
+
+# Under make -j the caller's MAKEFLAGS would hand its job count and jobserver to
+# every copy, so the copies run without them and --build-jobs alone sets the width.
+CHILD_ENV = {key: value for key, value in os.environ.items()
+             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 
 
 def run_logged(command, cwd, log, deadline):
@@ -63,7 +72,7 @@ def run_logged(command, cwd, log, deadline):
         out.write(f"$ {' '.join(command)}\n")
         out.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=CHILD_ENV)
         try:
             return process.wait(timeout=remaining)
         except subprocess.TimeoutExpired:
@@ -187,17 +196,19 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     targets = sorted({row["test"] for row in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        baseline = {target: pool.submit(run_one, f"base_{target}", None, target, args)
-                    for target in targets}
-        baseline = {target: future.result() for target, future in baseline.items()}
-        for target, result in baseline.items():
+        # The rows of a target are queued as soon as its own baseline passes.
+        pending = {pool.submit(run_one, f"base_{target}", None, target, args): target for target in targets}
+        baseline = {}
+        futures = {}
+        for future in concurrent.futures.as_completed(pending):
+            target = pending[future]
+            result = baseline[target] = future.result()
             print(f"baseline {target}: {'passes' if result['result'] == 'survived' else result['result']} "
                   f"({result['seconds']} s)", flush=True)
-
-        futures = {}
-        for row in rows:
-            if baseline[row["test"]]["result"] == "survived":
-                futures[row["id"]] = pool.submit(run_one, row["id"], row, row["test"], args)
+            if result["result"] == "survived":
+                for row in rows:
+                    if row["test"] == target:
+                        futures[row["id"]] = pool.submit(run_one, row["id"], row, row["test"], args)
         results = {}
         for row in rows:
             if row["id"] in futures:
