@@ -56,9 +56,12 @@ module pds_vlsu_chk
     (dma_gnt |-> dma_req) and (host_gnt |-> host_req)
   ) else $error("grant without a request");
 
+  // A client's hole request is registered, so it follows a cycle of waiting.
   a_age_hold_waiting: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    age_hold |-> (dma_req && !dma_gnt) || (host_req && !host_gnt) || sched_hold
+    age_hold |-> sched_hold
+                 || (client_hold[0] && $past(dma_req && !dma_gnt))
+                 || (client_hold[1] && $past(host_req && !host_gnt))
   ) else $error("age_hold with no client waiting");
 
   // AGING
@@ -84,7 +87,8 @@ module pds_vlsu_chk
   for (genvar x = 0; x < 2; x++) begin : g_aging
     a_aged_after_limit: assert property (
       @(posedge clk_i) disable iff (!rst_ni)
-      (client_hold[x] || (client_grant[x] && client_aged[x])) |-> held[x] == HELD_W'(AGE_LIMIT)
+      (client_hold[x] |-> $past(held[x]) == HELD_W'(AGE_LIMIT))
+      and ((client_grant[x] && client_aged[x]) |-> held[x] == HELD_W'(AGE_LIMIT))
     ) else $error("%s client aged after waiting %0d cycles", (x == 0) ? "DMA" : "host", held[x]);
   end
 

@@ -97,14 +97,18 @@ module pds_vlsu_arb
     end
   end
 
-  // An aged CSR read goes after aged DMA and host requests on its columns,
-  // and ahead of the scheduler like them.
+  // The scheduler is kept off every column while a client is aged, and an aged
+  // CSR read waits until no client is aged. Neither then waits for the clients'
+  // column decode, which comes late from the DMA and the host window.
+  logic             client_aged;
   logic             csr_grant_aged;
   logic [NCOLS-1:0] taken_csr_aged;
 
-  assign csr_grant_aged = csr_aged_i && csr_need_i != '0 && (csr_need_i & taken_aged) == '0;
+  assign client_aged    = |aged_i;
+  assign csr_grant_aged = csr_aged_i && !client_aged && csr_need_i != '0
+                          && (csr_need_i & taken_fixed) == '0;
   assign taken_csr_aged = csr_grant_aged ? (taken_aged | csr_need_i) : taken_aged;
-  assign sched_block_o  = taken_csr_aged;
+  assign sched_block_o  = taken_fixed | (csr_grant_aged ? csr_need_i : '0) | {NCOLS{client_aged}};
 
   // CSR PREFETCH
   logic [NCOLS-1:0] taken_sched;
@@ -132,21 +136,19 @@ module pds_vlsu_arb
   end
 
   // COLUMN MUXES
+  // The arbiter keeps the owners of a column apart, so a granted client is
+  // selected last, after the sources that are known early.
   always_comb begin
     for (int k = 0; k < NCOLS; k++) begin
+      logic                client_hit;
+      logic                client_we;
+      logic [VM_ROW_W-1:0] client_row;
+      logic [VM_COL_W-1:0] client_wdata;
+
       ram_ce_o[k]    = 1'b0;
       ram_we_o[k]    = 1'b0;
       ram_addr_o[k]  = '0;
       ram_wdata_o[k] = '0;
-
-      for (int x = NCLIENTS - 1; x >= 0; x--) begin
-        if (grant_o[x] && need_i[x][k]) begin
-          ram_ce_o[k]    = 1'b1;
-          ram_we_o[k]    = we_i[x][k];
-          ram_addr_o[k]  = row_i[x];
-          ram_wdata_o[k] = wdata_i[x][k];
-        end
-      end
 
       if (csr_grant_o && csr_need_i[k]) begin
         ram_ce_o[k]    = 1'b1;
@@ -174,6 +176,27 @@ module pds_vlsu_arb
         ram_we_o[k]    = fixed_we_i[k];
         ram_addr_o[k]  = fixed_row_i[k];
         ram_wdata_o[k] = fixed_wdata_i[k];
+      end
+
+      // client access
+      client_hit   = 1'b0;
+      client_we    = 1'b0;
+      client_row   = '0;
+      client_wdata = '0;
+      for (int x = NCLIENTS - 1; x >= 0; x--) begin
+        if (grant_o[x] && need_i[x][k]) begin
+          client_hit   = 1'b1;
+          client_we    = we_i[x][k];
+          client_row   = row_i[x];
+          client_wdata = wdata_i[x][k];
+        end
+      end
+
+      if (client_hit) begin
+        ram_ce_o[k]    = 1'b1;
+        ram_we_o[k]    = client_we;
+        ram_addr_o[k]  = client_row;
+        ram_wdata_o[k] = client_wdata;
       end
     end
   end

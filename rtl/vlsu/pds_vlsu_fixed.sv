@@ -129,19 +129,54 @@ module pds_vlsu_fixed
   end
 
 
+  // COLUMNS OF THE ACCESS (c+1)
+  // The column map is worked out a cycle ahead and registered, because the
+  // arbiter hangs every other client's grant on the fixed path's columns.
+  localparam int unsigned LANE_IDX = COL_IDX - 1;
+
+  logic [COL_IDX-1:0]                  rr_start;
+  logic [VM_ROW_W-1:0]                 rr_row;
+  logic [NCOLS-1:0]                    rr_use;
+  logic [NCOLS-1:0][VM_ROW_W-1:0]      rr_col_row;
+  logic [NCOLS-1:0][LANE_IDX-1:0]      rr_col_lane;
+
+  assign rr_start = rr.addr[COL_IDX:1];
+  assign rr_row   = rr.addr[VM_ADDR_W-1:COL_IDX+1];
+
+  // Column k holds lane (k - start) mod 64 of the window. Columns below the
+  // start belong to the next row, because the window wrapped past bank 15.
+  always_comb begin
+    for (int k = 0; k < NCOLS; k++) begin
+      logic [COL_IDX-1:0] offset;
+      offset         = COL_IDX'(k) - rr_start;
+      rr_use[k]      = rr.valid && !offset[COL_IDX-1] && rr.lanes[offset[LANE_IDX-1:0]];
+      rr_col_row[k]  = (COL_IDX'(k) < rr_start) ? rr_row + VM_ROW_W'(1) : rr_row;
+      rr_col_lane[k] = offset[LANE_IDX-1:0];
+    end
+  end
+
   // ACCESS STAGE (c+2)
-  stage_t acc_q;
-  vreg_t  acc_data_q;
+  stage_t                          acc_q;
+  vreg_t                           acc_data_q;
+  logic [NCOLS-1:0]                acc_use_q;
+  logic [NCOLS-1:0][VM_ROW_W-1:0]  acc_col_row_q;
+  logic [NCOLS-1:0][LANE_IDX-1:0]  acc_col_lane_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      acc_q <= '0;
+      acc_q     <= '0;
+      acc_use_q <= '0;
     end else begin
-      acc_q <= rr;
+      acc_q     <= rr;
+      acc_use_q <= rr_use;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (rr.valid) begin
+      acc_col_row_q  <= rr_col_row;
+      acc_col_lane_q <= rr_col_lane;
+    end
     if (rr.valid && rr.store) begin
       acc_data_q <= data_rr;
     end
@@ -149,24 +184,11 @@ module pds_vlsu_fixed
 
   assign access_next_o = rr.valid || (acc_q.valid && acc_q.merge);
 
-  logic [COL_IDX-1:0]                     acc_start;
-  logic [VM_ROW_W-1:0]                    acc_row;
-  logic [NCOLS-1:0]                       acc_use;
-  logic [NCOLS-1:0][VM_ROW_W-1:0]         acc_col_row;
-  logic [NCOLS-1:0][VM_COL_W-1:0]         acc_col_wdata;
+  logic [NCOLS-1:0][VM_COL_W-1:0]  acc_col_wdata;
 
-  assign acc_start = acc_q.addr[COL_IDX:1];
-  assign acc_row   = acc_q.addr[VM_ADDR_W-1:COL_IDX+1];
-
-  // Column k holds lane (k - start) mod 64 of the window. Columns below the
-  // start belong to the next row, because the window wrapped past bank 15.
   always_comb begin
     for (int k = 0; k < NCOLS; k++) begin
-      logic [COL_IDX-1:0] offset;
-      offset           = COL_IDX'(k) - acc_start;
-      acc_use[k]       = acc_q.valid && !offset[COL_IDX-1] && acc_q.lanes[offset[COL_IDX-2:0]];
-      acc_col_row[k]   = (COL_IDX'(k) < acc_start) ? acc_row + VM_ROW_W'(1) : acc_row;
-      acc_col_wdata[k] = acc_data_q[offset[COL_IDX-2:0]*VM_COL_W +: VM_COL_W];
+      acc_col_wdata[k] = acc_data_q[acc_col_lane_q[k]*VM_COL_W +: VM_COL_W];
     end
   end
 
@@ -228,9 +250,9 @@ module pds_vlsu_fixed
   // because decode holds issue for the cycle after a bundle holding sb.
   always_comb begin
     for (int k = 0; k < NCOLS; k++) begin
-      col_use_o[k]   = acc_use[k] || rd_cols_q[k];
+      col_use_o[k]   = acc_use_q[k] || rd_cols_q[k];
       col_we_o[k]    = rd_cols_q[k] || (acc_q.store && !acc_q.merge);
-      col_row_o[k]   = rd_cols_q[k] ? rd_q.addr[VM_ADDR_W-1:COL_IDX+1] : acc_col_row[k];
+      col_row_o[k]   = rd_cols_q[k] ? rd_q.addr[VM_ADDR_W-1:COL_IDX+1] : acc_col_row_q[k];
       col_wdata_o[k] = rd_cols_q[k] ? merge_col : acc_col_wdata[k];
     end
   end

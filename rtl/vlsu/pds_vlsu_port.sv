@@ -93,14 +93,26 @@ module pds_vlsu_port
   // Ask for a hole again every AGE_RETRY cycles, because the first hole can
   // be used by an sb merge or by the other aged client. A partial-column
   // write asks for two holes in a row, since it needs two free cycles.
+  // The request reaches decode a cycle late, so that the grant does not
+  // reach the issue hold. The hole still opens while the client waits.
   logic at_retry;
+  logic age_hold_q;
 
-  assign at_retry   = wait_q >= WAIT_W'(AGE_LIMIT)
-                      && ((wait_q - WAIT_W'(AGE_LIMIT)) & WAIT_W'(AGE_RETRY - 1)) == '0;
-  assign aged_o     = wait_q >= WAIT_W'(AGE_LIMIT);
-  assign wait_o     = wait_q;
-  assign age_hold_o = req_i && !grant_i && (at_retry || (partial && wait_q > WAIT_W'(AGE_LIMIT)
-                      && ((wait_q - WAIT_W'(AGE_LIMIT + 1)) & WAIT_W'(AGE_RETRY - 1)) == '0));
+  assign at_retry = wait_q >= WAIT_W'(AGE_LIMIT)
+                    && ((wait_q - WAIT_W'(AGE_LIMIT)) & WAIT_W'(AGE_RETRY - 1)) == '0;
+  assign aged_o   = wait_q >= WAIT_W'(AGE_LIMIT);
+  assign wait_o   = wait_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      age_hold_q <= 1'b0;
+    end else begin
+      age_hold_q <= req_i && !grant_i && (at_retry || (partial && wait_q > WAIT_W'(AGE_LIMIT)
+                    && ((wait_q - WAIT_W'(AGE_LIMIT + 1)) & WAIT_W'(AGE_RETRY - 1)) == '0));
+    end
+  end
+
+  assign age_hold_o = age_hold_q;
 
   // GRANTED ACCESS
   logic                    read_q;
@@ -120,8 +132,10 @@ module pds_vlsu_port
     end
   end
 
+  // Every request is taken, granted or not, so the grant does not steer these
+  // registers. A granted one is kept through its merge cycle.
   always_ff @(posedge clk_i) begin
-    if (grant_i) begin
+    if (want_o) begin
       acc_addr_q  <= addr_i;
       acc_wdata_q <= wdata_i;
       acc_wstrb_q <= wstrb_i;
