@@ -54,72 +54,46 @@ module pds_valu_fadd
   assign a_inf  = (&a_exp) && !(|a_i[MAN_W-1:0]);
   assign b_inf  = (&b_exp) && !(|b_i[MAN_W-1:0]);
 
-  // ORDER BY EXPONENT
-  // Operands are ordered by their exponents alone, both differences being taken
-  // at once. Operands of one exponent need no shift, and both of their differences
-  // are formed beside the aligned sum, so no full-width compare precedes the shift.
-  logic [EXP_W-1:0] a_exp_eff;
-  logic [EXP_W-1:0] b_exp_eff;
-  logic             a_first;        // a has the larger exponent
-  logic             same_exp;
-  logic [EXP_W-1:0] a_over_b;
-  logic [EXP_W-1:0] b_over_a;
-  logic [EXP_W-1:0] exp_diff;
+  // ORDER BY MAGNITUDE
+  logic [W-1:0]     greater;
+  logic [W-2:0]     lesser;
   logic [EXP_W-1:0] greater_exp;
-  logic [EXT_W-1:0] a_ext;
-  logic [EXT_W-1:0] b_ext;
+  logic [EXP_W-1:0] lesser_exp;
+  logic [EXP_W-1:0] exp_diff;
   logic [EXT_W-1:0] greater_ext;
   logic [EXT_W-1:0] lesser_ext;
 
-  assign a_exp_eff   = (a_exp == '0) ? EXP_W'(1) : a_exp;
-  assign b_exp_eff   = (b_exp == '0) ? EXP_W'(1) : b_exp;
-  assign a_first     = a_exp_eff > b_exp_eff;
-  assign same_exp    = a_exp_eff == b_exp_eff;
-  assign a_over_b    = a_exp_eff - b_exp_eff;
-  assign b_over_a    = b_exp_eff - a_exp_eff;
-  assign exp_diff    = a_first ? a_over_b : b_over_a;
-  assign greater_exp = a_first ? a_exp_eff : b_exp_eff;
-  assign a_ext       = {a_exp != '0, a_i[MAN_W-1:0], 3'b000};
-  assign b_ext       = {b_exp != '0, b_i[MAN_W-1:0], 3'b000};
-  assign greater_ext = a_first ? a_ext : b_ext;
-  assign lesser_ext  = a_first ? b_ext : a_ext;
+  assign greater       = (a_i[W-2:0] < b_i[W-2:0]) ? b_i : a_i;
+  assign lesser     = (a_i[W-2:0] < b_i[W-2:0]) ? a_i[W-2:0] : b_i[W-2:0];
+  assign greater_exp   = (greater[W-2:MAN_W] == '0) ? EXP_W'(1) : greater[W-2:MAN_W];
+  assign lesser_exp = (lesser[W-2:MAN_W] == '0) ? EXP_W'(1) : lesser[W-2:MAN_W];
+  assign exp_diff  = greater_exp - lesser_exp;
+  assign greater_ext   = {greater[W-2:MAN_W] != '0, greater[MAN_W-1:0], 3'b000};
+  assign lesser_ext = {lesser[W-2:MAN_W] != '0, lesser[MAN_W-1:0], 3'b000};
 
   // ALIGN AND ADD
   logic [SH_W-1:0]    shift;
   logic [2*EXT_W-1:0] spread;
   logic [EXT_W-1:0]   aligned;
   logic               eff_sub;
-  logic [SUM_W-1:0]   far_sum;
-  logic [SUM_W-1:0]   a_minus_b;
-  logic [SUM_W-1:0]   b_minus_a;
-  logic               b_larger;     // same exponent, b has the larger significand
-  logic [SUM_W-1:0]   near_sum;
   mid_t               mid;
 
-  assign shift     = (exp_diff >= EXP_W'(EXT_W)) ? SH_W'(EXT_W) : SH_W'(exp_diff);
-  assign spread    = {lesser_ext, {EXT_W{1'b0}}} >> shift;
-  assign aligned   = {spread[2*EXT_W-1:EXT_W+1], spread[EXT_W] || (|spread[EXT_W-1:0])};
-  assign eff_sub   = a_i[W-1] ^ b_i[W-1];
-  assign far_sum   = eff_sub ? ({1'b0, greater_ext} - {1'b0, aligned})
-                             : ({1'b0, greater_ext} + {1'b0, aligned});
-  assign a_minus_b = {1'b0, a_ext} - {1'b0, b_ext};
-  assign b_minus_a = {1'b0, b_ext} - {1'b0, a_ext};
-  assign b_larger  = a_minus_b[SUM_W-1];
-  assign near_sum  = !eff_sub ? ({1'b0, a_ext} + {1'b0, b_ext})
-                   : b_larger ? b_minus_a : a_minus_b;
+  assign shift   = (exp_diff >= EXP_W'(EXT_W)) ? SH_W'(EXT_W) : SH_W'(exp_diff);
+  assign spread  = {lesser_ext, {EXT_W{1'b0}}} >> shift;
+  assign aligned = {spread[2*EXT_W-1:EXT_W+1], spread[EXT_W] || (|spread[EXT_W-1:0])};
+  assign eff_sub = a_i[W-1] ^ b_i[W-1];
 
-  // An exact tie keeps the sign of a.
   always_comb begin
     mid.special       = a_nan || b_nan || a_inf || b_inf;
     mid.invalid       = a_snan || b_snan || (a_inf && b_inf && eff_sub);
     mid.special_value = (a_nan || b_nan || mid.invalid)
                       ? {1'b0, {EXP_W{1'b1}}, 1'b1, {(MAN_W-1){1'b0}}}
                       : (a_inf ? a_i : b_i);
-    mid.sign          = same_exp ? (eff_sub && b_larger ? b_i[W-1] : a_i[W-1])
-                                 : (a_first ? a_i[W-1] : b_i[W-1]);
+    mid.sign          = greater[W-1];
     mid.zero_sign     = eff_sub ? (rmode_i == RM_RDN) : a_i[W-1];
-    mid.exp_greater   = $signed({2'b00, greater_exp});
-    mid.sum           = same_exp ? near_sum : far_sum;
+    mid.exp_greater       = $signed({2'b00, greater_exp});
+    mid.sum           = eff_sub ? ({1'b0, greater_ext} - {1'b0, aligned})
+                                : ({1'b0, greater_ext} + {1'b0, aligned});
     mid.rmode         = rmode_i;
   end
 

@@ -38,9 +38,6 @@ module pds_valu_seg_tree
     logic                    fp;
     rmode_e                  rmode;
     logic [COUNT-1:0]        ends;
-    logic [W-1:0]            upper       [NODES];   // head if the node has an end, else tail
-    logic                    upper_has   [NODES];
-    fflags_t                 upper_flags [NODES];
     /* verilator lint_on UNUSEDSIGNAL */
     logic [NODES-1:0]        has_end;
     logic [W-1:0]            head       [NODES];
@@ -68,9 +65,6 @@ module pds_valu_seg_tree
         assign tail[n]       = data_i[n];
         assign tail_has[n]   = enable_i[n] && !ends_i[n];
         assign tail_flags[n] = '0;
-        assign upper[n]       = data_i[n];
-        assign upper_has[n]   = enable_i[n];
-        assign upper_flags[n] = '0;
       end
     end else begin : g_node
       localparam int unsigned HALF = 1 << (l - 1);
@@ -131,9 +125,12 @@ module pds_valu_seg_tree
         logic [W-1:0] hi_tail_q;
         logic         hi_tail_has_q;
         fflags_t      hi_tail_flags_q;
+        logic         hi_end;
         logic [W-1:0] sum;
         logic         sum_has;
         fflags_t      sum_flags;
+
+        assign hi_end = g_level[l-1].has_end[2*n+1];
 
         pds_valu_seg_combine #(
           .EXP_W (EXP_W),
@@ -146,9 +143,9 @@ module pds_valu_seg_tree
           .lo_i       (g_level[l-1].tail[2*n]),
           .lo_has_i   (g_level[l-1].tail_has[2*n]),
           .lo_flags_i (g_level[l-1].tail_flags[2*n]),
-          .hi_i       (g_level[l-1].upper[2*n+1]),
-          .hi_has_i   (g_level[l-1].upper_has[2*n+1]),
-          .hi_flags_i (g_level[l-1].upper_flags[2*n+1]),
+          .hi_i       (hi_end ? g_level[l-1].head[2*n+1] : g_level[l-1].tail[2*n+1]),
+          .hi_has_i   (hi_end ? g_level[l-1].head_has[2*n+1] : g_level[l-1].tail_has[2*n+1]),
+          .hi_flags_i (hi_end ? g_level[l-1].head_flags[2*n+1] : g_level[l-1].tail_flags[2*n+1]),
           .value_o    (sum),
           .has_o      (sum_has),
           .flags_o    (sum_flags)
@@ -156,7 +153,7 @@ module pds_valu_seg_tree
 
         always_ff @(posedge clk_i) begin
           lo_end_q        <= g_level[l-1].has_end[2*n];
-          hi_end_q        <= g_level[l-1].has_end[2*n+1];
+          hi_end_q        <= hi_end;
           lo_head_q       <= g_level[l-1].head[2*n];
           lo_head_has_q   <= g_level[l-1].head_has[2*n];
           lo_head_flags_q <= g_level[l-1].head_flags[2*n];
@@ -165,24 +162,16 @@ module pds_valu_seg_tree
           hi_tail_flags_q <= g_level[l-1].tail_flags[2*n+1];
         end
 
-        // The operand that the level above takes from this node is chosen here,
-        // so the adder above does not wait on this node's end flag.
         always_ff @(posedge clk_i) begin
           has_end[n] <= lo_end_q || hi_end_q;
           if (lo_end_q) begin
-            head[n]        <= lo_head_q;
-            head_has[n]    <= lo_head_has_q;
-            head_flags[n]  <= lo_head_flags_q;
-            upper[n]       <= lo_head_q;
-            upper_has[n]   <= lo_head_has_q;
-            upper_flags[n] <= lo_head_flags_q;
+            head[n]       <= lo_head_q;
+            head_has[n]   <= lo_head_has_q;
+            head_flags[n] <= lo_head_flags_q;
           end else begin
-            head[n]        <= sum;
-            head_has[n]    <= hi_end_q && sum_has;
-            head_flags[n]  <= sum_flags;
-            upper[n]       <= sum;
-            upper_has[n]   <= sum_has;
-            upper_flags[n] <= sum_flags;
+            head[n]       <= sum;
+            head_has[n]   <= hi_end_q && sum_has;
+            head_flags[n] <= sum_flags;
           end
           if (hi_end_q) begin
             tail[n]       <= hi_tail_q;
