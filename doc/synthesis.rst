@@ -38,20 +38,22 @@ Full design
 
 The full design is timed as a whole. All runs below were made by ``make synth`` with the clock at 3.0 ns, on the RTL named in the second column. Each change is described under Changes for timing.
 
-=== ============================================== ======= ========= ========== ======== ======= =============
-Run RTL                                            Cells   Registers Area (um2) Estimate Report  Report TNS
-=== ============================================== ======= ========= ========== ======== ======= =============
-A   before the changes below                       803,561 85,916    339,702    -110 ps  -707 ps -6,358,680 ps
-B   host window, DMA head register, FMA E3 select  798,609 89,175    340,654    -350 ps  -869 ps -8,932,517 ps
-C   B, FMA normalize amounts, stream divisor       797,487 89,763    340,316    -316 ps  -678 ps -8,219,340 ps
-D   C, FMA normalize in E4                         790,852 89,155    339,730    -318 ps  -686 ps -6,137,940 ps
-E   D, FMA clamp in E1, DMA handshake reset        785,344 89,149    339,213    -376 ps  -825 ps -6,370,795 ps
-F   E, host read data zeroed at the port           788,295 89,152    339,371    -379 ps  -796 ps -7,113,462 ps
-G   F, DMA request without the reset               788,531 89,157    339,486    -407 ps  -806 ps -8,281,354 ps
-H   G, two DMA head registers                      790,628 89,300    339,634    -356 ps  -751 ps -7,583,388 ps
-=== ============================================== ======= ========= ========== ======== ======= =============
+=== ============================================== ========= ========= ========== ======== ======= =============
+Run RTL                                            Cells     Registers Area (um2) Estimate Report  Report TNS
+=== ============================================== ========= ========= ========== ======== ======= =============
+A   before the changes below                       803,561   85,916    339,702    -110 ps  -707 ps -6,358,680 ps
+B   host window, DMA head register, FMA E3 select  798,609   89,175    340,654    -350 ps  -869 ps -8,932,517 ps
+C   B, FMA normalize amounts, stream divisor       797,487   89,763    340,316    -316 ps  -678 ps -8,219,340 ps
+D   C, FMA normalize in E4                         790,852   89,155    339,730    -318 ps  -686 ps -6,137,940 ps
+E   D, FMA clamp in E1, DMA handshake reset        785,344   89,149    339,213    -376 ps  -825 ps -6,370,795 ps
+F   E, host read data zeroed at the port           788,295   89,152    339,371    -379 ps  -796 ps -7,113,462 ps
+G   F, DMA request without the reset               788,531   89,157    339,486    -407 ps  -806 ps -8,281,354 ps
+H   G, two DMA head registers                      790,628   89,300    339,634    -356 ps  -751 ps -7,583,388 ps
+I   H, merged units, bank arbitration              1,143,832 119,626   387,032    +7 ps    -447 ps -1,456,897 ps
+J   I, reduction adder and tree (withdrawn)        1,153,716 119,626   388,275    +3 ps    -767 ps -1,139,738 ps
+=== ============================================== ========= ========= ========== ======== ======= =============
 
-The clock is missed in every run, and run H is the state of the RTL. In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
+The clock is missed in runs A to H. Run I meets it by the estimate and is the state of the RTL (see Runs I and J). In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
 
 No change touched the arbiter, yet its path moved between -305 ps and -407 ps by the estimate from run to run (about 200 ps worse from run A to run B). We have not found why. Synthesis can move a path by several percent with any change of the text, so a difference of a few tens of picoseconds between two runs does not rank them.
 
@@ -76,10 +78,37 @@ u_ctrl     39      -316 ps ``u_dma.u_wr.beats_left_q``        not given
 
 The stream generators (+351 ps) and the ports (+1,444 ps) meet the report, and every path from an input port to a register meets the estimate (+276 ps). Most failing endpoints outside the ALU and FMA slots lie on one cone. A request of the DMA, the host window or the fixed path reaches the bank arbiter of the load-store unit, whose grants then reach the vector-memory macros, the client ports, the DMA and the host control, the decode hold and, through it, the fetch unit and the program memory, all in one cycle. The DMA's and the host control's share of these paths is a few gates on each side of the arbiter.
 
+Runs I and J
+~~~~~~~~~~~~
+
+Run I was made on the RTL after the merges since run H, among them the overlapped load-store scheduler, the reduction tree of the segmented ops, the shadow configuration pages and the loop buffers of fetch, together with the bank arbitration changes listed under Changes for timing. The Jacobian accumulator and the CSR walk engine are not yet part of the top level. Its figures therefore differ from run H's for more reasons than those changes, and we made no run of the merged RTL without them. Run J added a change to the segmented reduction on top of run I. It was withdrawn, and the RTL is that of run I.
+
+By the estimate run I meets the clock with 7 ps to spare, and the latest path is in the FMA slot (``s2_add`` to ``s3_fwd``, E3). No path of the segmented reduction or of the load-store unit is among the latest paths that the estimate lists. By the report, the failing endpoints of run I are:
+
+========== ======= ======= ================================================ ==================================
+End unit   Failing Worst   Worst start                                      Worst end
+========== ======= ======= ================================================ ==================================
+u_valu     1,765   -447 ps ``u_seg.wide_data_q`` (fp32 tree, first level)   ``mid_s`` of a level-1 adder
+u_vfma     3,331   -406 ps ``s2_clamp`` (E3)                                ``s3_fwd``
+u_dma      1,009   -384 ps ``kern_check_span_q``                            a channel's ``end_q``
+u_scalar   995     -273 ps ``u_decode.s0_q``                                ``regs_q``
+u_ctrl     32      -256 ps ``u_dma.kern_check_span_q``                      ``rdata_q``
+u_vrf      4,779   -204 ps ``u_seg.u_single_join.u_second.u_add.mid_s``     ``slice_q``
+u_fetch    233     -187 ps ``u_decode.s0_q``                                ``fetch_line_q``
+u_vlsu     31      -100 ps ``u_sched.lane_half_q``                          ``u_sched.req_wdata_q``
+u_agu      30      -52 ps  ``u_ctrl.u_page.apply_slot_q``                   a stream's ``last_q``
+========== ======= ======= ================================================ ==================================
+
+The bank arbitration cone no longer fails. No failing endpoint starts in the DMA's request registers, the vector-memory macro pins meet the report by 467 ps (worst start ``u_ctrl.addr_q``), the client port registers by more than 1 ns, and decode by 66 ps. The worst paths into decode and fetch now start in decode itself. The segmented reduction still fails the report in the first half of its adders (the fp32 tree's first level at -447 ps, the second level of both trees down to -439 ps, and the join's carry loop at -418 ps), and from the join's last adder to the register file through the write data (-204 ps, against -577 ps from ``u_valu.rd_seg_q`` in run H).
+
+In run J the adders of the reduction ordered their operands by exponent alone, and each tree node registered the operand that the level above takes, so that the adder no longer waited on a 31-bit magnitude compare or on the node's end flag. A SAT proof (Yosys, run by hand) showed the new adder equal to the old one in both formats. The tree change was checked by simulation alone, with ``make -C dv valu`` and six further seeds of 8,000 ops of its testbench. It did not pay. By the report the reduction's worst path grew to -767 ps (second tree level), and a unit run on the same RTL (``make synth-unit-valu``) gave -434 ps by the report and +75 ps by the estimate, against -398 ps and +102 ps on the RTL of run I. The change was withdrawn. Between runs I and J the fetch unit, which neither changed, went from -187 ps to -444 ps by the report, which shows how far the report moves from run to run while the estimate is met and synthesis trades the spare time for area.
+
 Changes for timing
 ------------------
 
 No change alters a latency of the specification's latency table.
+
+- Load-store unit, bank arbitration (run I). The fixed path's column map (which columns its access uses, their rows and the lane each column takes) is worked out in the register-read cycle and registered, so the access stage drives the arbiter from registers and the access itself stays in c+2. While a DMA or host request is aged, the scheduler is kept off every column, and an aged CSR read waits until no client is aged, so the scheduler's block no longer waits for the column decode of the DMA and host requests. The macro inputs select a granted client last, after the sources known early. A client's hole request to decode is registered, so decode sees it a cycle later and the grant no longer reaches the issue hold, and the client port's access registers load every request instead of only the granted one. The grants themselves stay in the request cycle, because a grant means that the access is made in that cycle: a DMA burst completes on its last grant, and ordering with the core rests on that. ``make -C dv vlsu`` passes, with the longest wait at 20 cycles against the bound of 48.
 
 - Host control. A host write to vector memory now finishes a cycle after its grant, like a read, so the grant no longer reaches the response registers. In run A that path was the worst of the design (``u_dma.u_rd.u_buffer.rd_idx_q`` to ``u_ctrl.rdata_q``, -707 ps). The zero read data of an error response is now applied at the port from the response register, so the DMA's error, which comes from its push check, no longer reaches ``rdata_q`` (run E -276 ps, run F -10 ps).
 - DMA, read engine. The vector-memory write request comes from two head registers behind the read-data buffer instead of the buffer's read mux, and a beat leaves the buffer by the registered fill of the head alone. The grant then moves only the head's read side, its fill count and the burst completion. A burst still completes when its last beat is granted, so completion still means that the data is in vector memory. Of the 200 worst endpoints of run A, 111 in the fetch unit and 24 in the host control started at the buffer's read pointer. With one head register (runs B to G) the grant still loaded it and popped the buffer, and in run F that was the latest register path of the design by the estimate (-317 ps, to ``u_dma.u_rd.u_buffer.count_q``). In run H the DMA's worst endpoint is at -347 ps by the report (run F -622 ps).
@@ -87,15 +116,14 @@ No change alters a latency of the specification's latency table.
 - FMA slot. E1 zeroes the multiplier input of a clamped product, whose sticky bit alone enters the E3 sum. The choice between the difference and its reverse, which hangs on the carry out of the difference, moved from E3 to E4. E4 now also normalizes, after the leading-zero count, with the left and right shifts side by side, because only one of them is ever non-zero. E5 holds only the rounding, the packing and the write to the register file. By the estimate the fp32 lane went from -11 ps (run D) to +28 ps (run E), and from run D on no register-file endpoint has its worst path in the FMA slot (run C, 14,331 failing endpoints, -602 ps).
 - Stream generators. The divisor of the circular-buffer set-up is shifted one place a cycle in a register, and its bits above the remainder decide the compare alone, so a step is one 32-bit subtraction (run B, -111 ps). They meet from run C.
 
-``make -C dv vfma``, ``ctrl``, ``dma``, ``agu`` and ``top`` pass on the RTL of run H.
+``make -C dv vfma``, ``ctrl``, ``dma``, ``agu`` and ``top`` pass on the RTL of run H. ``make -C dv vlsu``, ``valu`` and ``top`` pass on the RTL of run I, with the top level's known issues of the Jacobian accumulator and the CSR walk, which are not yet part of the top level.
 
 Remaining misses
 ----------------
 
-By the report of run H, these paths fail in units that we do not change here:
+By the report of run H, unless another run is named, these paths fail in units that we do not change here. The bank arbitration paths of run H no longer fail in run I.
 
-- Bank arbitration (load-store unit, with decode and fetch). From a request register (``u_dma.u_wr.beats_left_q``, ``u_vlsu.u_fixed.acc_q``) through the arbiter to the macro write enables and data, the client port registers (``u_host_port``, ``u_dma_port``), the decode hold (``u_decode.drain_q``, ``pending_loop_q``, ``expected_pc_q``, ``de_words_q``) and the fetch state and program macros (``u_fetch.abuf_line_q``, ``fetch_line_q``, ``abuf_data_q``, ``g_macro``). Report -482 ps, estimate -329 ps. The grants need a register of their own before they steer the banks and the hold.
-- ALU slot segmented reduction. From ``u_valu.rd_seg_q`` and the first half of the fp16 adder (``u_seg.g_single[*].u_add.mid_s``) to ``u_seg.scan_q`` (report -717 ps, -356 ps by the timing of the whole), and from ``rd_seg_q`` through the write data of the segmented ops to the register file (``u_vrf.slice_q``, 15,392 endpoints, -577 ps). The proposal of the unit runs (load the control state in the register-read cycle) still applies.
+- ALU slot segmented reduction (run I). The first half of the fp32 adders in the reduction tree (``u_seg.u_single_tree``, from ``wide_data_q`` and the level-1 registers to ``u_add.mid_s``) and of the join's carry loop fail the report by up to 447 ps, and the join's last adder reaches the register file through the write data (``u_vrf.slice_q``, 4,779 endpoints, -204 ps). The estimate meets both. The adder's first half holds the magnitude compare, the exponent difference, the alignment shift and the significand add.
 - Scalar register write. From the decode issue registers (``u_decode.s0_q``, ``s1_q``) to ``u_scalar.regs_q``, report -336 ps. The scalar ALU result and the write-port select share one cycle.
 - Scalar multiplier partial products (``u_mul_s0``, ``u_mul_s1``, ``b_low_q`` to ``pp_high_low_q``), report -221 ps, met by the estimate (+221 ps).
 
@@ -122,7 +150,7 @@ pds_vrf    127,240 16,608    17,637     +465 ps  +758 ps   0           met
 Limitations
 -----------
 
-- The clock is missed at the top level by the estimate and by the report. The worst paths are listed above with their figures.
+- The clock is met at the top level by the estimate in run I (+7 ps) and missed by the report. The worst paths are listed above with their figures.
 - The unit runs give each port 20 % of the period, which hides the paths that cross units. The top-level run times them, and most of its misses cross units.
 - Hold is not timed, and the design has not been through layout.
 - No equivalence check was run. Synthesis checked its own netlist against the RTL in part, by proof and by simulation.
