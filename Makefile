@@ -17,19 +17,6 @@ SHIPPED_SOURCES := $(shell sed -e 's|//.*||' $(SHIPPED_LIST))
 COMMON_TOPS     := pds_fifo pds_ram_vmcol pds_ram_prog
 DESIGN_TOPS     := $(if $(shell grep -l -E '^module $(TOP)\b' $(SHIPPED_SOURCES)),$(TOP),$(COMMON_TOPS))
 
-# Shipped units that the top does not instantiate yet are checked as tops of their own. Their
-# interface ports stay open there, and the packages of the other units go unread, so
-# Verilator's reports on interface signals and on package constants are left out.
-UNIT_TOPS       := pds_jacc
-
-# Units that the top does not instantiate yet can also be linted and elaborated
-# alone through plain-port shells (pds_UNIT_wrap) and their own file lists.
-WRAP_UNITS    := csr
-UNIT_FILES     = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv)) rtl/common/pds_fifo.sv \
-                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
-UNIT_CHECKERS  = rtl/checkers/pds_hs_chk.sv rtl/checkers/pds_fifo_chk.sv rtl/checkers/pds_common_bind.sv \
-                 rtl/checkers/pds_$(1)_chk.sv
-
 # SYNTHESIS SETUP
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBS     := $(addprefix $(ASAP7_LIB_DIR)/, \
@@ -61,28 +48,9 @@ lint-verilator:
 	  verilator --lint-only -Wall $(LINT_WAIVERS) -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) \
 	    --top-module $$top || exit 1; \
 	done
-	@mkdir -p $(BUILD)/lint
-	@for top in $(UNIT_TOPS); do \
-	  echo "lint $$top"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) \
-	    --top-module $$top > $(BUILD)/lint/$$top.log 2>&1; \
-	  if grep -E '^%(Warning|Error)' $(BUILD)/lint/$$top.log \
-	     | grep -v -E '^%Error: Exiting due to|rtl/common/pds_[a-z_]*_if\.sv|^%Warning-UNUSEDPARAM: rtl/[a-z]+/pds_[a-z]+_pkg\.sv' \
-	     | grep -q .; then \
-	    cat $(BUILD)/lint/$$top.log; exit 1; \
-	  fi; \
-	done
-	@$(foreach unit,$(WRAP_UNITS), \
-	  echo "lint pds_$(unit)_wrap"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) $(call UNIT_FILES,$(unit)) $(call UNIT_CHECKERS,$(unit)) \
-	    --top-module pds_$(unit)_wrap || exit 1;)
 
 lint-slang:
 	slang -Werror -q -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) $(addprefix --top ,$(DESIGN_TOPS))
-	slang -Werror -q --allow-toplevel-iface-ports -f $(SHIPPED_LIST) $(MACRO_MODELS) $(CHECKERS) \
-	  $(addprefix --top ,$(UNIT_TOPS))
-	$(foreach unit,$(WRAP_UNITS), \
-	  slang -Werror -q $(call UNIT_FILES,$(unit)) $(call UNIT_CHECKERS,$(unit)) --top pds_$(unit)_wrap &&) true
 
 test:
 	$(MAKE) -C dv $(TEST_TARGETS)
@@ -90,12 +58,9 @@ test:
 # The front end of synthesis refuses latches, loops, and undriven or multiply driven nets.
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for top in $(DESIGN_TOPS) $(UNIT_TOPS); do \
+	@for top in $(DESIGN_TOPS); do \
 	  $(call elab_run,$$top,$(SHIPPED_LIST),$(BUILD)/elab,$(MACRO_CELLS),$(MACRO_MODELS)) || exit 1; \
 	done
-	@$(foreach unit,$(WRAP_UNITS), \
-	  printf '%s\n' $(call UNIT_FILES,$(unit)) > $(BUILD)/elab/$(unit).f; \
-	  $(call elab_run,pds_$(unit)_wrap,$(BUILD)/elab/$(unit).f,$(BUILD)/elab,,) || exit 1;)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the flow with the ASAP7 platform" >&2; exit 1; }

@@ -38,6 +38,7 @@ rtl/common/pds_loop_end.sv
 rtl/decode/pds_decode_pkg.sv
 rtl/valu/pds_valu_pkg.sv
 rtl/jacc/pds_jacc_pkg.sv
+rtl/csr/pds_csr_pkg.sv
 rtl/fetch/pds_fetch.sv
 rtl/decode/pds_decode_bundle.sv
 rtl/decode/pds_decode.sv
@@ -70,6 +71,7 @@ rtl/agu/pds_agu_stream.sv
 rtl/agu/pds_agu.sv
 rtl/vlsu/pds_vlsu_bank.sv
 rtl/vlsu/pds_vlsu_port.sv
+rtl/vlsu/pds_vlsu_csrport.sv
 rtl/vlsu/pds_vlsu_arb.sv
 rtl/vlsu/pds_vlsu_fixed.sv
 rtl/vlsu/pds_vlsu_pick.sv
@@ -86,12 +88,10 @@ rtl/jacc/pds_jacc_acc.sv
 rtl/jacc/pds_jacc_cvt.sv
 rtl/jacc/pds_jacc_rd.sv
 rtl/jacc/pds_jacc.sv
-rtl/csr/pds_csr_pkg.sv
 rtl/csr/pds_csr_regs.sv
 rtl/csr/pds_csr_mem.sv
 rtl/csr/pds_csr_rowwalk.sv
 rtl/csr/pds_csr_words.sv
 rtl/csr/pds_csr_cursor.sv
 rtl/csr/pds_csr.sv
-rtl/csr/pds_csr_wrap.sv
 rtl/pds_top.sv

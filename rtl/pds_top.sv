@@ -97,6 +97,8 @@ module pds_top
   pds_fflags_if      fflags_alu ();
   pds_cfg_if         cfg_agu ();
   pds_cfg_if         cfg_dma ();
+  pds_cfg_if         cfg_csr ();
+  pds_cfg_if         cfg_jacc ();
   pds_cfg_load_if #(
     .GROUPS (1),
     .FIELDS (2)
@@ -122,6 +124,12 @@ module pds_top
   pds_vmport_if #(
     .DATA_W (AXIL_DATA_W)
   ) vm_host ();
+  pds_vmport_if #(
+    .DATA_W (pds_csr_pkg::MEM_W)
+  ) vm_csr ();
+  pds_jrow_if        jrow_if ();
+  pds_jacc_op_if     jacc_op ();
+  pds_jacc_status_if jacc_status ();
   pds_regbus_if      dma_regs ();
   pds_progwr_if      progwr_if ();
   pds_runctl_if      runctl_if ();
@@ -130,6 +138,22 @@ module pds_top
   pds_trace_if       trace ();
 
   rmode_e            rmode;
+
+  // CSR WALK QUEUES
+  logic [2:0]                       csr_ready;
+  logic [2:0]                       csr_pop;
+  logic                             csr_pop_late;
+  logic                             csr_pop_scalar;
+  logic [LANES16-1:0][15:0]         csr_index;
+  logic [5:0]                       csr_index_count;
+  logic [LANES16-1:0][15:0]         csr_value;
+  pmask_t                           csr_value_end;
+  logic [LANES16-1:0][15:0]         csr_row;
+  pmask_t                           csr_row_end;
+  word_t                            csr_pop_result;
+  logic                             walk_running;
+  logic                             walk_jacc_rows;
+  logic                             walk_error;
 
   // FRONT-END SIDEBAND
   logic              fetch_run;
@@ -177,16 +201,10 @@ module pds_top
     .commit_i       (sissue_if.commit),
     .commit_applied_o (commit_applied),
     .stream_live_i  (agu_if.running),
-    .walk_live_i    (1'b0),
-    .walk_error_i   (1'b0),
+    .walk_live_i    (walk_running),
+    .walk_error_i   (walk_error),
     .irq_o          (irq_o)
   );
-
-  // The CSR engine and JACC take their group loads once they are wired. Until
-  // then the walk is never live and raises no error.
-  logic unused_group_load;
-  assign unused_group_load = ^{load_csr.load, load_csr.field_en, load_csr.data,
-                               load_jacc.load, load_jacc.field_en, load_jacc.data};
 
   // ---------------------------------------------------------------------------
   // FRONT END
@@ -217,8 +235,14 @@ module pds_top
     .trace          (trace.decode),
     .dma_busy_i     (dmactl_if.busy),
     .agu_busy_i     (agu_if.busy),
+    .jacc_status      (jacc_status.decode),
     .rmode_i          (rmode),
     .commit_applied_i (commit_applied),
+    .csr_ready_i      (csr_ready),
+    .walk_running_i   (walk_running),
+    .jacc_rows_i      (walk_jacc_rows),
+    .csr_pop_o        (csr_pop),
+    .csr_pop_late_o   (csr_pop_late),
     .fetch_run_o      (fetch_run),
     .fetch_slot_o     (fetch_slot),
     .loop_set_o       (loop_set),
@@ -244,12 +268,17 @@ module pds_top
     .fflags_alu     (fflags_alu.scalar),
     .cfg_agu        (cfg_agu.master),
     .cfg_dma        (cfg_dma.master),
+    .cfg_csr        (cfg_csr.master),
+    .cfg_jacc       (cfg_jacc.master),
     .load_fp        (load_fp.target),
     .dma            (dmactl_if.core),
     .dbg            (dbg_if.scalar),
     .trace          (trace.scalar),
     .active_slot_i  (runctl_if.active_slot),
-    .rmode_o        (rmode)
+    .rmode_o        (rmode),
+    .csr_pop_late_i   (csr_pop_late),
+    .csr_pop_o        (csr_pop_scalar),
+    .csr_pop_result_i (csr_pop_result)
   );
 
   // ---------------------------------------------------------------------------
@@ -299,7 +328,20 @@ module pds_top
     .vrf_wr         (vrf_wr_alu.slot),
     .preg_wr        (preg_wr_alu.slot),
     .sreg_wr        (sreg_wr_alu.slot),
-    .fflags         (fflags_alu.slot)
+    .fflags         (fflags_alu.slot),
+    .jacc           (jacc_op.alu),
+    .csr_value_i    (vreg_t'(csr_value)),
+    .csr_row_end_i  (csr_value_end)
+  );
+
+  pds_jacc u_jacc (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .rows           (jrow_if.jacc),
+    .op             (jacc_op.jacc),
+    .status         (jacc_status.jacc),
+    .cfg            (cfg_jacc.target),
+    .load           (load_jacc.target)
   );
 
   // ---------------------------------------------------------------------------
@@ -327,7 +369,50 @@ module pds_top
     .status         (lsu_status.lsu),
     .dma_port       (vm_dma.lsu),
     .host_port      (vm_host.lsu),
-    .trace          (trace.lsu)
+    .csr_port       (vm_csr.lsu),
+    .trace          (trace.lsu),
+    .csr_index_i    (csr_index),
+    .csr_count_i    (csr_index_count),
+    .csr_row_i      (csr_row),
+    .csr_row_end_i  (csr_row_end)
+  );
+
+  // Decode reads the ready flags alone, because it pops at issue.
+  logic [2:0][pds_csr_pkg::QCOUNT_W-1:0] csr_queue_count;
+  logic [pds_csr_pkg::CNT_W-1:0]         csr_value_count;
+  logic                                  unused_csr_counts;
+
+  assign unused_csr_counts = ^{csr_queue_count, csr_value_count};
+
+  // The context engine of a later release drives the restart of the walk.
+  pds_csr u_csr (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg              (cfg_csr.target),
+    .load             (load_csr.target),
+    .mem              (vm_csr.client),
+    .jrow             (jrow_if.csr),
+    .resume_i         (1'b0),
+    .idx_pop_i        (csr_pop[0]),
+    .idx_ready_o      (csr_ready[0]),
+    .idx_count_o      (csr_queue_count[0]),
+    .idx_lanes_o      (csr_index),
+    .idx_lane_count_o (csr_index_count),
+    .val_pop_i        (csr_pop[1]),
+    .val_ready_o      (csr_ready[1]),
+    .val_count_o      (csr_queue_count[1]),
+    .val_lanes_o      (csr_value),
+    .val_mask_o       (csr_value_end),
+    .val_lane_count_o (csr_value_count),
+    .row_pop_i        (csr_pop[2] || csr_pop_scalar),
+    .row_ready_o      (csr_ready[2]),
+    .row_count_o      (csr_queue_count[2]),
+    .row_lanes_o      (csr_row),
+    .row_mask_o       (csr_row_end),
+    .row_result_o     (csr_pop_result),
+    .running_o        (walk_running),
+    .jacc_rows_o      (walk_jacc_rows),
+    .irq_error_o      (walk_error)
   );
 
   pds_dma u_dma (

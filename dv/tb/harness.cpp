@@ -196,9 +196,6 @@ bool Harness::read32(uint32_t address, uint32_t& data, unsigned expected_resp) {
 void Harness::new_reference() {
   lockstep_.reset();
   model_ = std::make_unique<pds::Model>();
-  // The core under test still decodes the CSR, JACC and commit opcodes as
-  // reserved and keeps the configuration across START, unless a test asks
-  // for the full core.
   model_->set_base_core(base_core_);
   model_->set_axi({[this](uint32_t address) { return reference_image.read(address); },
                    [this](uint32_t address, uint8_t value) { reference_image.write(address, value); },

@@ -90,8 +90,8 @@ class Harness {
 
   // REFERENCE MODEL
   void new_reference();
-  // Runs the model as the full core, with the CSR walk, JACC and kernel
-  // switching decoded. Kept for later references made by reset().
+  // With base set, runs the model as the core was before the CSR walk, JACC
+  // and kernel switching were decoded. Kept for later references made by reset().
   void set_base_core(bool base);
   pds::Model& model() { return *model_; }
   pds::Lockstep& lockstep() { return *lockstep_; }
@@ -167,7 +167,7 @@ class Harness {
   std::unique_ptr<pds::Model> model_;
   std::unique_ptr<pds::Lockstep> lockstep_;
   uint64_t cycle_ = 0;
-  bool base_core_ = true;
+  bool base_core_ = false;
   bool in_reset_ = false;
   bool clocked_in_reset_ = false;     // a clock edge has been seen in this reset
   bool powered_up_ = false;

@@ -28,6 +28,8 @@ std::vector<FaultCase> fault_cases() {
       {"cfg in S1", 5, [](Program& p) { p.s0(nop()).s1(cfg(0, 0, r1)).end(); }},
       {"dma.wait in S1", 5, [](Program& p) { p.s0(nop()).s1(dma_wait(r3, 0)).end(); }},
       {"branch in S1", 5, [](Program& p) { p.s1(branch(0x28, r1, r1, 2)).end(); }},
+      {"csr.pop in S1", 5, [](Program& p) { p.s0(nop()).put(raw(S1, 0x3D, 0)).end(); }},
+      {"commit in S1", 5, [](Program& p) { p.s0(nop()).put(raw(S1, 0x3E, 0)).end(); }},
       {"seven vector reads", 6, [](Program& p) { p.ls(vscatter(v1, r1, v2)).fma(fma_h(v3, v4, v5)).alu(vadd(v6, v7, v8)).end(); }},
       {"six vector reads", 6, [](Program& p) { p.ls(vscatter(v1, r1, v2)).fma(fma_h(v3, v4, v5)).alu(vmov(v6, v7)).end(); }},
       {"S0 and S1 write r5", 7, [](Program& p) { p.s0(addi(r5, r0, 1)).s1(addi(r5, r0, 2)).end(); }},
@@ -41,10 +43,10 @@ std::vector<FaultCase> fault_cases() {
       {"no end bit beats undefined opcodes", 9, [](Program& p) { for (int k = 0; k < 7; ++k) p.word(raw(S0, 0x10, 0).word(false)); }},
   };
 
-  // RESERVED JACC AND CSR OPCODES
-  for (uint8_t op : {0x3D, 0x3F}) cases.push_back({"reserved S0 opcode", 4, [op](Program& p) { p.bundle().put(raw(S0, op, 0)).end(); }});
-  for (uint8_t op = 0x30; op <= 0x33; ++op) cases.push_back({"reserved LS opcode", 4, [op](Program& p) { p.bundle().put(raw(LS, op, 0)).end(); }});
-  for (uint8_t op = 0x38; op <= 0x3F; ++op) cases.push_back({"reserved ALU opcode", 4, [op](Program& p) { p.bundle().put(raw(ALU, op, 0)).end(); }});
+  // RESERVED OPCODES
+  cases.push_back({"reserved S0 opcode", 4, [](Program& p) { p.bundle().put(raw(S0, 0x3F, 0)).end(); }});
+  for (uint8_t op = 0x32; op <= 0x33; ++op) cases.push_back({"reserved LS opcode", 4, [op](Program& p) { p.bundle().put(raw(LS, op, 0)).end(); }});
+  for (uint8_t op = 0x3C; op <= 0x3F; ++op) cases.push_back({"reserved ALU opcode", 4, [op](Program& p) { p.bundle().put(raw(ALU, op, 0)).end(); }});
   cases.push_back({"reserved S1 opcode", 4, [](Program& p) { p.s0(nop()).put(raw(S1, 0x3F, 0)).end(); }});
   return cases;
 }

@@ -150,7 +150,9 @@ bind pds_decode pds_decode_chk u_pds_decode_chk (
                   vissue_ls.op.port_c, vissue_ls.op.port_b, vissue_ls.op.port_a}),
   .vrd_en       (vrf_rd.en),
   .sched_free   (sched_free_q),
-  .sched_rr     (vissue_ls.op.valid && vissue_ls.op.op >= LS_VLDST && vissue_ls.op.op <= LS_VLDC),
+  .sched_rr     (vissue_ls.op.valid && ((vissue_ls.op.op >= LS_VLDST && vissue_ls.op.op <= LS_VLDC)
+                                     || vissue_ls.op.op == LS_VGATHER_CSR
+                                     || vissue_ls.op.op == LS_VSCATTER_CSR)),
   .sched_retire (lsu_status.sched_retire),
   .sched_full   (lsu_status.sched_full),
   .sched_empty  (lsu_status.sched_empty)

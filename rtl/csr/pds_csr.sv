@@ -11,6 +11,7 @@ module pds_csr
   input  logic                rst_ni,
 
   pds_cfg_if.target           cfg,
+  pds_cfg_load_if.target      load,          // shadow page of group 7
   pds_vmport_if.client        mem,
   pds_jrow_if.csr             jrow,
   input  logic                resume_i,      // context restore, refetch from the positions
@@ -40,6 +41,7 @@ module pds_csr
 
   // STATUS
   output logic                running_o,
+  output logic                jacc_rows_o,   // a JACC-mode walk has rows left to send
   output logic                irq_error_o
 );
 
@@ -69,6 +71,7 @@ module pds_csr
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .cfg         (cfg),
+    .load        (load),
     .resume_i    (resume_i),
     .clear_o     (clear),
     .flush_o     (flush),
@@ -239,6 +242,8 @@ module pds_csr
 
   assign req[CL_ROW]  = row_req[0];
   assign addr[CL_ROW] = row_addr[0];
+
+  assign jacc_rows_o = running_o && jacc && !done[QUEUE_VALUE];
 
   // POP OUTPUTS
   assign idx_lanes_o      = idx_chunk.lanes;

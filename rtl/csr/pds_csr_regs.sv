@@ -7,6 +7,7 @@ module pds_csr_regs
   input  logic                  rst_ni,
 
   pds_cfg_if.target             cfg,
+  pds_cfg_load_if.target        load,           // shadow page, fields 0 to 5
   input  logic                  resume_i,       // refetch every queue from its position
 
   // WALK CONTROL
@@ -50,15 +51,51 @@ module pds_csr_regs
   logic [ROWN_W-1:0] walk_end_q;
   walk_limits_t      limits_q;
 
+  localparam int unsigned DESC_FIELDS = 6;
+  localparam int unsigned F_MODE      = int'(CSR_F_MODE);
+  localparam int unsigned F_RP_BASE   = int'(CSR_F_RP_BASE);
+  localparam int unsigned F_COL_BASE  = int'(CSR_F_COL_BASE);
+  localparam int unsigned F_VAL_BASE  = int'(CSR_F_VAL_BASE);
+  localparam int unsigned F_FIRST     = int'(CSR_F_FIRST);
+  localparam int unsigned F_END       = int'(CSR_F_END);
+
+  logic [DESC_FIELDS-1:0] field_wr;
+  word_t [DESC_FIELDS-1:0] field_value;
   logic              wr_group;
   logic              mode_wr;
   logic              start_walk;
   logic              ended;
+  vmaddr_t           next_rp_base;
+  vmaddr_t           next_col_base;
+  vmaddr_t           next_val_base;
+  logic [ROWN_W-1:0] next_first;
+  logic [ROWN_W-1:0] next_end;
 
-  assign wr_group   = cfg.wr_en && (cfg.wr_group == CFG_GRP_CSR);
-  assign mode_wr    = wr_group && (cfg.wr_field == CSR_F_MODE);
-  assign start_walk = mode_wr
-                      && (cfg.wr_data[1:0] == CSR_MODE_SPMV || cfg.wr_data[1:0] == CSR_MODE_JACC);
+  // A page load writes its marked fields in the one cycle, so a loaded mode
+  // starts the walk on the loaded descriptor. Loads never meet a cfg write.
+  assign wr_group = cfg.wr_en && (cfg.wr_group == CFG_GRP_CSR);
+
+  always_comb begin
+    for (int field = 0; field < DESC_FIELDS; field++) begin
+      if (load.load[0]) begin
+        field_wr[field]    = load.field_en[0][field];
+        field_value[field] = load.data[0][field];
+      end else begin
+        field_wr[field]    = wr_group && (cfg.wr_field == 5'(field));
+        field_value[field] = cfg.wr_data;
+      end
+    end
+  end
+
+  assign mode_wr    = field_wr[F_MODE];
+  assign start_walk = mode_wr && (field_value[F_MODE][1:0] == CSR_MODE_SPMV
+                                  || field_value[F_MODE][1:0] == CSR_MODE_JACC);
+
+  assign next_rp_base  = field_wr[F_RP_BASE]  ? field_value[F_RP_BASE][VM_ADDR_W-1:0]  : rp_base_q;
+  assign next_col_base = field_wr[F_COL_BASE] ? field_value[F_COL_BASE][VM_ADDR_W-1:0] : col_base_q;
+  assign next_val_base = field_wr[F_VAL_BASE] ? field_value[F_VAL_BASE][VM_ADDR_W-1:0] : val_base_q;
+  assign next_first    = field_wr[F_FIRST]    ? field_value[F_FIRST][ROWN_W-1:0]       : first_q;
+  assign next_end      = field_wr[F_END]      ? field_value[F_END][ROWN_W-1:0]         : end_q;
 
   // WRITES
   always_ff @(posedge clk_i) begin
@@ -69,16 +106,15 @@ module pds_csr_regs
       val_base_q <= '0;
       first_q    <= '0;
       end_q      <= '0;
-    end else if (wr_group) begin
-      unique case (cfg.wr_field)
-        CSR_F_MODE:     mode_q     <= cfg.wr_data[1:0];
-        CSR_F_RP_BASE:  rp_base_q  <= cfg.wr_data[VM_ADDR_W-1:0];
-        CSR_F_COL_BASE: col_base_q <= cfg.wr_data[VM_ADDR_W-1:0];
-        CSR_F_VAL_BASE: val_base_q <= cfg.wr_data[VM_ADDR_W-1:0];
-        CSR_F_FIRST:    first_q    <= cfg.wr_data[ROWN_W-1:0];
-        CSR_F_END:      end_q      <= cfg.wr_data[ROWN_W-1:0];
-        default: ;
-      endcase
+    end else begin
+      if (mode_wr) begin
+        mode_q <= field_value[F_MODE][1:0];
+      end
+      rp_base_q  <= next_rp_base;
+      col_base_q <= next_col_base;
+      val_base_q <= next_val_base;
+      first_q    <= next_first;
+      end_q      <= next_end;
     end
   end
 
@@ -87,14 +123,14 @@ module pds_csr_regs
   // to fields 1 to 5 prepares the next walk only.
   always_ff @(posedge clk_i) begin
     if (start_walk) begin
-      walk_rp_base_q  <= {rp_base_q[VM_ADDR_W-1:2], 2'b00};
-      walk_col_base_q <= {col_base_q[VM_ADDR_W-1:1], 1'b0};
-      walk_first_q    <= first_q;
-      walk_end_q      <= end_q;
-      if (cfg.wr_data[1:0] == CSR_MODE_JACC) begin
-        walk_val_base_q <= {val_base_q[VM_ADDR_W-1:2], 2'b00};
+      walk_rp_base_q  <= {next_rp_base[VM_ADDR_W-1:2], 2'b00};
+      walk_col_base_q <= {next_col_base[VM_ADDR_W-1:1], 1'b0};
+      walk_first_q    <= next_first;
+      walk_end_q      <= next_end;
+      if (field_value[F_MODE][1:0] == CSR_MODE_JACC) begin
+        walk_val_base_q <= {next_val_base[VM_ADDR_W-1:2], 2'b00};
       end else begin
-        walk_val_base_q <= {val_base_q[VM_ADDR_W-1:1], 1'b0};
+        walk_val_base_q <= {next_val_base[VM_ADDR_W-1:1], 1'b0};
       end
     end
   end
@@ -123,7 +159,7 @@ module pds_csr_regs
 
       if (mode_wr) begin
         active_q <= start_walk;
-        jacc_q   <= (cfg.wr_data[1:0] == CSR_MODE_JACC);
+        jacc_q   <= (field_value[F_MODE][1:0] == CSR_MODE_JACC);
         error_q  <= 1'b0;
       end else if (active_q && error_i) begin
         error_q <= 1'b1;
@@ -170,6 +206,6 @@ module pds_csr_regs
   end
 
   logic unused;
-  assign unused = ^{cfg.wr_tag, cfg.wr_data[31:VM_ADDR_W]};
+  assign unused = ^{cfg.wr_tag, field_value};
 
 endmodule

@@ -14,10 +14,16 @@ module pds_decode
   pds_lsu_status_if.decode     lsu_status,
   pds_runctl_if.core           run,
   pds_trace_if.decode          trace,
+  pds_jacc_status_if.decode    jacc_status,
   input  logic [3:0]           dma_busy_i,
   input  logic [3:0]           agu_busy_i,
   input  rmode_e               rmode_i,
   input  logic                 commit_applied_i,
+  input  logic [2:0]           csr_ready_i,      // index, value, row number: entry ready or queue ended
+  input  logic                 walk_running_i,
+  input  logic                 jacc_rows_i,      // a JACC-mode walk has rows left to send
+  output logic [2:0]           csr_pop_o,
+  output logic                 csr_pop_late_o,
   output logic                 fetch_run_o,
   output logic                 fetch_slot_o,
   output logic                 loop_set_o,
@@ -96,6 +102,13 @@ module pds_decode
   logic                          dec_cfg_stream;
   logic                          dec_rdcfg_stream;
   logic  [1:0]                   dec_cfg_stream_idx;
+  logic  [2:0]                   dec_csr_pop;
+  logic                          dec_csr_pop_late;
+  logic                          dec_jacc_rd;
+  logic  [1:0]                   dec_jacc_part;
+  logic                          dec_jacc_feed;
+  logic                          dec_jacc_swap;
+  logic                          dec_csr_cfg;
   logic  [NUM_WPORTS-1:0]        dec_wport_en;
   lat_t  [NUM_WPORTS-1:0]        dec_wport_lat;
   lat_t                          dec_drain_lat;
@@ -129,6 +142,13 @@ module pds_decode
     .cfg_stream_o     (dec_cfg_stream),
     .rdcfg_stream_o   (dec_rdcfg_stream),
     .cfg_stream_idx_o (dec_cfg_stream_idx),
+    .csr_pop_o        (dec_csr_pop),
+    .csr_pop_late_o   (dec_csr_pop_late),
+    .jacc_rd_o        (dec_jacc_rd),
+    .jacc_part_o      (dec_jacc_part),
+    .jacc_feed_o      (dec_jacc_feed),
+    .jacc_swap_o      (dec_jacc_swap),
+    .csr_cfg_o        (dec_csr_cfg),
     .wport_en_o       (dec_wport_en),
     .wport_lat_o      (dec_wport_lat),
     .drain_lat_o      (dec_drain_lat)
@@ -154,7 +174,23 @@ module pds_decode
   logic dma_hold;
   logic stream_hold;
   logic port_hold;
+  logic csr_hold;
+  logic jacc_hold;
   logic interlock;
+
+  // CSR AND JACC STATE OF THE LAST ISSUE
+  // Queue status is registered, and pops are made at issue, so it already
+  // counts every pop but a late csr.pop, after which nothing issues for a
+  // cycle. A walk mode write lands in the cycle after its issue, so pops and
+  // readouts wait out that cycle. JACC status lags one op, the one issued
+  // last cycle, which is counted here.
+  logic       recent_csr_cfg_q;
+  logic       recent_jacc_rd_q;
+  logic [1:0] recent_jacc_part_q;
+  logic       recent_jacc_swap_q;
+  logic       jacc_release;
+  logic [1:0] jacc_blocks;
+  logic       jacc_can_close;
 
   always_comb begin
     gather_hit = 1'b0;
@@ -198,8 +234,20 @@ module pds_decode
       end
     end
 
+    csr_hold = ((dec_csr_pop & ~csr_ready_i) != '0)
+            || ((dec_csr_pop != '0 || dec_jacc_rd) && recent_csr_cfg_q);
+
+    // A jacc.rd waits for a block while one can still close, and otherwise
+    // goes at once and reads out as no block.
+    jacc_release   = recent_jacc_rd_q && jacc_status.ro_full && recent_jacc_part_q == jacc_status.ro_last;
+    jacc_blocks    = jacc_status.blocks - 2'(jacc_release);
+    jacc_can_close = jacc_status.closing || recent_jacc_swap_q || jacc_rows_i
+                  || (jacc_status.open_walk && walk_running_i);
+    jacc_hold      = (dec_jacc_rd && jacc_blocks == '0 && jacc_can_close)
+                  || (dec_jacc_feed && jacc_status.row_hold);
+
     interlock = gather_hit || sched_hold || vsync_hold || dma_hold || stream_hold
-             || port_hold || lsu_status.age_hold;
+             || port_hold || csr_hold || jacc_hold || lsu_status.age_hold;
   end
 
   // ---------------------------------------------------------------------------
@@ -398,7 +446,13 @@ module pds_decode
       sched_free_q        <= CREDIT_W'(SCHED_OPS);
       recent_dma_go_q     <= '0;
       recent_cfg_stream_q <= '0;
+      recent_csr_cfg_q    <= 1'b0;
+      recent_jacc_rd_q    <= 1'b0;
+      recent_jacc_swap_q  <= 1'b0;
     end else begin
+      recent_csr_cfg_q    <= issue && dec_csr_cfg;
+      recent_jacc_rd_q    <= issue && dec_jacc_rd;
+      recent_jacc_swap_q  <= issue && dec_jacc_swap;
       for (int p = 0; p < NUM_WPORTS; p++) begin
         resv_q[p] <= resv_q[p] >> 1;
         if (issue && dec_wport_en[p]) begin
@@ -417,7 +471,22 @@ module pds_decode
     recent_gather_vd_q <= {recent_gather_vd_q[0], dec_ls.vd};
     recent_dma_chan_q  <= {recent_dma_chan_q[0], dec_dma_chan};
     recent_stream_q    <= {recent_stream_q[0], dec_cfg_stream_idx};
+    recent_jacc_part_q <= dec_jacc_part;
   end
+
+  // CSR POPS
+  logic csr_pop_late_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      csr_pop_late_q <= 1'b0;
+    end else begin
+      csr_pop_late_q <= issue && dec_csr_pop_late;
+    end
+  end
+
+  assign csr_pop_o      = issue ? {dec_csr_pop[2] && !dec_csr_pop_late, dec_csr_pop[1:0]} : '0;
+  assign csr_pop_late_o = csr_pop_late_q;
 
   // ---------------------------------------------------------------------------
   // ISSUE REGISTERS

@@ -34,6 +34,13 @@ module pds_decode_bundle
   output logic                  cfg_stream_o,      // cfg or cfgi to a stream group
   output logic                  rdcfg_stream_o,    // rdcfg of a stream group
   output logic [1:0]            cfg_stream_idx_o,
+  output logic [2:0]            csr_pop_o,         // CSR queues the bundle pops: index, value, row number
+  output logic                  csr_pop_late_o,    // csr.pop whose guard decides its pop after issue
+  output logic                  jacc_rd_o,
+  output logic [1:0]            jacc_part_o,
+  output logic                  jacc_feed_o,       // jacc.row or jacc.swap
+  output logic                  jacc_swap_o,
+  output logic                  csr_cfg_o,         // cfg or cfgi to the CSR walk
   output logic [NUM_WPORTS-1:0] wport_en_o,
   output lat_t [NUM_WPORTS-1:0] wport_lat_o,
   output lat_t                  drain_lat_o
@@ -301,8 +308,29 @@ module pds_decode_bundle
   // HAZARD SUMMARY
   // ---------------------------------------------------------------------------
   opcode_t s0_op;
+  opcode_t alu_op;
+  logic    csr_gather;
+  logic    csr_scatter;
+  logic    csr_pop;
 
-  assign s0_op = syl[SLOT_S0][SYL_OP_LSB +: SYL_OP_W];
+  assign s0_op       = syl[SLOT_S0][SYL_OP_LSB +: SYL_OP_W];
+  assign alu_op      = syl[SLOT_ALU][SYL_OP_LSB +: SYL_OP_W];
+  assign csr_gather  = present[SLOT_LS] && ls_op == LS_VGATHER_CSR;
+  assign csr_scatter = present[SLOT_LS] && ls_op == LS_VSCATTER_CSR;
+  assign csr_pop     = present[SLOT_S0] && s0_op == S_CSRPOP;
+
+  // A csr.pop guarded by p0 pops at issue like the CSR scatter, with which it
+  // shares one row-number chunk. Any other guard is read after issue.
+  assign csr_pop_late_o = csr_pop && !csr_scatter && syl[SLOT_S0][20:17] != '0;
+  assign csr_pop_o      = {csr_scatter || csr_pop,
+                           present[SLOT_ALU] && alu_op == A_CSRVAL,
+                           csr_gather};
+  assign jacc_rd_o      = present[SLOT_ALU] && alu_op == A_JACCRD;
+  assign jacc_part_o    = syl[SLOT_ALU][1:0];
+  assign jacc_feed_o    = present[SLOT_ALU] && (alu_op == A_JACCROW || alu_op == A_JACCSWAP);
+  assign jacc_swap_o    = present[SLOT_ALU] && alu_op == A_JACCSWAP;
+  assign csr_cfg_o      = present[SLOT_S0] && (s0_op == S_CFG || s0_op == S_CFGI)
+                       && syl[SLOT_S0][16:12] == CFG_GRP_CSR;
 
   always_comb begin
     vreg_use_o = '0;
@@ -317,7 +345,7 @@ module pds_decode_bundle
     end
 
     control_o    = present[SLOT_S0] && sinfo[0].hold_next;
-    hold_next_o  = control_o || (present[SLOT_LS] && ls_op == LS_SB);
+    hold_next_o  = control_o || (present[SLOT_LS] && ls_op == LS_SB) || csr_pop_late_o;
     commit_o     = present[SLOT_S0] && s0_op == S_COMMIT;
     dma_wait_o   = present[SLOT_S0] && s0_op == S_DMAWAIT;
     dma_go_o     = present[SLOT_S0] && s0_op == S_DMAGO;
@@ -340,7 +368,7 @@ module pds_decode_bundle
     wport_en_o  = '0;
     wport_lat_o = '0;
     wport_en_o[WPORT_S0]    = present[SLOT_S0]  && sinfo[0].writes_rd;
-    wport_lat_o[WPORT_S0]   = sinfo[0].lat;
+    wport_lat_o[WPORT_S0]   = csr_pop_late_o ? lat_t'(LAT_CSRPOP + 1) : sinfo[0].lat;
     wport_en_o[WPORT_S1]    = present[SLOT_S1]  && sinfo[1].writes_rd;
     wport_lat_o[WPORT_S1]   = sinfo[1].lat;
     wport_en_o[WPORT_LS_S]  = present[SLOT_LS]  && ls_info.writes_s;
@@ -357,7 +385,7 @@ module pds_decode_bundle
     wport_lat_o[WPORT_ALU_P] = alu_info.lat;
 
     // DRAIN
-    drain_lat_o = lat_t'(1);
+    drain_lat_o = csr_pop_late_o ? lat_t'(LAT_CSRPOP + 1) : lat_t'(1);
     for (int s = 0; s < 2; s++) begin
       if (present[s] && sinfo[s].lat > drain_lat_o) drain_lat_o = sinfo[s].lat;
     end

@@ -122,7 +122,12 @@ package pds_decode_pkg;
       S_COMMIT: begin
         info.s0_only = 1'b1;
       end
-      S_CSRPOP, S_RSVD: begin
+      S_CSRPOP: begin
+        info.s0_only   = 1'b1;
+        info.writes_rd = 1'b1;
+        info.lat       = lat_t'(LAT_CSRPOP);
+      end
+      S_RSVD: begin
         info.reserved = 1'b1;
       end
       default: begin
@@ -204,7 +209,15 @@ package pds_decode_pkg;
       LS_SB, LS_SH, LS_SW: begin
         info.lat = lat_t'(LAT_STORE);
       end
-      [LS_CSR_RSVD_LO:LS_CSR_RSVD_HI]: begin
+      LS_VGATHER_CSR: begin
+        info.writes_v = 1'b1;
+        info.sched    = 1'b1;
+      end
+      LS_VSCATTER_CSR: begin
+        info.read_c = 1'b1;
+        info.sched  = 1'b1;
+      end
+      [LS_RSVD_LO:LS_RSVD_HI]: begin
         info.reserved = 1'b1;
       end
       default: begin
@@ -316,7 +329,19 @@ package pds_decode_pkg;
         info.lat      = lat_t'(LAT_SEG);
       end
       A_SEGCLR: ;
-      [A_JACC_RSVD_LO:A_JACC_RSVD_HI]: begin
+      A_CSRVAL: begin
+        info.writes_v = 1'b1;
+        info.writes_p = 1'b1;
+      end
+      A_JACCROW: begin
+        info.read_a = 1'b1;
+      end
+      A_JACCSWAP: ;
+      A_JACCRD: begin
+        info.writes_v = 1'b1;
+        info.lat      = lat_t'(LAT_JACCRD);
+      end
+      [A_RSVD_LO:A_RSVD_HI]: begin
         info.reserved = 1'b1;
       end
       default: begin

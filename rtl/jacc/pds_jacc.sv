@@ -8,7 +8,8 @@ module pds_jacc
   pds_jrow_if.jacc           rows,
   pds_jacc_op_if.jacc        op,
   pds_jacc_status_if.jacc    status,
-  pds_cfg_if.target          cfg
+  pds_cfg_if.target          cfg,
+  pds_cfg_load_if.target     load      // shadow page of group 8
 );
 
   localparam int unsigned OP_DEPTH  = 4;
@@ -31,9 +32,23 @@ module pds_jacc
   logic               overflow_q;
   logic               no_block_event;
   logic               overflow_event;
-  logic               cfg_write;
+  localparam int unsigned F_SHAPE  = int'(CFG_JACC_SHAPE);
+  localparam int unsigned F_STATUS = int'(CFG_JACC_STATUS);
 
-  assign cfg_write = cfg.wr_en && (cfg.wr_group == pds_pkg::CFG_GRP_JACC);
+  logic               cfg_write;
+  logic               shape_write;
+  logic               status_write;
+  word_t              shape_value;
+  word_t              status_value;
+
+  // A page load writes its marked fields as cfg writes would. Loads never meet a cfg write.
+  assign cfg_write    = cfg.wr_en && (cfg.wr_group == pds_pkg::CFG_GRP_JACC);
+  assign shape_write  = load.load[0] ? load.field_en[0][F_SHAPE]
+                                     : cfg_write && cfg.wr_field == CFG_JACC_SHAPE;
+  assign status_write = load.load[0] ? load.field_en[0][F_STATUS]
+                                     : cfg_write && cfg.wr_field == CFG_JACC_STATUS;
+  assign shape_value  = load.load[0] ? load.data[0][F_SHAPE] : cfg.wr_data;
+  assign status_value = load.load[0] ? load.data[0][F_STATUS] : cfg.wr_data;
 
   // A status event in the cycle of a status write is kept, so no event is lost.
   always_ff @(posedge clk_i) begin
@@ -42,18 +57,21 @@ module pds_jacc
       no_block_q <= 1'b0;
       overflow_q <= 1'b0;
     end else begin
-      if (cfg_write && cfg.wr_field == CFG_JACC_SHAPE) begin
-        shape_q <= cfg.wr_data[SHAPE_W-1:0];
+      if (shape_write) begin
+        shape_q <= shape_value[SHAPE_W-1:0];
       end
-      if (cfg_write && cfg.wr_field == CFG_JACC_STATUS) begin
-        no_block_q <= cfg.wr_data[0] || no_block_event;
-        overflow_q <= cfg.wr_data[1] || overflow_event;
+      if (status_write) begin
+        no_block_q <= status_value[0] || no_block_event;
+        overflow_q <= status_value[1] || overflow_event;
       end else begin
         no_block_q <= no_block_q || no_block_event;
         overflow_q <= overflow_q || overflow_event;
       end
     end
   end
+
+  logic unused_value_bits;
+  assign unused_value_bits = ^{shape_value[XLEN-1:SHAPE_W], status_value[XLEN-1:2]};
 
   always_comb begin
     cfg.rd_data = '0;

@@ -19,12 +19,19 @@ module pds_scalar
   pds_fflags_if.scalar   fflags_alu,
   pds_cfg_if.master      cfg_agu,
   pds_cfg_if.master      cfg_dma,
+  pds_cfg_if.master      cfg_csr,
+  pds_cfg_if.master      cfg_jacc,
   pds_cfg_load_if.target load_fp,
   pds_dmactl_if.core     dma,
   pds_dbg_if.scalar      dbg,
   pds_trace_if.scalar    trace,
   output rmode_e         rmode_o,
-  input  logic           active_slot_i
+  input  logic           active_slot_i,
+
+  // CSR.POP
+  input  logic           csr_pop_late_i,     // the row queue was not popped at issue
+  output logic           csr_pop_o,
+  input  word_t          csr_pop_result_i
 );
 
   localparam int unsigned WR_PORTS = 4;
@@ -263,6 +270,18 @@ module pds_scalar
   assign cfg_dma.wr_data  = cfg_value;
   assign cfg_dma.wr_tag   = s0.tag;
 
+  assign cfg_csr.wr_en    = cfg_write && (s0.rd == CFG_GRP_CSR);
+  assign cfg_csr.wr_group = s0.rd;
+  assign cfg_csr.wr_field = s0.rs2;
+  assign cfg_csr.wr_data  = cfg_value;
+  assign cfg_csr.wr_tag   = s0.tag;
+
+  assign cfg_jacc.wr_en    = cfg_write && (s0.rd == CFG_GRP_JACC);
+  assign cfg_jacc.wr_group = s0.rd;
+  assign cfg_jacc.wr_field = s0.rs2;
+  assign cfg_jacc.wr_data  = cfg_value;
+  assign cfg_jacc.wr_tag   = s0.tag;
+
   // A shadow page load of group 0 writes its marked fields as these cfg writes do.
   logic  fp_rmode_load;
   logic  fp_flags_load;
@@ -332,6 +351,10 @@ module pds_scalar
   assign cfg_agu.rd_field = s0.rs2;
   assign cfg_dma.rd_group = s0.rd;
   assign cfg_dma.rd_field = s0.rs2;
+  assign cfg_csr.rd_group  = s0.rd;
+  assign cfg_csr.rd_field  = s0.rs2;
+  assign cfg_jacc.rd_group = s0.rd;
+  assign cfg_jacc.rd_field = s0.rs2;
 
   always_comb begin
     cfg_read_value = '0;
@@ -346,7 +369,7 @@ module pds_scalar
         cfg_read_value = word_t'(active_slot_i);
       end
     end else begin
-      cfg_read_value = cfg_agu.rd_data | cfg_dma.rd_data;
+      cfg_read_value = cfg_agu.rd_data | cfg_dma.rd_data | cfg_csr.rd_data | cfg_jacc.rd_data;
     end
   end
 
@@ -383,6 +406,30 @@ module pds_scalar
     end
   end
 
+  // CSR.POP
+  // Decode pops the row queue at issue when the guard is p0 or a CSR scatter
+  // of the bundle pops it, and the result is here now. Any other guard is
+  // only known now, so the pop is made here and its result is written in
+  // the next cycle, while decode holds the next bundle.
+  logic  csr_pop_wait_q;
+  ridx_t csr_pop_rd_q;
+  tag_t  csr_pop_tag_q;
+
+  assign csr_pop_o = s0_go && (s0.op == S_CSRPOP) && csr_pop_late_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      csr_pop_wait_q <= 1'b0;
+    end else begin
+      csr_pop_wait_q <= csr_pop_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    csr_pop_rd_q  <= s0.rd;
+    csr_pop_tag_q <= s0.tag;
+  end
+
   // S0 WRITE PORT
   // Decode reserves the port, so at most one of the single-cycle result,
   // the multiplier and the dma.go result writes in a cycle.
@@ -409,6 +456,10 @@ module pds_scalar
           s0_direct_write = 1'b1;
           s0_direct_data  = word_t'(dma.error[s0.aux]);
         end
+        S_CSRPOP: begin
+          s0_direct_write = !csr_pop_late_i;
+          s0_direct_data  = csr_pop_result_i;
+        end
         default: begin
           s0_direct_write = s0_is_alu;
         end
@@ -431,6 +482,11 @@ module pds_scalar
       wr_addr[WP_S0] = s0_mul_rd;
       wr_data[WP_S0] = s0_mul_result;
       wr_tag[WP_S0]  = s0_mul_tag;
+    end else if (csr_pop_wait_q) begin
+      wr_en[WP_S0]   = 1'b1;
+      wr_addr[WP_S0] = csr_pop_rd_q;
+      wr_data[WP_S0] = csr_pop_result_i;
+      wr_tag[WP_S0]  = csr_pop_tag_q;
     end else begin
       wr_en[WP_S0]   = s0_direct_write;
     end

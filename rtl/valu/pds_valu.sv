@@ -13,12 +13,17 @@ module pds_valu
   pds_vrf_wr_if.slot   vrf_wr,
   pds_preg_wr_if.slot  preg_wr,
   pds_sreg_wr_if.slot  sreg_wr,
-  pds_fflags_if.slot   fflags
+  pds_fflags_if.slot   fflags,
+  pds_jacc_op_if.alu   jacc,
+
+  // CSR VALUE QUEUE HEAD (popped at issue, held from the register-read cycle)
+  input  vreg_t        csr_value_i,
+  input  pmask_t       csr_row_end_i
 );
 
   // OP CLASSES
   function automatic logic is_class_a(input opcode_t code);
-    return code inside {[A_AND:A_BCAST], [A_PAND:A_PTOS], A_SEGCLR};
+    return code inside {[A_AND:A_BCAST], [A_PAND:A_PTOS], A_SEGCLR, A_CSRVAL};
   endfunction
 
   function automatic logic is_class_b(input opcode_t code);
@@ -30,11 +35,11 @@ module pds_valu
   endfunction
 
   function automatic logic writes_vrf(input opcode_t code);
-    return code inside {[A_AND:A_BCAST], [A_FMIN:A_CVT], [A_PERM:A_SEGMAX]};
+    return code inside {[A_AND:A_BCAST], [A_FMIN:A_CVT], [A_PERM:A_SEGMAX], A_CSRVAL};
   endfunction
 
   function automatic logic writes_preg(input opcode_t code);
-    return code inside {[A_PAND:A_PFROMS], [A_FCMP_H:A_ICMP_S]};
+    return code inside {[A_PAND:A_PFROMS], [A_FCMP_H:A_ICMP_S], A_CSRVAL};
   endfunction
 
   function automatic logic writes_sreg(input opcode_t code);
@@ -107,15 +112,35 @@ module pds_valu
       rd_sub_q    <= op.sub;
       rd_tag_q    <= op.tag;
       rd_rmode_q  <= issue.rmode;
-      rd_a_q      <= read_port(op.port_a, vrf_rd.data);
+      rd_a_q      <= (op.op == A_CSRVAL) ? csr_value_i : read_port(op.port_a, vrf_rd.data);
       rd_b_q      <= read_port(op.port_b, vrf_rd.data);
       rd_c_q      <= read_port(op.port_c, vrf_rd.data);
       rd_mask_q   <= mask.data;
-      rd_pa_q     <= pred_a.data;
+      rd_pa_q     <= (op.op == A_CSRVAL) ? csr_row_end_i : pred_a.data;
       rd_pb_q     <= pred_b.data;
       rd_scalar_q <= sreg.data;
     end
   end
+
+  // JACC REQUESTS
+  // JACC takes its ops in the register-read cycle and returns jacc.rd five
+  // cycles later, which lands it on this slot's port at latency 6.
+  localparam int unsigned JACC_ROW_W = 160;
+
+  /* verilator lint_off UNUSEDSIGNAL */ // a row is lanes 0 to 9
+  vreg_t jacc_row_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign jacc_row_data   = read_port(op.port_a, vrf_rd.data);
+  assign jacc.row_valid  = op.valid && op.op == A_JACCROW;
+  assign jacc.swap_valid = op.valid && op.op == A_JACCSWAP;
+  assign jacc.rd_valid   = op.valid && op.op == A_JACCRD;
+  assign jacc.row        = jacc_row_data[JACC_ROW_W-1:0];
+  assign jacc.part       = op.sub[1:0];
+  assign jacc.rmode      = issue.rmode;
+  assign jacc.elem_en    = mask.data[LANES32-1:0];
+  assign jacc.vd         = op.vd;
+  assign jacc.tag        = op.tag;
 
   // LANE ENABLES
   opcode_t code;
@@ -328,6 +353,15 @@ module pds_valu
     vrf_wr.tag     = rd_tag_q;
     if (a_valid && writes_vrf(code)) begin
       vrf_wr.en = 1'b1;
+      if (code == A_CSRVAL) begin
+        vrf_wr.data = rd_a_q;
+      end
+    end else if (jacc.res_valid) begin
+      vrf_wr.en      = 1'b1;
+      vrf_wr.addr    = jacc.res_vd;
+      vrf_wr.data    = jacc.res_data;
+      vrf_wr.lane_en = jacc.res_lane_en;
+      vrf_wr.tag     = jacc.res_tag;
     end else if (b_valid_q && writes_vrf(b_code_q)) begin
       vrf_wr.en      = 1'b1;
       vrf_wr.addr    = b_vd_q;
@@ -358,6 +392,10 @@ module pds_valu
     preg_wr.tag     = rd_tag_q;
     if (a_valid && writes_preg(code)) begin
       preg_wr.en = 1'b1;
+      if (code == A_CSRVAL) begin
+        preg_wr.addr = rd_vb_q[4:2];
+        preg_wr.data = rd_pa_q;
+      end
     end else if (b_valid_q && writes_preg(b_code_q)) begin
       preg_wr.en      = 1'b1;
       preg_wr.addr    = b_vd_q[4:2];
@@ -401,6 +439,11 @@ module pds_valu
       fflags.en    = 1'b1;
       fflags.flags = seg_flags;
       fflags.tag   = seg_wr_tag;
+    end
+    if (jacc.res_valid) begin
+      fflags.en    = 1'b1;
+      fflags.flags = fflags.flags | jacc.res_flags;
+      fflags.tag   = jacc.res_tag;
     end
     if (c_valid_q[1]) begin
       fflags.en    = 1'b1;

@@ -15,13 +15,21 @@ module pds_vlsu
   pds_lsu_status_if.lsu    status,
   pds_vmport_if.lsu        dma_port,
   pds_vmport_if.lsu        host_port,
-  pds_trace_if.lsu         trace
+  pds_vmport_if.lsu        csr_port,
+  pds_trace_if.lsu         trace,
+
+  // CSR QUEUE HEADS (popped at issue, held from the register-read cycle)
+  input  logic [LANES16-1:0][VM_COL_W-1:0] csr_index_i,
+  input  logic [5:0]                       csr_count_i,
+  input  logic [LANES16-1:0][VM_COL_W-1:0] csr_row_i,
+  input  pmask_t                           csr_row_end_i
 );
 
   localparam int unsigned NCOLS     = VM_BANKS * VM_COLS;
   localparam int unsigned SCHED_OPS = 4;
   localparam int unsigned DMA_W     = 128;
   localparam int unsigned HOST_W    = 32;
+  localparam int unsigned CSR_W     = 256;
   localparam int unsigned AGE_LIMIT = 16;
   localparam int unsigned WAIT_W    = 7;
   localparam int unsigned NCLIENTS  = 2;
@@ -33,20 +41,51 @@ module pds_vlsu
   logic  sched_strided;
   logic  circular;
   logic  scalar_store;
+  logic  csr_gather;
+  logic  csr_scatter;
+  pmask_t csr_below;
+  pmask_t sched_mask;
+  pmask_t sched_zero;
+  vreg_t sched_index;
   vreg_t port_b_data;
   vreg_t port_c_data;
 
   assign op = issue.op;
 
   always_comb begin
-    sched_op      = op.valid && op.op >= LS_VLDST && op.op <= LS_VLDC;
-    sched_load    = op.op == LS_VLDST || op.op == LS_VGATHER || op.op == LS_VLDC;
+    csr_gather    = op.op == LS_VGATHER_CSR;
+    csr_scatter   = op.op == LS_VSCATTER_CSR;
+    sched_op      = op.valid && ((op.op >= LS_VLDST && op.op <= LS_VLDC) || csr_gather || csr_scatter);
+    sched_load    = op.op == LS_VLDST || op.op == LS_VGATHER || op.op == LS_VLDC || csr_gather;
     sched_strided = op.op == LS_VLDST || op.op == LS_VSTST;
     circular      = op.op == LS_VLDC;
     scalar_store  = op.op >= LS_SB && op.op <= LS_SW;
 
     port_b_data = (op.port_b < vport_t'(VRF_RD_PORTS)) ? vrf_rd.data[op.port_b] : '0;
     port_c_data = (op.port_c < vport_t'(VRF_RD_PORTS)) ? vrf_rd.data[op.port_c] : '0;
+
+    // A CSR gather writes zero, without an access, in the enabled lanes past
+    // the chunk's lane count. A CSR scatter stores the enabled row ends only.
+    for (int i = 0; i < LANES16; i++) begin
+      csr_below[i] = 6'(i) < csr_count_i;
+    end
+    sched_mask = mask.data;
+    sched_zero = '0;
+    if (csr_gather) begin
+      sched_zero = mask.data & ~csr_below;
+    end else if (csr_scatter) begin
+      sched_mask = mask.data & csr_row_end_i;
+    end
+
+    if (circular) begin
+      sched_index = vreg_t'(agu.lane_elem);
+    end else if (csr_gather) begin
+      sched_index = vreg_t'(csr_index_i);
+    end else if (csr_scatter) begin
+      sched_index = vreg_t'(csr_row_i);
+    end else begin
+      sched_index = port_b_data;
+    end
   end
 
   assign sreg_rs.addr = op.va;
@@ -150,10 +189,11 @@ module pds_vlsu
     .strided_i     (sched_strided),
     .vd_i          (op.vd),
     .tag_i         (op.tag),
-    .mask_i        (mask.data),
+    .mask_i        (sched_mask),
+    .zero_i        (sched_zero),
     .base_i        (circular ? agu.addr : vmaddr_t'(sreg_rs.data)),
     .stride_i      (vmaddr_t'(sreg_rt.data)),
-    .index_i       (circular ? vreg_t'(agu.lane_elem) : port_b_data),
+    .index_i       (sched_index),
     .data_i        (port_c_data),
     .block_i       (sched_block),
     .use_o         (sched_use),
@@ -253,21 +293,37 @@ module pds_vlsu
     .age_hold_o    (client_age_hold[1])
   );
 
-  assign status.age_hold = |client_age_hold || sched_age_hold;
-
   // CSR PREFETCH PORT
-  // The CSR walk reads through this port once it is connected, keeping its
-  // own wait count and hole request like the DMA and host ports.
   logic [NCOLS-1:0]                csr_need;
   logic [NCOLS-1:0][VM_ROW_W-1:0]  csr_row;
   logic                            csr_aged;
-  /* verilator lint_off UNUSEDSIGNAL */ // no reader until the CSR walk is connected
   logic                            csr_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            csr_age_hold;
 
-  assign csr_need = '0;
-  assign csr_row  = '0;
-  assign csr_aged = 1'b0;
+  pds_vlsu_csrport #(
+    .DATA_W    (CSR_W),
+    .AGE_LIMIT (AGE_LIMIT),
+    .WAIT_W    (WAIT_W)
+  ) u_csr_port (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_i       (csr_port.req),
+    .addr_i      (csr_port.addr),
+    .gnt_o       (csr_port.gnt),
+    .rvalid_o    (csr_port.rvalid),
+    .rdata_o     (csr_port.rdata),
+    .need_o      (csr_need),
+    .row_o       (csr_row),
+    .aged_o      (csr_aged),
+    .grant_i     (csr_grant),
+    .col_rdata_i (ram_rdata),
+    .age_hold_o  (csr_age_hold)
+  );
+
+  assign status.age_hold = |client_age_hold || sched_age_hold || csr_age_hold;
+
+  logic unused_csr_port;
+  assign unused_csr_port = ^{csr_port.we, csr_port.wdata, csr_port.wstrb};
 
   // ARBITER
   pds_vlsu_arb #(

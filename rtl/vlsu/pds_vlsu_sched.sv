@@ -19,6 +19,7 @@ module pds_vlsu_sched
   input  ridx_t                           vd_i,
   input  tag_t                            tag_i,
   input  pmask_t                          mask_i,
+  input  pmask_t                          zero_i,       // written as zero, not accessed
   input  vmaddr_t                         base_i,
   input  vmaddr_t                         stride_i,
   input  vreg_t                           index_i,      // 16-bit element index of each lane
@@ -63,6 +64,7 @@ module pds_vlsu_sched
   ridx_t   [SCHED_OPS-1:0] ent_vd_q;
   tag_t    [SCHED_OPS-1:0] ent_tag_q;
   pmask_t  [SCHED_OPS-1:0] ent_mask_q;
+  pmask_t  [SCHED_OPS-1:0] ent_access_q;
   vmaddr_t [SCHED_OPS-1:0] ent_base_q;
   vmaddr_t [SCHED_OPS-1:0] ent_stride_q;
   vreg_t   [SCHED_OPS-1:0] ent_index_q;
@@ -107,7 +109,8 @@ module pds_vlsu_sched
       ent_strided_q[tail_q] <= strided_i;
       ent_vd_q[tail_q]      <= vd_i;
       ent_tag_q[tail_q]     <= tag_i;
-      ent_mask_q[tail_q]    <= mask_i;
+      ent_mask_q[tail_q]    <= mask_i | zero_i;
+      ent_access_q[tail_q]  <= mask_i & ~zero_i;
       ent_base_q[tail_q]    <= base_i;
       ent_stride_q[tail_q]  <= stride_i;
       ent_index_q[tail_q]   <= index_i;
@@ -282,7 +285,7 @@ module pds_vlsu_sched
 
       if (prep_done) begin
         ready_q[prep_ptr_q] <= 1'b1;
-        wait_q[prep_ptr_q]  <= ent_mask_q[prep_ptr_q];
+        wait_q[prep_ptr_q]  <= ent_access_q[prep_ptr_q];
       end
 
       if (retire) begin
@@ -322,7 +325,9 @@ module pds_vlsu_sched
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < SCHED_OPS; e++) begin
       for (int i = 0; i < LANES16; i++) begin
-        if (reading_q[e][i]) begin
+        if (push && tail_q == PTR_W'(e) && zero_i[i]) begin
+          gdata_q[e][i*VM_COL_W +: VM_COL_W] <= '0;
+        end else if (reading_q[e][i]) begin
           gdata_q[e][i*VM_COL_W +: VM_COL_W] <= col_rdata_i[lane_half_q[e][i][COL_IDX-1:0]];
         end
       end

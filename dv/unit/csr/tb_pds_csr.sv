@@ -14,6 +14,10 @@ module tb_pds_csr;
 
   // DUT
   pds_cfg_if                      cfg ();
+  pds_cfg_load_if #(
+    .GROUPS (1),
+    .FIELDS (6)
+  ) load ();
   pds_vmport_if #(.DATA_W(MEM_W)) mem ();
   pds_jrow_if                     jrow ();
 
@@ -32,6 +36,7 @@ module tb_pds_csr;
     .clk_i            (clk),
     .rst_ni           (rst_n),
     .cfg              (cfg),
+    .load             (load),
     .mem              (mem),
     .jrow             (jrow),
     .resume_i         (resume),
@@ -53,8 +58,13 @@ module tb_pds_csr;
     .row_mask_o       (row_mask),
     .row_result_o     (row_result),
     .running_o        (running),
+    .jacc_rows_o      (),
     .irq_error_o      (irq_error)
   );
+
+  assign load.load     = '0;
+  assign load.field_en = '0;
+  assign load.data     = '0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

@@ -1,5 +1,6 @@
 rtl/common/pds_pkg.sv
 rtl/common/pds_cfg_if.sv
+rtl/common/pds_cfg_load_if.sv
 rtl/common/pds_jrow_if.sv
 rtl/common/pds_jacc_op_if.sv
 rtl/common/pds_jacc_status_if.sv

@@ -70,6 +70,14 @@ module tb_pds_jacc;
   pds_jacc_op_if     op ();
   pds_jacc_status_if status ();
   pds_cfg_if         cfg ();
+  pds_cfg_load_if #(
+    .GROUPS (1),
+    .FIELDS (2)
+  ) load ();
+
+  assign load.load     = '0;
+  assign load.field_en = '0;
+  assign load.data     = '0;
 
   pds_jacc u_dut (
     .clk_i  (clk),
@@ -77,7 +85,8 @@ module tb_pds_jacc;
     .rows   (rows),
     .op     (op),
     .status (status),
-    .cfg    (cfg)
+    .cfg    (cfg),
+    .load   (load)
   );
 
   initial clk = 1'b0;

@@ -20,6 +20,7 @@ module tb_pds_valu;
   pds_preg_wr_if  preg_wr ();
   pds_sreg_wr_if  sreg_wr ();
   pds_fflags_if   fflags ();
+  pds_jacc_op_if  jacc ();
 
   pds_valu u_dut (
     .clk_i   (clk),
@@ -33,8 +34,18 @@ module tb_pds_valu;
     .vrf_wr  (vrf_wr.slot),
     .preg_wr (preg_wr.slot),
     .sreg_wr (sreg_wr.slot),
-    .fflags  (fflags.slot)
+    .fflags  (fflags.slot),
+    .jacc    (jacc.alu),
+    .csr_value_i   ('0),
+    .csr_row_end_i ('0)
   );
+
+  assign jacc.res_valid   = 1'b0;
+  assign jacc.res_vd      = '0;
+  assign jacc.res_data    = '0;
+  assign jacc.res_lane_en = '0;
+  assign jacc.res_flags   = '0;
+  assign jacc.res_tag     = '0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

@@ -13,7 +13,9 @@ rtl/macros/fakeram7_2048x39.sv
 rtl/common/pds_ram_vmcol.sv
 rtl/vlsu/pds_vlsu_bank.sv
 rtl/vlsu/pds_vlsu_fixed.sv
+rtl/common/pds_fifo.sv
 rtl/vlsu/pds_vlsu_port.sv
+rtl/vlsu/pds_vlsu_csrport.sv
 rtl/vlsu/pds_vlsu_arb.sv
 rtl/vlsu/pds_vlsu_pick.sv
 rtl/vlsu/pds_vlsu_sched.sv

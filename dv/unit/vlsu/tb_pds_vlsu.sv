@@ -29,6 +29,7 @@ module tb_pds_vlsu;
   pds_lsu_status_if               status ();
   pds_vmport_if #(.DATA_W (128))  vm_dma ();
   pds_vmport_if #(.DATA_W (32))   vm_host ();
+  pds_vmport_if #(.DATA_W (256))  vm_csr ();
   pds_trace_if                    trace ();
 
   pds_vlsu u_dut (
@@ -45,8 +46,19 @@ module tb_pds_vlsu;
     .status    (status),
     .dma_port  (vm_dma),
     .host_port (vm_host),
-    .trace     (trace)
+    .csr_port  (vm_csr),
+    .trace     (trace),
+    .csr_index_i   ('0),
+    .csr_count_i   ('0),
+    .csr_row_i     ('0),
+    .csr_row_end_i ('0)
   );
+
+  assign vm_csr.req   = 1'b0;
+  assign vm_csr.we    = 1'b0;
+  assign vm_csr.addr  = '0;
+  assign vm_csr.wdata = '0;
+  assign vm_csr.wstrb = '0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
