@@ -35,16 +35,12 @@ RUNS := main_path:1 \
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
-# The SpMV and JACC kernels are listed until their runs have been checked on
-# the wired core.
 # csr_spmv_shared_pop and csr_jacc_value_position fail in lock-step because the
 # reference model pops two row-number chunks for a scatter and a csr.pop in one
 # bundle, and keeps the value-queue position of a JACC-mode walk at 0.
 # issue_rate starts several kernels in one run, and the core keeps the FP
 # status across START where a fresh start resets every configuration group.
-KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32 spmv_row_ptr_error \
-                jacc_batch jacc_min_blocks jacc_short_blocks jacc_walk_error \
-                csr_spmv_shared_pop csr_jacc_value_position issue_rate
+KNOWN_ISSUES := csr_spmv_shared_pop csr_jacc_value_position issue_rate
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
