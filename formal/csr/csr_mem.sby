@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top pds_csr_mem_fv pds_pkg.sv pds_vmport_if.sv pds_csr_pkg.sv pds_csr_mem.sv pds_csr_mem_fv.sv
+prep -top pds_csr_mem_fv
+
+[files]
+../../rtl/common/pds_pkg.sv
+../../rtl/common/pds_vmport_if.sv
+../../rtl/csr/pds_csr_pkg.sv
+../../rtl/csr/pds_csr_mem.sv
+pds_csr_mem_fv.sv
