@@ -3,7 +3,8 @@ module pds_csr_chk
   import pds_pkg::*;
   import pds_csr_pkg::*;
 #(
-  parameter int unsigned OUTSTANDING = 8
+  parameter int unsigned OUTSTANDING = 8,
+  parameter int unsigned WAIT_BOUND  = 128   // unstalled cycles a running queue may stay empty
 ) (
   input logic                   clk_i,
   input logic                   rst_ni,
@@ -120,6 +121,7 @@ module pds_csr_chk
   // within a walk; the JACC value position counts rows sent instead.
   logic [2:0][POS_W-1:0] pos_q;
   logic [2:0]            pop_q;
+  logic [2:0]            ready_q;
   logic                  clear_q;
   logic                  jrow_fire_q;
   logic                  jacc_q;
@@ -127,6 +129,7 @@ module pds_csr_chk
   always_ff @(posedge clk_i) begin
     pos_q       <= pos;
     pop_q       <= {row_pop, val_pop, idx_pop};
+    ready_q     <= {row_ready, val_ready, idx_ready};
     clear_q     <= clear || !rst_ni;
     jrow_fire_q <= jrow_valid && jrow_ready;
     jacc_q      <= jacc;
@@ -137,6 +140,11 @@ module pds_csr_chk
       @(posedge clk_i) disable iff (!rst_ni)
       !clear_q && !(jacc_q && q == 1) |-> pos[q] == pos_q[q] + POS_W'(pop_q[q] && !chunk_empty[q])
     ) else $error("queue %0d position %0d after %0d", q, pos[q], pos_q[q]);
+
+    a_pos_granted: assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      !clear_q && !(jacc_q && q == 1) && pos[q] != pos_q[q] |-> pop_q[q] && ready_q[q]
+    ) else $error("queue %0d position moved without a pop at ready", q);
 
     a_pos_cleared: assert property (
       @(posedge clk_i) disable iff (!rst_ni)
@@ -262,6 +270,31 @@ module pds_csr_chk
     @(posedge clk_i) disable iff (!rst_ni)
     !clear && popped_q[2] && !chunk_empty[2] |-> order_ok
   ) else $error("row numbers out of row order");
+
+  // PROGRESS
+  // A running SpMV queue that is empty becomes ready within WAIT_BOUND cycles
+  // in which the memory port is not stalled.
+  logic [2:0]       ready_now;
+  logic [2:0][15:0] wait_q;
+
+  assign ready_now = {row_ready, val_ready, idx_ready};
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 0; q < 3; q++) begin
+      if (!rst_ni || flush || ready_now[q] || !running || jacc) begin
+        wait_q[q] <= '0;
+      end else if (!(mem_req && !mem_gnt) && wait_q[q] != '1) begin
+        wait_q[q] <= wait_q[q] + 16'd1;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < 3; q++) begin : g_progress
+    a_queue_progress: assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      wait_q[q] <= 16'(WAIT_BOUND)
+    ) else $error("queue %0d empty for %0d unstalled cycles of a running walk", q, wait_q[q]);
+  end
 
   // ERRORS
   logic error_seen_q;
