@@ -51,7 +51,7 @@ UNIT_SOURCES  = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv))
                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
 UNIT_COMMON_jacc := rtl/common/pds_fifo.sv
 
-.PHONY: lint lint-verilator lint-slang test elab synth synth-units perf-gather perf-spmv perf-jacc clean
+.PHONY: lint lint-verilator lint-slang test elab synth synth-units perf-gather perf-spmv perf-jacc formal clean
 
 lint: lint-verilator lint-slang
 
@@ -172,6 +172,26 @@ MUTANT_TESTS := fifo ctrl fetch valu vfma vlsu
 
 mutants:
 	python3 dv/mutants/run.py --tests $(MUTANT_TESTS) --parallel 3
+
+# FORMAL
+# Each entry is an .sby file under formal/ and its task. Two proofs run at a time, and a
+# proof that ends in anything but PASS (a failure, a timeout, an unknown) fails the target.
+FORMAL_RUNS := fifo/fifo.sby:depth2 fifo/fifo.sby:depth4 \
+               csr/csr_mem.sby \
+               csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc \
+               csr/csr_cursor.sby:row_cover csr/csr_cursor.sby:index_cover \
+               csr/csr_cursor.sby:row_progress csr/csr_cursor.sby:index_progress \
+               csr/csr_engine.sby:bmc
+
+formal:
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	@start=$$(date +%s); \
+	printf '%s\n' $(addprefix formal/,$(FORMAL_RUNS)) \
+	  | xargs -P 2 -I{} formal/run_proof.sh {} $(abspath $(BUILD))/formal > /dev/null; \
+	cat $(BUILD)/formal/*.status; \
+	echo "formal: $$(( $$(date +%s) - start ))s"; \
+	test $$(cat $(BUILD)/formal/*.status | wc -l) -eq $(words $(FORMAL_RUNS)) \
+	  && ! grep -v -q ' PASS ' $(BUILD)/formal/*.status
 
 clean:
 	rm -rf $(CLEAN_DIRS)

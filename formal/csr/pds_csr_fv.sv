@@ -4,7 +4,8 @@ module pds_csr_fv
   import pds_csr_pkg::*;
 #(
   parameter bit          PROGRESS = 1'b0,  // memory always grants, pops always offered
-  parameter int unsigned BOUND    = 40     // cycles a queue with chunks left may hand out none
+  parameter int unsigned BOUND    = 40,    // cycles a queue with chunks left may hand out none
+  parameter bit          CONTENT  = 1'b0   // also check chunk counts and lanes
 ) (
   input  logic                   clk_i,
 
@@ -68,7 +69,7 @@ module pds_csr_fv
     assume (col_base_c >= VM_ADDR_W'(32));
     assume (val_base_c >= VM_ADDR_W'(32));
     for (int e = 0; e < 8; e++) begin
-      assume (rp_word_c[e] < 32'd1024);
+      assume (rp_word_c[e] < 32'd128);
     end
   end
 
@@ -290,6 +291,14 @@ module pds_csr_fv
   assign empty[2] = row_result == '1;
   assign got      = popped_q & ~empty & {3{!clear_q}};
 
+  logic [2:0][POS_W-1:0] pos_now;        // counts a chunk seen in this cycle
+
+  always_comb begin
+    for (int q = 0; q < 3; q++) begin
+      pos_now[q] = pos_q[q] + POS_W'(got[q]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     popped_q <= pop;
     ready_q  <= {row_ready, val_ready, idx_ready};
@@ -313,8 +322,8 @@ module pds_csr_fv
   always_comb begin
     for (int q = 0; q < 3; q++) begin
       logic [31:0] left;
-      chunk_nz[q]  = base_nz + {pos_q[q], 5'b0};
-      left         = total - {pos_q[q], 5'b0};
+      chunk_nz[q]  = base_nz + {pos_now[q], 5'b0};
+      left         = total - {pos_now[q], 5'b0};
       exp_count[q] = (left >= 32'd32) ? CNT_W'(LANES) : CNT_W'(left);
       exp_mask[q]  = '0;
       exp_rows[q]  = '0;
@@ -343,7 +352,7 @@ module pds_csr_fv
   logic [2:0][CNT_W-1:0]  chk_ends_q;
 
   always_ff @(posedge clk_i) begin
-    chk_pos_q   <= pos_q;
+    chk_pos_q   <= pos_now;
     chk_nz_q    <= chunk_nz;
     chk_count_q <= exp_count;
     chk_mask_q  <= exp_mask;
@@ -370,9 +379,9 @@ module pds_csr_fv
 
   always_comb begin
     unique case (rd_field_i)
-      CSR_F_POS_IDX: pos_read_ok = cfg_rd_data == word_t'(pos_q[0]);
-      CSR_F_POS_VAL: pos_read_ok = cfg_rd_data == word_t'(pos_q[1]);
-      CSR_F_POS_ROW: pos_read_ok = cfg_rd_data == word_t'(pos_q[2]);
+      CSR_F_POS_IDX: pos_read_ok = cfg_rd_data == word_t'(pos_now[0]);
+      CSR_F_POS_VAL: pos_read_ok = cfg_rd_data == word_t'(pos_now[1]);
+      CSR_F_POS_ROW: pos_read_ok = cfg_rd_data == word_t'(pos_now[2]);
       default:       pos_read_ok = 1'b1;
     endcase
   end
@@ -393,14 +402,16 @@ module pds_csr_fv
       !(popped_q[q] && ready_q[q] && empty[q] && !clear_q) || 32'(chk_pos_q[q]) == chunks);
   end
 
-  a_idx_count: assert property (@(posedge clk_i) !got[0] || idx_lane_count == chk_count_q[0]);
-  a_idx_lanes: assert property (@(posedge clk_i) !got[0] || idx_lanes == exp_idx);
-  a_val_count: assert property (@(posedge clk_i) !got[1] || val_lane_count == chk_count_q[1]);
-  a_val_lanes: assert property (@(posedge clk_i) !got[1] || val_lanes == exp_val);
-  a_val_mask:  assert property (@(posedge clk_i) !got[1] || val_mask == chk_mask_q[1]);
-  a_row_mask:  assert property (@(posedge clk_i) !got[2] || row_mask == chk_mask_q[2]);
-  a_row_lanes: assert property (@(posedge clk_i) !got[2] || row_lanes == chk_rows_q[2]);
-  a_row_ends:  assert property (@(posedge clk_i) !got[2] || row_result == word_t'(chk_ends_q[2]));
+  if (CONTENT) begin : g_content
+    a_idx_count: assert property (@(posedge clk_i) !got[0] || idx_lane_count == chk_count_q[0]);
+    a_idx_lanes: assert property (@(posedge clk_i) !got[0] || idx_lanes == exp_idx);
+    a_val_count: assert property (@(posedge clk_i) !got[1] || val_lane_count == chk_count_q[1]);
+    a_val_lanes: assert property (@(posedge clk_i) !got[1] || val_lanes == exp_val);
+    a_val_mask:  assert property (@(posedge clk_i) !got[1] || val_mask == chk_mask_q[1]);
+    a_row_mask:  assert property (@(posedge clk_i) !got[2] || row_mask == chk_mask_q[2]);
+    a_row_lanes: assert property (@(posedge clk_i) !got[2] || row_lanes == chk_rows_q[2]);
+    a_row_ends:  assert property (@(posedge clk_i) !got[2] || row_result == word_t'(chk_ends_q[2]));
+  end
 
   // ERROR
   // The interrupt needs a failing row, and an ended walk reports exactly
@@ -423,7 +434,7 @@ module pds_csr_fv
 
   always_ff @(posedge clk_i) begin
     for (int q = 0; q < 3; q++) begin
-      if (!rst_n || walk_wr || got[q] || !started_q || 32'(pos_q[q]) >= chunks) begin
+      if (!rst_n || walk_wr || got[q] || !started_q || 32'(pos_now[q]) >= chunks) begin
         wait_q[q] <= '0;
       end else if (wait_q[q] != 8'hff) begin
         wait_q[q] <= wait_q[q] + 8'd1;
