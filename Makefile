@@ -176,12 +176,12 @@ mutants:
 # FORMAL
 # Each entry is an .sby file under formal/ and its task. Two proofs run at a time, and a
 # proof that ends in anything but PASS (a failure, a timeout, an unknown) fails the target.
-FORMAL_RUNS := fifo/fifo.sby:depth2 fifo/fifo.sby:depth4 \
-               csr/csr_mem.sby \
-               csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc \
-               csr/csr_cursor.sby:row_cover csr/csr_cursor.sby:index_cover \
+FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc \
+               csr/csr_cursor.sby:row_content csr/csr_cursor.sby:index_content \
+               csr/csr_engine.sby:bmc csr/csr_mem.sby \
                csr/csr_cursor.sby:row_progress csr/csr_cursor.sby:index_progress \
-               csr/csr_engine.sby:bmc
+               csr/csr_cursor.sby:row_cover csr/csr_cursor.sby:index_cover \
+               fifo/fifo.sby:depth2 fifo/fifo.sby:depth4
 
 formal:
 	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal

@@ -55,7 +55,13 @@ Proofs
        A finished cursor reports an error exactly when a row of the walk
        fails.
      - bmc, depth 14
-     - two rows in flight, four words buffered, eight reads in flight
+     - two rows in flight, four words buffered
+   * - ``csr_cursor`` content tasks (row, index)
+     - As above, and in addition every lane of a chunk: the row-end mask, the
+       row numbers and the row-end count of the row-number queue, and the
+       element of each index lane.
+     - bmc, depth 13
+     - as above
    * - ``csr_cursor`` progress tasks (row, index)
      - With pops always offered and a memory that accepts every read and
        answers it in the next cycle, a queue with chunks left hands one out
@@ -69,8 +75,76 @@ Proofs
      - as above
    * - ``csr_engine`` (whole CSR engine)
      - The reads in flight on the vector-memory port never pass the bound. The
-       positions read through configuration group 7 follow the model above.
-       The error interrupt needs a failing row, and an ended walk reports
-       exactly whether one was found.
-     - bmc, depth 22
+       positions read through configuration group 7 follow the model above,
+       and a chunk is handed out only on a pop while ready. The error
+       interrupt needs a failing row, and an ended walk reports exactly
+       whether one was found.
+     - bmc, depth 19
      - two rows in flight, four words buffered, four reads in flight
+
+Environment
+-----------
+
+The CSR harnesses walk up to seven rows. The descriptor and the row_ptr word
+are free in the first cycle and held after it. ``row_ptr`` lies in
+vector-memory word 0 and its values are below 128, and the column and value
+arrays start above word 0 at any address, so that the walk can pass the end
+of vector memory. Every other 16-bit element of memory holds its own element
+address, which lets the content tasks check each lane. Reads are accepted one
+a cycle in any pattern and answered in grant order after any delay, and a
+flush drops the answers of reads still in flight, as the read arbiter does.
+Pops, resumes and further mode writes (SpMV or off) are free. The cursor
+harnesses drive clear, flush and go with the timing of the engine's
+registers, and the engine harness writes fields 1 to 5 and then the mode
+through the configuration port.
+
+In a cursor proof the first chunk can be handed out in cycle 12 after reset,
+and the cover tasks reach a second chunk in cycle 14. A depth of 14 therefore
+checks the first chunk of every walk and the end or the error of walks of
+one chunk. The engine needs six cycles of configuration writes and about 22
+cycles to its first chunk, so at depth 19 its chunk checks are not reached.
+Its proof covers the start of the walk, the first reads on the port and
+walks that end without a chunk.
+
+Every proof in the table passed. A planted fault in a copy of the FIFO (the
+read index never advanced) failed ``a_in_order`` at step 4, and a progress
+bound of 11 cycles failed for the row-number queue, which handed out its
+first chunk 12 cycles after the start. These runs were made by hand and are
+not part of the target. The arbiter also passed with four reads in flight,
+in a run of about three minutes that the target leaves out.
+
+Simulation counterparts
+-----------------------
+
+The CSR checker holds the same rules as concurrent assertions, and they run
+in ``make -C dv csr`` and ``make -C dv csr-sim``:
+
+- ``a_pos_step`` and ``a_pos_granted``, a position moves by one on a pop
+  while ready and never otherwise,
+- ``a_idx_lanes`` and ``a_val_lanes``, 32 lanes a chunk until the last one,
+- ``a_outstanding_bound``, the reads in flight on the port,
+- ``a_one_irq``, one error interrupt a walk, raised with an error,
+- ``a_queue_progress``, a running SpMV queue that is empty becomes ready
+  within 128 cycles in which the port is not stalled.
+
+The checker does not see ``row_ptr``, so the failing row itself is checked
+only by the proofs and by the testbench's own model.
+
+Left out
+--------
+
+- JACC mode, the row stream to JACC and the gate of row numbers by sent
+  block ends. The harnesses never start a JACC walk.
+- Unbounded proofs of the cursor and the engine. k-induction of the
+  arbiter fails without invariants on its internal state, and the cursor
+  and engine proofs are bounded at the depths above.
+- The row_ptr limit at the end of vector memory, since ``row_ptr`` stays in
+  word 0.
+- A progress bound for long walks. The row walker takes one cycle for each
+  empty row, so a long run of empty rows delays the next chunk without
+  limit, and the bound of 16 cycles holds for walks of up to seven rows.
+- The lane count, the queue depth and the width of the read port are
+  package constants and keep their full values (32 lanes, two chunks a
+  queue, 256 bits).
+- The switch controller, which is not built yet, and the DMA window
+  ownership.

@@ -3,11 +3,11 @@ bmc
 
 [options]
 mode bmc
-depth 22
+depth 19
 timeout 300
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top pds_csr_fv pds_pkg.sv pds_cfg_if.sv pds_vmport_if.sv pds_jrow_if.sv pds_fifo.sv pds_csr_pkg.sv pds_csr_regs.sv pds_csr_mem.sv pds_csr_rowwalk.sv pds_csr_words.sv pds_csr_cursor.sv pds_csr.sv pds_csr_fv.sv

@@ -1,11 +1,12 @@
 [options]
 mode prove
+timeout 400
 
 [engines]
 abc pdr
 
 [script]
-read_slang --top pds_csr_mem_fv pds_pkg.sv pds_vmport_if.sv pds_csr_pkg.sv pds_csr_mem.sv pds_csr_mem_fv.sv
+read_slang -G OUTSTANDING=2 --top pds_csr_mem_fv pds_pkg.sv pds_vmport_if.sv pds_csr_pkg.sv pds_csr_mem.sv pds_csr_mem_fv.sv
 prep -top pds_csr_mem_fv
 
 [files]

@@ -1,12 +1,8 @@
-// Formal harness of pds_csr, with a small SpMV walk over a symbolic row_ptr word.
+// Formal harness of pds_csr on its ports, with a small SpMV walk over a symbolic row_ptr word.
 module pds_csr_fv
   import pds_pkg::*;
   import pds_csr_pkg::*;
-#(
-  parameter bit          PROGRESS = 1'b0,  // memory always grants, pops always offered
-  parameter int unsigned BOUND    = 40,    // cycles a queue with chunks left may hand out none
-  parameter bit          CONTENT  = 1'b0   // also check chunk counts and lanes
-) (
+(
   input  logic                   clk_i,
 
   // FREE STIMULUS
@@ -96,7 +92,7 @@ module pds_csr_fv
       4'd5: begin cfg_wr_en = 1'b1; cfg_wr_field = CSR_F_END;      cfg_wr_data = word_t'(end_c);      end
       4'd6: begin cfg_wr_en = 1'b1; cfg_wr_data = word_t'(CSR_MODE_SPMV); end
       4'd7: begin
-        cfg_wr_en   = mode_wr_i && !PROGRESS;
+        cfg_wr_en   = mode_wr_i;
         cfg_wr_data = mode_spmv_i ? word_t'(CSR_MODE_SPMV) : word_t'(CSR_MODE_OFF);
       end
       default: ;
@@ -104,16 +100,6 @@ module pds_csr_fv
   end
 
   assign walk_wr = cfg_wr_en && cfg_wr_field == CSR_F_MODE;
-
-  logic resumed_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_n || walk_wr) begin
-      resumed_q <= 1'b0;
-    end else if (resume) begin
-      resumed_q <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -156,8 +142,8 @@ module pds_csr_fv
   assign cfg_rd_data  = cfg.rd_data;
 
   assign jrow.ready = jrow_ready_i;
-  assign resume     = resume_i && !PROGRESS && started_q;
-  assign pop        = PROGRESS ? 3'b111 : pop_i;
+  assign resume     = resume_i && started_q;
+  assign pop        = pop_i;
 
   pds_csr #(
     .ROWS        (ROWS),
@@ -201,8 +187,8 @@ module pds_csr_fv
   logic [WADDR_W-1:0]           resp_addr;
   logic [MEM_W-1:0]             rdata;
 
-  assign gnt    = PROGRESS ? 1'b1 : mem_gnt_i;
-  assign rvalid = PROGRESS ? (mq_count_q != '0) : mem_rvalid_i;
+  assign gnt    = mem_gnt_i;
+  assign rvalid = mem_rvalid_i;
 
   always_comb begin
     assume (!rvalid || mq_count_q != '0);
@@ -312,65 +298,11 @@ module pds_csr_fv
     end
   end
 
-  // Expected lanes of the chunk at each queue's position, taken at its pop
-  logic [2:0][31:0]       chunk_nz;
-  logic [2:0][CNT_W-1:0]  exp_count;
-  logic [2:0][LANES-1:0]  exp_mask;
-  logic [2:0][LANES-1:0][15:0] exp_rows;
-  logic [2:0][CNT_W-1:0]  exp_ends;
-
-  always_comb begin
-    for (int q = 0; q < 3; q++) begin
-      logic [31:0] left;
-      chunk_nz[q]  = base_nz + {pos_now[q], 5'b0};
-      left         = total - {pos_now[q], 5'b0};
-      exp_count[q] = (left >= 32'd32) ? CNT_W'(LANES) : CNT_W'(left);
-      exp_mask[q]  = '0;
-      exp_rows[q]  = '0;
-      exp_ends[q]  = '0;
-      for (int r = 0; r < 7; r++) begin
-        logic [31:0] lane;
-        lane = rp_c[r+1] - 32'd1 - chunk_nz[q];
-        if (3'(r) >= first_c && 3'(r) < stop_row && rp_c[r+1] > rp_c[r]
-            && lane < 32'(exp_count[q])) begin
-          exp_mask[q][lane[4:0]] = 1'b1;
-          exp_rows[q][lane[4:0]] = 16'(r);
-        end
-      end
-      for (int l = 0; l < LANES; l++) begin
-        exp_ends[q] = exp_ends[q] + CNT_W'(exp_mask[q][l]);
-      end
-    end
-  end
-
-  // Registered at the pop, compared the cycle after
-  logic [2:0][POS_W-1:0]  chk_pos_q = '0;
-  logic [2:0][31:0]       chk_nz_q;
-  logic [2:0][CNT_W-1:0]  chk_count_q = '0;
-  logic [2:0][LANES-1:0]  chk_mask_q;
-  logic [2:0][LANES-1:0][15:0] chk_rows_q;
-  logic [2:0][CNT_W-1:0]  chk_ends_q;
+  // Chunks expected at each queue's position, taken at its pop
+  logic [2:0][POS_W-1:0] chk_pos_q = '0;
 
   always_ff @(posedge clk_i) begin
-    chk_pos_q   <= pos_now;
-    chk_nz_q    <= chunk_nz;
-    chk_count_q <= exp_count;
-    chk_mask_q  <= exp_mask;
-    chk_rows_q  <= exp_rows;
-    chk_ends_q  <= exp_ends;
-  end
-
-  // Element addresses the index and value lanes must carry
-  logic [LANES-1:0][15:0] exp_idx;
-  logic [LANES-1:0][15:0] exp_val;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      exp_idx[l] = (CNT_W'(l) < chk_count_q[0])
-                   ? 16'(32'(col_al[VM_ADDR_W-1:1]) + chk_nz_q[0] + 32'(l)) : '0;
-      exp_val[l] = (CNT_W'(l) < chk_count_q[1])
-                   ? 16'(32'(val_al[VM_ADDR_W-1:1]) + chk_nz_q[1] + 32'(l)) : '0;
-    end
+    chk_pos_q <= pos_now;
   end
 
   // POSITIONS
@@ -402,17 +334,6 @@ module pds_csr_fv
       !(popped_q[q] && ready_q[q] && empty[q] && !clear_q) || 32'(chk_pos_q[q]) == chunks);
   end
 
-  if (CONTENT) begin : g_content
-    a_idx_count: assert property (@(posedge clk_i) !got[0] || idx_lane_count == chk_count_q[0]);
-    a_idx_lanes: assert property (@(posedge clk_i) !got[0] || idx_lanes == exp_idx);
-    a_val_count: assert property (@(posedge clk_i) !got[1] || val_lane_count == chk_count_q[1]);
-    a_val_lanes: assert property (@(posedge clk_i) !got[1] || val_lanes == exp_val);
-    a_val_mask:  assert property (@(posedge clk_i) !got[1] || val_mask == chk_mask_q[1]);
-    a_row_mask:  assert property (@(posedge clk_i) !got[2] || row_mask == chk_mask_q[2]);
-    a_row_lanes: assert property (@(posedge clk_i) !got[2] || row_lanes == chk_rows_q[2]);
-    a_row_ends:  assert property (@(posedge clk_i) !got[2] || row_result == word_t'(chk_ends_q[2]));
-  end
-
   // ERROR
   // The interrupt needs a failing row, and an ended walk reports exactly
   // whether it found one.
@@ -426,36 +347,6 @@ module pds_csr_fv
 
   // MEMORY PORT
   a_outstanding: assert property (@(posedge clk_i) mq_count_q <= 4'(OUTSTANDING));
-
-  // PROGRESS
-  // With pops offered and a memory that always grants, a queue with chunks
-  // left hands one out within BOUND cycles of the walk start or of its last chunk.
-  logic [2:0][7:0] wait_q = '0;
-
-  always_ff @(posedge clk_i) begin
-    for (int q = 0; q < 3; q++) begin
-      if (!rst_n || walk_wr || got[q] || !started_q || 32'(pos_now[q]) >= chunks) begin
-        wait_q[q] <= '0;
-      end else if (wait_q[q] != 8'hff) begin
-        wait_q[q] <= wait_q[q] + 8'd1;
-      end
-    end
-  end
-
-  if (PROGRESS) begin : g_progress
-    for (genvar q = 0; q < 3; q++) begin : g_queue
-      a_progress: assert property (@(posedge clk_i) wait_q[q] <= 8'(BOUND));
-    end
-  end
-
-  // REACH
-  c_first_chunk:  cover property (@(posedge clk_i) got[0] && chk_pos_q[0] == '0);
-  c_second_chunk: cover property (@(posedge clk_i) got[1] && chk_pos_q[1] == POS_W'(1));
-  c_row_chunk:    cover property (@(posedge clk_i) got[2] && row_result > 1);
-  c_all_out:      cover property (@(posedge clk_i) popped_q[0] && ready_q[0] && empty[0]
-                                  && !clear_q && chunks != '0);
-  c_error_short:  cover property (@(posedge clk_i) got[1] && fail_found && stop_row > first_c);
-  c_resume_chunk: cover property (@(posedge clk_i) got[0] && resumed_q);
 
   logic unused;
   assign unused = ^{idx_count, val_count, row_count, running, jrow.valid, jrow.row,

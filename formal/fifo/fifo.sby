@@ -4,6 +4,7 @@ depth2
 
 [options]
 mode prove
+timeout 400
 
 [engines]
 abc pdr
