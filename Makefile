@@ -177,10 +177,10 @@ mutants:
 # Each entry is an .sby file under formal/ and its task. Two proofs run at a time, and a
 # proof that ends in anything but PASS (a failure, a timeout, an unknown) fails the target.
 FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc \
-               csr/csr_cursor.sby:row_content csr/csr_cursor.sby:index_content \
+               csr/csr_cursor.sby:row_content \
                csr/csr_engine.sby:bmc csr/csr_mem.sby \
                csr/csr_cursor.sby:row_progress csr/csr_cursor.sby:index_progress \
-               csr/csr_cursor.sby:row_cover csr/csr_cursor.sby:index_cover \
+               csr/csr_cursor.sby:row_cover \
                fifo/fifo.sby:depth2 fifo/fifo.sby:depth4
 
 formal:

@@ -15,7 +15,9 @@ that the unit tests run them under both simulators.
 ``make formal`` runs every proof, two at a time, and fails when any of them
 ends in anything but a pass. A failed, timed-out or undecided proof, or a
 cover statement that is not reached, is a failure. The logs and
-counterexample traces are placed in ``build/formal``.
+counterexample traces are placed in ``build/formal``. The target took 409
+seconds, which is longer than the few minutes we aim for, and the three
+cursor proofs at depth 14 take most of it.
 
 Proofs
 ------
@@ -53,13 +55,13 @@ Proofs
        the empty chunk comes only after the last chunk. These counts use the
        walk cut at the first failing row, so the error stops emission there.
        A finished cursor reports an error exactly when a row of the walk
-       fails.
+       fails. The index and value cursors hand out no chunk within this
+       depth (see below).
      - bmc, depth 14
      - two rows in flight, four words buffered
-   * - ``csr_cursor`` content tasks (row, index)
-     - As above, and in addition every lane of a chunk: the row-end mask, the
-       row numbers and the row-end count of the row-number queue, and the
-       element of each index lane.
+   * - ``csr_cursor`` row content task
+     - As above, and in addition every lane of a row-number chunk: the
+       row-end mask, the row numbers and the row-end count.
      - bmc, depth 13
      - as above
    * - ``csr_cursor`` progress tasks (row, index)
@@ -68,9 +70,9 @@ Proofs
        within 16 cycles of the start of the walk or of its last chunk.
      - bmc, depth 24
      - as above
-   * - ``csr_cursor`` cover tasks (row, index)
-     - A second chunk is handed out, a two-chunk walk runs out, and a walk
-       cut by an error hands out its second chunk.
+   * - ``csr_cursor`` row cover task
+     - A first and a second chunk are handed out, a two-chunk walk runs out,
+       and a walk cut by an error hands out its second chunk.
      - cover, depth 16
      - as above
    * - ``csr_engine`` (whole CSR engine)
@@ -98,18 +100,25 @@ harnesses drive clear, flush and go with the timing of the engine's
 registers, and the engine harness writes fields 1 to 5 and then the mode
 through the configuration port.
 
-In a cursor proof the first chunk can be handed out in cycle 12 after reset,
-and the cover tasks reach a second chunk in cycle 14. A depth of 14 therefore
-checks the first chunk of every walk and the end or the error of walks of
-one chunk. The engine needs six cycles of configuration writes and about 22
-cycles to its first chunk, so at depth 19 its chunk checks are not reached.
-Its proof covers the start of the walk, the first reads on the port and
-walks that end without a chunk.
+The row-number cursor can hand out its first chunk in cycle 12 after reset,
+and its cover task reaches a second chunk in cycle 14. At depth 14 its proof
+therefore checks the first chunk of every walk and the end or the error of
+walks of one chunk. The index and value cursors read their arrays after the
+first row_ptr word, and a cover run found no index chunk up to cycle 15 (it
+was stopped in cycle 16 after two minutes). At depth 14 their proofs check
+the position, the pop rule and the end of walks without a chunk, but no
+lane count, so the 32-lanes rule is not proved for them. The index progress
+task passes at depth 24, so there an index chunk is handed out by cycle 20.
+
+The engine needs six cycles of configuration writes and about 22 cycles to
+its first chunk, so at depth 19 its chunk checks are not reached. Its proof
+covers the start of the walk, the first reads on the port and walks that end
+without a chunk.
 
 Every proof in the table passed. A planted fault in a copy of the FIFO (the
 read index never advanced) failed ``a_in_order`` at step 4, and a progress
 bound of 11 cycles failed for the row-number queue, which handed out its
-first chunk 12 cycles after the start. These runs were made by hand and are
+first chunk 12 cycles after go. These runs were made by hand and are
 not part of the target. The arbiter also passed with four reads in flight,
 in a run of about three minutes that the target leaves out.
 
@@ -127,14 +136,16 @@ in ``make -C dv csr`` and ``make -C dv csr-sim``:
 - ``a_queue_progress``, a running SpMV queue that is empty becomes ready
   within 128 cycles in which the port is not stalled.
 
-The checker does not see ``row_ptr``, so the failing row itself is checked
-only by the proofs and by the testbench's own model.
+The checker does not see ``row_ptr``, so it does not check the failing row.
 
 Left out
 --------
 
 - JACC mode, the row stream to JACC and the gate of row numbers by sent
   block ends. The harnesses never start a JACC walk.
+- The lane count, lanes and mask of index and value chunks as safety
+  checks, which need a depth beyond 16. The runs did not reach that depth
+  in the time the target allows. The ``CONTENT`` parameter of the cursor harness holds these checks.
 - Unbounded proofs of the cursor and the engine. k-induction of the
   arbiter fails without invariants on its internal state, and the cursor
   and engine proofs are bounded at the depths above.
@@ -146,5 +157,8 @@ Left out
 - The lane count, the queue depth and the width of the read port are
   package constants and keep their full values (32 lanes, two chunks a
   queue, 256 bits).
-- The switch controller, which is not built yet, and the DMA window
-  ownership.
+- The switch controller, which is not built yet.
+- The DMA window ownership. A proof that an accepted descriptor moves no
+  byte of another channel's window or of the context areas was written for
+  the push check, and it was undecided after 300 seconds (it relates two
+  16-bit products), so it is not in the target.

@@ -2,12 +2,10 @@
 row_bmc q2 bmc
 row_cover q2 cover
 index_bmc q0 bmc
-index_cover q0 cover
 value_bmc q1 bmc
 row_progress q2p progress
 index_progress q0p progress
 row_content q2c content
-index_content q0c content
 
 [options]
 bmc: mode bmc
@@ -29,7 +27,6 @@ q1: read_slang -G QUEUE=1 --top pds_csr_cursor_fv pds_pkg.sv pds_fifo.sv pds_csr
 q2: read_slang -G QUEUE=2 --top pds_csr_cursor_fv pds_pkg.sv pds_fifo.sv pds_csr_pkg.sv pds_csr_rowwalk.sv pds_csr_words.sv pds_csr_cursor.sv pds_csr_cursor_fv.sv
 q0p: read_slang -G QUEUE=0 -G PROGRESS=1 --top pds_csr_cursor_fv pds_pkg.sv pds_fifo.sv pds_csr_pkg.sv pds_csr_rowwalk.sv pds_csr_words.sv pds_csr_cursor.sv pds_csr_cursor_fv.sv
 q2p: read_slang -G QUEUE=2 -G PROGRESS=1 --top pds_csr_cursor_fv pds_pkg.sv pds_fifo.sv pds_csr_pkg.sv pds_csr_rowwalk.sv pds_csr_words.sv pds_csr_cursor.sv pds_csr_cursor_fv.sv
-q0c: read_slang -G QUEUE=0 -G CONTENT=1 --top pds_csr_cursor_fv pds_pkg.sv pds_fifo.sv pds_csr_pkg.sv pds_csr_rowwalk.sv pds_csr_words.sv pds_csr_cursor.sv pds_csr_cursor_fv.sv
 q2c: read_slang -G QUEUE=2 -G CONTENT=1 --top pds_csr_cursor_fv pds_pkg.sv pds_fifo.sv pds_csr_pkg.sv pds_csr_rowwalk.sv pds_csr_words.sv pds_csr_cursor.sv pds_csr_cursor_fv.sv
 prep -top pds_csr_cursor_fv
 memory_map

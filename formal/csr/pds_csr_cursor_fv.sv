@@ -413,6 +413,7 @@ module pds_csr_cursor_fv
   end
 
   // REACH
+  c_first_chunk:  cover property (@(posedge clk_i) got && chk_pos_q == '0);
   c_second_chunk: cover property (@(posedge clk_i) got && chk_pos_q == POS_W'(1));
   c_all_out:      cover property (@(posedge clk_i) popped_q && ready_q && chunk_empty
                                   && !clear_q && chunks == 32'd2);
