@@ -16,8 +16,8 @@ that the unit tests run them under both simulators.
 ends in anything but a pass. A failed, timed-out or undecided proof, or a
 cover statement that is not reached, is a failure. The logs and
 counterexample traces are placed in ``build/formal``. The target took 409
-seconds, which is longer than the few minutes we aim for, and the three
-cursor proofs at depth 14 take most of it.
+seconds, which is longer than the few minutes we aim for, and the
+cursor proofs take most of it.
 
 Proofs
 ------
