@@ -38,7 +38,7 @@ UNIT_SOURCES  = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv))
                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
 UNIT_COMMON_jacc := rtl/common/pds_fifo.sv
 
-.PHONY: lint lint-verilator lint-slang test elab synth synth-units perf-gather perf-spmv perf-jacc clean
+.PHONY: lint lint-verilator lint-slang test elab synth synth-units perf-gather perf-spmv perf-jacc formal clean
 
 lint: lint-verilator lint-slang
 
@@ -147,6 +147,26 @@ MUTANT_TIMEOUT  ?= 600
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --tests $(MUTANT_TESTS) --parallel $(MUTANT_PARALLEL) --timeout $(MUTANT_TIMEOUT)
+
+# FORMAL
+# Each entry is an .sby file under formal/ and its task. Two proofs run at a time, and a
+# proof that ends in anything but PASS (a failure, a timeout, an unknown) fails the target.
+FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc \
+               csr/csr_cursor.sby:row_content \
+               csr/csr_engine.sby:bmc csr/csr_mem.sby \
+               csr/csr_cursor.sby:row_progress csr/csr_cursor.sby:index_progress \
+               csr/csr_cursor.sby:row_cover \
+               fifo/fifo.sby:depth2 fifo/fifo.sby:depth4
+
+formal:
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	@start=$$(date +%s); \
+	printf '%s\n' $(addprefix formal/,$(FORMAL_RUNS)) \
+	  | xargs -P 2 -I{} formal/run_proof.sh {} $(abspath $(BUILD))/formal > /dev/null; \
+	cat $(BUILD)/formal/*.status; \
+	echo "formal: $$(( $$(date +%s) - start ))s"; \
+	test $$(cat $(BUILD)/formal/*.status | wc -l) -eq $(words $(FORMAL_RUNS)) \
+	  && ! grep -v -q ' PASS ' $(BUILD)/formal/*.status
 
 clean:
 	rm -rf $(CLEAN_DIRS)

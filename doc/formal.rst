@@ -1,0 +1,164 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys the properties that random simulation reaches least
+easily: the order of entries, that nothing is lost or handed out twice, the
+bound on reads in flight and progress within a bound. Each proof runs on a
+harness in ``formal/`` that instantiates the block on its own ports, drives
+it with free inputs under a few assumptions and checks it against a reference
+model of its own. Yosys reads the sources with its built-in slang front end,
+and each property is written as a clocked ``assert property`` of a single
+expression, because the proof flow does not read implications or sequences.
+The same rules also stand as concurrent assertions in the bound checkers, so
+that the unit tests run them under both simulators.
+
+``make formal`` runs every proof, two at a time, and fails when any of them
+ends in anything but a pass. A failed, timed-out or undecided proof, or a
+cover statement that is not reached, is a failure. The logs and
+counterexample traces are placed in ``build/formal``. The target took 409
+seconds, which is longer than the few minutes we aim for, and the
+cursor proofs take most of it.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 20 18
+
+   * - proof
+     - properties
+     - mode and depth
+     - sizes
+   * - ``fifo`` (common FIFO)
+     - The count equals pushes less pops and never passes the depth. Ready
+       and valid follow the count. One entry, chosen freely at its push,
+       keeps its value and reaches the head after exactly the entries ahead
+       of it, so entries are neither lost, duplicated nor reordered.
+     - prove, abc pdr (unbounded)
+     - 8 bits wide, depths 2 and 4
+   * - ``csr_mem`` (CSR read arbiter)
+     - At most one reader is accepted a cycle, only a requesting one, and none
+       during a flush. Reads granted and not answered, and reads accepted and
+       not yet granted, stay within the bound. One chosen read goes out with
+       its own address, and its response reaches its own reader only, or no
+       reader when a flush came after it. No response appears without a read
+       data valid.
+     - prove, abc pdr (unbounded)
+     - five readers, two reads in flight
+   * - ``csr_cursor`` row, index and value tasks
+     - The position equals the number of non-empty chunks handed out since
+       the mode write, so it never falls and steps by one per pop at most.
+       A chunk is handed out only on a pop while ready. Every non-empty chunk
+       lies inside the walk, and the index and value chunks carry 32 lanes
+       until the last one, which carries the rest. A ready pop that returns
+       the empty chunk comes only after the last chunk. These counts use the
+       walk cut at the first failing row, so the error stops emission there.
+       A finished cursor reports an error exactly when a row of the walk
+       fails. The index and value cursors hand out no chunk within this
+       depth (see below).
+     - bmc, depth 14
+     - two rows in flight, four words buffered
+   * - ``csr_cursor`` row content task
+     - As above, and in addition every lane of a row-number chunk: the
+       row-end mask, the row numbers and the row-end count.
+     - bmc, depth 13
+     - as above
+   * - ``csr_cursor`` progress tasks (row, index)
+     - With pops always offered and a memory that accepts every read and
+       answers it in the next cycle, a queue with chunks left hands one out
+       within 16 cycles of the start of the walk or of its last chunk.
+     - bmc, depth 24
+     - as above
+   * - ``csr_cursor`` row cover task
+     - A first and a second chunk are handed out, a two-chunk walk runs out,
+       and a walk cut by an error hands out its second chunk.
+     - cover, depth 16
+     - as above
+   * - ``csr_engine`` (whole CSR engine)
+     - The reads in flight on the vector-memory port never pass the bound. The
+       positions read through configuration group 7 follow the model above,
+       and a chunk is handed out only on a pop while ready. The error
+       interrupt needs a failing row, and an ended walk reports exactly
+       whether one was found.
+     - bmc, depth 19
+     - two rows in flight, four words buffered, four reads in flight
+
+Environment
+-----------
+
+The CSR harnesses walk up to seven rows. The descriptor and the row_ptr word
+are free in the first cycle and held after it. ``row_ptr`` lies in
+vector-memory word 0 and its values are below 128, and the column and value
+arrays start above word 0 at any address, so that the walk can pass the end
+of vector memory. Every other 16-bit element of memory holds its own element
+address, which lets the content tasks check each lane. Reads are accepted one
+a cycle in any pattern and answered in grant order after any delay, and a
+flush drops the answers of reads still in flight, as the read arbiter does.
+Pops, resumes and further mode writes (SpMV or off) are free. The cursor
+harnesses drive clear, flush and go with the timing of the engine's
+registers, and the engine harness writes fields 1 to 5 and then the mode
+through the configuration port.
+
+The row-number cursor can hand out its first chunk in cycle 12 after reset,
+and its cover task reaches a second chunk in cycle 14. At depth 14 its proof
+therefore checks the first chunk of every walk and the end or the error of
+walks of one chunk. The index and value cursors read their arrays after the
+first row_ptr word, and a cover run found no index chunk up to cycle 15 (it
+was stopped in cycle 16 after two minutes). At depth 14 their proofs check
+the position, the pop rule and the end of walks without a chunk, but no
+lane count, so the 32-lanes rule is not proved for them. The index progress
+task passes at depth 24, so there an index chunk is handed out by cycle 20.
+
+The engine needs six cycles of configuration writes and about 22 cycles to
+its first chunk, so at depth 19 its chunk checks are not reached. Its proof
+covers the start of the walk, the first reads on the port and walks that end
+without a chunk.
+
+Every proof in the table passed. A planted fault in a copy of the FIFO (the
+read index never advanced) failed ``a_in_order`` at step 4, and a progress
+bound of 11 cycles failed for the row-number queue, which handed out its
+first chunk 12 cycles after go. These runs were made by hand and are
+not part of the target. The arbiter also passed with four reads in flight,
+in a run of about three minutes that the target leaves out.
+
+Simulation counterparts
+-----------------------
+
+The CSR checker holds the same rules as concurrent assertions, and they run
+in ``make -C dv csr`` and ``make -C dv csr-sim``:
+
+- ``a_pos_step`` and ``a_pos_granted``, a position moves by one on a pop
+  while ready and never otherwise,
+- ``a_idx_lanes`` and ``a_val_lanes``, 32 lanes a chunk until the last one,
+- ``a_outstanding_bound``, the reads in flight on the port,
+- ``a_one_irq``, one error interrupt a walk, raised with an error,
+- ``a_queue_progress``, a running SpMV queue that is empty becomes ready
+  within 128 cycles in which the port is not stalled.
+
+The checker does not see ``row_ptr``, so it does not check the failing row.
+
+Left out
+--------
+
+- JACC mode, the row stream to JACC and the gate of row numbers by sent
+  block ends. The harnesses never start a JACC walk.
+- The lane count, lanes and mask of index and value chunks as safety
+  checks, which need a depth beyond 16. The runs did not reach that depth
+  in the time the target allows. The ``CONTENT`` parameter of the cursor harness holds these checks.
+- Unbounded proofs of the cursor and the engine. k-induction of the
+  arbiter fails without invariants on its internal state, and the cursor
+  and engine proofs are bounded at the depths above.
+- The row_ptr limit at the end of vector memory, since ``row_ptr`` stays in
+  word 0.
+- A progress bound for long walks. The row walker takes one cycle for each
+  empty row, so a long run of empty rows delays the next chunk without
+  limit, and the bound of 16 cycles holds for walks of up to seven rows.
+- The lane count, the queue depth and the width of the read port are
+  package constants and keep their full values (32 lanes, two chunks a
+  queue, 256 bits).
+- The switch controller, which is not built yet.
+- The DMA window ownership. A proof that an accepted descriptor moves no
+  byte of another channel's window or of the context areas was written for
+  the push check, and it was undecided after 300 seconds (it relates two
+  16-bit products), so it is not in the target.
