@@ -54,6 +54,7 @@ TARGETS = {
     "jacc":  ("dv/unit/jacc", lambda tree: [f"{tree}/build/jacc/obj/tb"]),
     "dma":   ("dv/unit/dma", lambda tree: ["build", f"BUILD={tree}/build/dma"]),
     "agu":   ("dv/unit/agu", lambda tree: ["build", f"BUILD={tree}/build/agu"]),
+    "csr":   ("dv/unit/csr", lambda tree: ["build", f"BUILD={tree}/build/csr"]),
 }
 
 
