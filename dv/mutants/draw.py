@@ -34,6 +34,7 @@ UNITS = {
     "jacc":  (["jacc/*.sv"], "jacc"),
     "dma":   (["dma/*.sv"], "dma"),
     "agu":   (["agu/*.sv"], "agu"),
+    "csr":   (["csr/*.sv"], "csr"),
 }
 
 # CLASS RULE
