@@ -7,9 +7,8 @@ reported faults they could show. A second reading of the plan against the
 requirements added the cases marked R2. Every fault is fixed in the plan and
 in the interface specification unless the table says otherwise.
 
-The last column names the test or run that covers the case. "Planned" means
-the test is in the verification plan and has not run yet, usually because the
-feature belongs to a later release.
+The last column names the test or run that covers the case, or says why it
+has not run. A code review of the first landing added DR11.
 
 .. list-table::
    :header-rows: 1
@@ -41,16 +40,18 @@ feature belongs to a later release.
      - high
      - Each CSR queue keeps its own architectural position and refetches
        from it on resume.
-     - Planned (later release): preemption at every bundle of a pipelined
-       SpMV loop against the uninterrupted run.
+     - Not run yet, because preemption and the context engine are not
+       built. The reference model's switch test preempts a kernel with an
+       SpMV walk at every bundle and compares it with the uninterrupted run.
    * - DR3
      - A commit could apply a host write to a live stream, or a torn
        descriptor written between two host writes.
      - medium-high
      - Pages are armed by a final host write, only written groups are
        applied, and the live check is repeated at the commit.
-     - Planned (later release): commit against a live stream, commit between
-       two halves of a host sequence, random configuration injection.
+     - Top-level tests ``commit_live_stream`` and ``commit_half_written``,
+       checked against values worked out from the specification in the
+       tests. Random configuration injection is not written yet.
    * - DR4
      - A kernel ``dma.go`` to a full channel queue was dropped silently and
        ``dma.wait`` then returned with the buffer unfilled.
@@ -68,7 +69,8 @@ feature belongs to a later release.
      - Top-level test ``strided_bank_starvation`` (stride-128 loop on one
        bank with host-window and DMA traffic to it, bounded waits checked)
        and the VLSU checker's wait-bound and aging-start assertions, run in
-       the VLSU unit test.
+       the VLSU unit test. Top-level test ``sched_aging`` runs four scheduler
+       ops in flight under aging and DMA traffic.
    * - DR6
      - In JACC mode an empty CSR row closed no block, so readouts were placed
        one block early and the last ``jacc.rd`` hung. A failed walk hung the
@@ -76,37 +78,57 @@ feature belongs to a later release.
      - high
      - Block ends push their row number, and a ``jacc.rd`` with no block able
        to close completes at once with zeros and a sticky flag.
-     - Planned (later release): bundle-adjustment batch with empty and
-       trailing empty blocks and a failed walk, under the cycle watchdog.
+     - Top-level tests ``jacc_batch`` (empty blocks and a trailing empty
+       row), ``jacc_walk_error`` (a failed walk, then readouts with no block
+       able to close) and ``csr_jacc_ops``, in lock-step under the cycle
+       watchdog.
    * - DR7
      - Two scheduler ops in flight reach only about 4 nonzeros a cycle in
        SpMV against the target of 6.
      - high
      - Four scheduler ops in flight, and the switch budget recomputed as 240
        cycles.
-     - Planned (later release): SpMV target on random matrices and switch
-       target with four one-bank gathers in flight.
+     - ``make perf-spmv`` on two random matrices: 4.68 and 4.90 nonzeros a
+       cycle against 6, a miss listed in the README. ``make perf-gather`` and
+       the scheduler unit test show four ops in flight. The switch target is
+       not measured, because preemption is not built.
    * - DR8
      - A JACC bank could be read only after its last row settled, so
        four-row blocks took 7 cycles instead of 4.
      - medium
      - A closed bank is copied into a readout register and freed at once.
-     - Planned (later release): JACC target on a 4,096-row batch and minimum
-       block lengths per shape.
+     - ``make perf-jacc``: the 4,096-row batch takes 4,121 cycles against the
+       limit of 4,364, and ``jacc_min_blocks`` runs each shape at its minimum
+       block length.
    * - DR9
      - Segmented fp reductions cannot meet a VALU latency of 2 to 4, because
        each tree level is a rounded add.
      - medium
-     - Segmented fp16 and fp32 reductions have latencies 8 and 12.
-     - ``make synth-units``: the ALU slot misses 3.0 ns by 44 ps by the
-       synthesis estimate (listed in the README's known issues). Random
-       lock-step programs use the segmented latencies exactly.
+     - Segmented reductions have a latency class of their own, now 15
+       bundles for every element type after the reduction was pipelined
+       (DR11).
+     - ``make synth``: the segmented reduction meets 3.0 ns by the synthesis
+       estimate and misses it in the plain timing report (README). Random
+       lock-step programs and ``seg_chain`` use the latency exactly.
    * - DR10
      - The 2048x39 macro's spare bits cannot serve SECDED, since each macro
        holds one 16-bit column, and the array area is 2.4 times the data.
      - low
      - The plan states the area cost and its reason.
      - None needed beyond the layout run's macro count.
+   * - DR11
+     - The segmented reduction and the load-store scheduler were built one
+       op at a time, and decode started a scheduler op at most every third
+       cycle, so an SpMV chunk took well over 12 cycles against 5.3.
+     - high
+     - The reduction is a pipelined tree that takes an op every bundle, with
+       a two-value carry joined after it. The scheduler overlaps four ops on
+       per-column requests and writes every granted bank in one cycle.
+       Decode keeps an exact count of free scheduler entries.
+     - Top-level tests ``seg_chain`` (back-to-back segmented ops in every
+       element type chained through the carry), ``sched_overlap``,
+       ``sched_credit`` and ``perf_gather`` (``make perf-gather``), the
+       scheduler and ALU unit tests, and the SpMV target.
    * - R2-1
      - The CSR engine's three queues advance together. A kernel that gathers
        six chunks ahead of its first scatter fills the eight rows in flight
@@ -116,9 +138,9 @@ feature belongs to a later release.
      - high
      - Each queue prefetches on its own from its own architectural position,
        so a full queue never blocks another and depth affects only speed.
-       The rule is in the specification of the later release.
-     - Planned (later release): SpMV with one-element and 16-element rows
-       and a six-chunk gather lead, under the cycle watchdog.
+     - CSR unit test (one queue popped many chunks ahead of the others) and
+       the top-level SpMV kernels, whose gathers run 14 chunks ahead of their
+       scatters, in lock-step under the cycle watchdog.
    * - R2-2
      - A kernel switch leaked the rounding mode, JACC rows and JACC shape
        from one kernel to the other, because only written groups were copied
@@ -127,9 +149,10 @@ feature belongs to a later release.
      - The context image holds every active configuration group and all
        JACC control state. A fresh kernel starts from reset values with the
        JACC banks cleared before its shadow page is applied.
-     - Planned (later release): two kernels with different rounding modes
-       and an open JACC bank, preempted both ways, against uninterrupted
-       runs.
+     - Not passing yet: a kernel start does not reset the configuration
+       groups, so the top-level test ``issue_rate``, whose model now starts
+       kernels fresh, fails on the FP status (README). Preemption both ways
+       is not built.
    * - R2-3
      - A queued descriptor did not own its window, so a second channel could
        be accepted on the same buffer and the data mixed when the queued one
@@ -157,8 +180,9 @@ feature belongs to a later release.
      - medium-high
      - A write to an armed page is refused with a status bit, and an atomic
        disarm tells the host whether the page was withdrawn or already
-       applied. The rule is in the specification of the later release.
-     - Planned (later release): commit racing a second host update.
+       applied.
+     - Top-level tests ``page_armed_withdraw`` and ``commit_half_written``,
+       and the host control unit test's random page traffic.
    * - R2-6
      - Resetting the core alone during DMA left live AXI transactions whose
        late responses were taken as data of the next transfer.
