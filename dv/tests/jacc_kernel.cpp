@@ -281,7 +281,7 @@ bool jacc_run(Harness& h, Run& run) {
     uint64_t cycles = last_issue[marks[w].last_readout] - first_issue[marks[w].walk_start];
     uint32_t rows = walk.walked_jacc_rows();
     double limit = 1.05 * rows + 64;
-    std::printf("jacc_kernel: %-24s shape %u, %u rows in %zu blocks, %llu cycles, limit 1.05 x rows + 64 = %.0f (%s)\n",
+    std::printf("jacc_kernel: %-24s shape %u, %u rows in %zu blocks, %llu cycles, limit 1.05 x rows + 64 = %.1f (%s)\n",
                 walk.name.c_str(), walk.shape, rows, walk.walked_rows().size(), static_cast<unsigned long long>(cycles),
                 limit, cycles <= limit ? "met" : "missed");
   }
