@@ -147,8 +147,8 @@ module pds_agu_stream
   // The divisor is shifted one place a cycle in a register of its own, and its
   // bits above the remainder only decide the compare, so each step is one 32-bit subtraction.
   always_ff @(posedge clk_i) begin
-    if (cfg_write_i) begin
-      divisor_q <= {1'b0, (cfg_field_i == CFG_AGU_CLEN) ? cfg_data_i[15:0] : length_q, 31'd0};
+    if (write) begin
+      divisor_q <= {1'b0, field_we[F_CLEN] ? field_data[F_CLEN][15:0] : length_q, 31'd0};
     end else if (engine_q == ENG_REDUCE) begin
       divisor_q <= divisor_q >> 1;
     end
