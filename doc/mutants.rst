@@ -111,16 +111,13 @@ make output of each is kept in ``build/mutants/<id>.log`` with a summary in
 every copy, so a ``make -j`` around it does not set the build width.
 
 ``make mutants`` runs the rows of every test target in ``MUTANT_TESTS`` of the
-top Makefile (fifo, valu, vfma, vlsu, jacc and dma). It runs one copy per
+top Makefile (fifo, ctrl, fetch, valu, vfma, vlsu, jacc, dma, csr and agu). It runs one copy per
 core (``MUTANT_PARALLEL``, ``nproc`` by default), and a copy is stopped
 after 600 s (``MUTANT_TIMEOUT``). A copy builds with one job, except where
 its test's Makefile fixes the width (two for the VALU, one per core for the
 DMA). CI runs it after the
 lint, tests and elaboration. A unit is added to the list in the change where
-its rows are drawn, which is after its own tests pass. The host control block
-and fetch hold rows but are left out of the list while their RTL is being
-reworked, because the rework moves the lines of all their rows. Their rows
-are run by hand with ``run.py --tests ctrl fetch`` until they are redrawn.
+its rows are drawn, which is after its own tests pass.
 
 ============== ==============================================================
 Result         Meaning
@@ -267,6 +264,25 @@ machine was shared, and a copy may run slower when 8 of them share one
 machine. A baseline that times out fails ``make mutants``, which was checked
 with ``MUTANT_TIMEOUT=10`` on the FIFO row, and a row that times out or
 survives without a line in ``known.csv`` takes the same path.
+
+The front end, the host control block, the FMA lanes, the bank arbitration
+and the JACC and CSR wiring then moved the lines of 19 rows (m001 to m011,
+m013, m023, m029, m031, m032, m034, m035 and m037), which left the table with
+``draw.py --drop``. The third draw, made from the merged RTL and committed
+before its rows ran, added m045 to m063 with ``--units ctrl fetch valu vfma
+vlsu jacc --control 11 --datapath 8``, which brings the table back to half
+control and half datapath. Two more calls gave the CSR walk engine its first
+rows (m064 to m067, ``--units csr --control 2 --datapath 2``) and the stream
+generators theirs (m068 and m069, ``--units agu --control 1 --datapath 1``).
+
+The new rows were run with ``python3 dv/mutants/run.py --parallel 4`` on
+copies of the commits that add them. All baselines passed except that of the
+stream generators, whose unit test found a fault in the merged RTL (a page
+load of the buffer length did not reach the divisor of the circular set-up).
+After the fix their two rows were run again and both were killed. Of m045
+to m067, 18 were killed and five survived (m046, m048, m059, m064 and m066). They are listed in
+``known.csv`` with the test or proof planned for each, so they do not fail
+the run.
 
 Survivors
 ---------
