@@ -165,9 +165,6 @@ package pds_pkg;
   localparam opcode_t S_CSRPOP = 6'h3D;   // rd = next row number (JACC) or row-end count (SpMV)
   localparam opcode_t S_COMMIT  = 6'h3E;   // apply the armed shadow page
   localparam opcode_t S_RSVD    = 6'h3F;
-  // CSR and JACC opcodes that decode still faults on until the engines are wired
-  localparam opcode_t S_CSR_RSVD_LO = 6'h3D;
-  localparam opcode_t S_CSR_RSVD_HI = 6'h3F;
 
   // ---------------------------------------------------------------------------
   // LS OPCODES
@@ -195,8 +192,6 @@ package pds_pkg;
   localparam opcode_t LS_VSCATTER_CSR = 6'h31;  // row-number chunk from the CSR walk
   localparam opcode_t LS_RSVD_LO      = 6'h32;
   localparam opcode_t LS_RSVD_HI      = 6'h33;
-  localparam opcode_t LS_CSR_RSVD_LO  = 6'h30;
-  localparam opcode_t LS_CSR_RSVD_HI  = 6'h33;
 
   // ---------------------------------------------------------------------------
   // FMA OPCODES (sub field: bit 0 accumulator or half select)
@@ -289,8 +284,6 @@ package pds_pkg;
   localparam opcode_t A_JACCRD    = 6'h3B;  // vd = fp32 part sub[1:0] of the readout register
   localparam opcode_t A_RSVD_LO   = 6'h3C;
   localparam opcode_t A_RSVD_HI   = 6'h3F;
-  localparam opcode_t A_JACC_RSVD_LO = 6'h38;
-  localparam opcode_t A_JACC_RSVD_HI = 6'h3F;
 
   // Compare conditions (sub field)
   localparam logic [2:0] CMP_EQ    = 3'd0;
