@@ -111,6 +111,10 @@ module pds_csr_fv
 
   // DESIGN
   pds_cfg_if                      cfg ();
+  pds_cfg_load_if #(
+    .GROUPS (1),
+    .FIELDS (6)
+  ) load ();
   pds_vmport_if #(.DATA_W(MEM_W)) mem ();
   pds_jrow_if                     jrow ();
 
@@ -141,6 +145,11 @@ module pds_csr_fv
   assign cfg.rd_field = rd_field_i;
   assign cfg_rd_data  = cfg.rd_data;
 
+  // The harness configures the walk through cfg writes alone.
+  assign load.load     = '0;
+  assign load.field_en = '0;
+  assign load.data     = '0;
+
   assign jrow.ready = jrow_ready_i;
   assign resume     = resume_i && started_q;
   assign pop        = pop_i;
@@ -153,6 +162,7 @@ module pds_csr_fv
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
     .cfg              (cfg),
+    .load             (load),
     .mem              (mem),
     .jrow             (jrow),
     .resume_i         (resume),
