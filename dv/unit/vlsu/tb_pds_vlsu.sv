@@ -5,7 +5,7 @@ module tb_pds_vlsu;
   localparam int unsigned MEM_BYTES  = 1 << VM_ADDR_W;
   localparam int unsigned WAIT_BOUND = 48;
   localparam int unsigned AGE_LIMIT  = 16;
-  localparam int unsigned WATCHDOG   = 2000000;
+  localparam int unsigned WATCHDOG   = 500000;     // about ten times a passing run
 
   // Test regions: fixed path, scheduler, DMA and host window
   localparam int unsigned REGION_FIXED = 32'h00000;
