@@ -284,6 +284,14 @@ to m067, 18 were killed and five survived (m046, m048, m059, m064 and m066). The
 ``known.csv`` with the test or proof planned for each, so they do not fail
 the run.
 
+A full ``make mutants`` on 8 cores then ended with m027 at the 600 s limit:
+with the fault the load-store test runs on without failing, and its cycle
+watchdog (2,000,000 cycles) lay beyond the wall-clock limit, so the row was a
+time-out and not a kill. The watchdog is now 500,000 cycles, about ten times
+a passing run. ``python3 dv/mutants/run.py m027`` then passed the baseline
+and killed the row by the watchdog in 246 s. Every other row of that run was
+killed or is listed in ``known.csv``.
+
 Survivors
 ---------
 
