@@ -637,6 +637,27 @@ module tb_pds_vlsu;
   // expected from the model at the grant.
   int unsigned max_wait [2];
 
+  // Writes the model's bytes of a range into memory through the DMA port, 16 a grant.
+  task automatic write_model_range(input int unsigned first, input int unsigned bytes);
+    for (int unsigned a = first; a < first + bytes; a += 16) begin
+      logic [127:0] line;
+      for (int i = 0; i < 16; i++) line[8*i +: 8] = model[a + i];
+      @(negedge clk);
+      vm_dma.req   = 1'b1;
+      vm_dma.we    = 1'b1;
+      vm_dma.addr  = vmaddr_t'(a);
+      vm_dma.wdata = line;
+      vm_dma.wstrb = '1;
+      #1;
+      while (!vm_dma.gnt) begin
+        @(negedge clk);
+        #1;
+      end
+    end
+    @(negedge clk);
+    vm_dma.req = 1'b0;
+  endtask
+
   task automatic dma_access(input int unsigned addr, input logic we);
     logic [127:0] wdata;
     logic [127:0] expected;
@@ -922,23 +943,7 @@ module tb_pds_vlsu;
       check(!vrf_wr.en && !sreg_wr.en && !trace.store && trace.sched_store == '0 && !vm_dma.rvalid,
             "quiet after reset");
     end
-    for (int unsigned a = scratch; a < scratch + 32'h1000; a += 16) begin
-      logic [127:0] line;
-      for (int i = 0; i < 16; i++) line[8*i +: 8] = model[a + i];
-      @(negedge clk);
-      vm_dma.req   = 1'b1;
-      vm_dma.we    = 1'b1;
-      vm_dma.addr  = vmaddr_t'(a);
-      vm_dma.wdata = line;
-      vm_dma.wstrb = '1;
-      #1;
-      while (!vm_dma.gnt) begin
-        @(negedge clk);
-        #1;
-      end
-    end
-    @(negedge clk);
-    vm_dma.req = 1'b0;
+    write_model_range(scratch, 32'h1000);
   endtask
 
   // OVERLAP AND ORDER
@@ -1050,23 +1055,7 @@ module tb_pds_vlsu;
     for (int unsigned a = 0; a < MEM_BYTES; a++) model[a] = 8'(draw());
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    for (int unsigned a = 0; a < MEM_BYTES; a += 16) begin
-      logic [127:0] line;
-      for (int i = 0; i < 16; i++) line[8*i +: 8] = model[a + i];
-      @(negedge clk);
-      vm_dma.req   = 1'b1;
-      vm_dma.we    = 1'b1;
-      vm_dma.addr  = vmaddr_t'(a);
-      vm_dma.wdata = line;
-      vm_dma.wstrb = '1;
-      #1;
-      while (!vm_dma.gnt) begin
-        @(negedge clk);
-        #1;
-      end
-    end
-    @(negedge clk);
-    vm_dma.req = 1'b0;
+    write_model_range(0, MEM_BYTES);
 
     $display("unit-stride loads and stores");
     test_unit_stride();
