@@ -1470,7 +1470,7 @@ Ordering rules:
   window ownership, and none between host-window accesses and the core or the
   DMA.
 
-Clients in priority order: the context engine (later release), the fixed
+Clients in priority order: the context engine, the fixed
 path (never refused), the scheduler, the CSR walk's prefetch reads,
 then DMA and the host window. A client that has waited 16 cycles is aged: it
 outranks the scheduler for one grant on its bank and asks decode for one
@@ -1681,36 +1681,53 @@ Context image
 -------------
 
 The image of slot ``k`` is kept in its context area (``0x3C000 + 0x2000*k``)
-in 128-byte rows, which the context engine moves one row a cycle. The regions
-are below. The packing inside each region is fixed by the context engine's
-design and given here once it is built; software must treat the image as
-opaque.
+in 128-byte rows. The context engine moves one row a cycle through the
+arbiter's context port, which goes before every other client on every column.
+Row ``r`` is at offset ``128*r``. Inside the core each unit that holds context
+state answers the engine's row reads two cycles later with its part of the row
+and zeros elsewhere, and takes its part of each restored row. Software must
+treat the image as opaque. Bytes of a row that no unit owns are written as
+zero.
 
 .. list-table::
    :header-rows: 1
 
-   * - offset
-     - bytes
+   * - rows
+     - offset
      - contents
-   * - 0x0000
-     - 2048
-     - vector registers v0 to v31, 64 bytes each in register order
-   * - 0x0800
-     - 2048
+   * - 0 to 15
+     - 0x0000
+     - vector registers, v(2i) in bytes 0 to 63 of row i and v(2i+1) in
+       bytes 64 to 127
+   * - 16 to 31
+     - 0x0800
      - JACC: both banks, the readout register and the JACC control state
        (open bank, rows in each bank, readout register state, shape, status)
-   * - 0x1000
-     - 384
+   * - 32 to 34
+     - 0x1000
      - INT16 accumulators 0 and 1 (32 lanes of 40 bits each)
-   * - 0x1180
-     - 384
-     - the four streams with their positions, the kernel's DMA staging
-       descriptor, the CSR walk descriptor, walk state and the three queue
-       positions, the ALU carry values
-   * - 0x1300
-     - 256
-     - scalar registers, predicate registers, PC, loop state, rounding mode
-       and FP status
+   * - 35, 36
+     - 0x1180
+     - the four streams with their configuration and positions
+   * - 37
+     - 0x1280
+     - the CSR walk descriptor, walk state and the three queue positions
+   * - 38
+     - 0x1300
+     - the kernel's DMA staging descriptor in bits 511:0, the ALU carry
+       values in bits 1023:512
+   * - 39
+     - 0x1380
+     - scalar registers, r(i) in bits 32i+31:32i
+   * - 40
+     - 0x1400
+     - predicate register p(i) in bits 32i+31:32i (p0 zero), the PC in bits
+       287:256, loop level l in bits 128l+415:128l+288, the rounding mode and
+       FP status in bits 735:672
+
+A switch saves the 41 rows of the running slot and then restores the 41 rows
+of the other slot, or clears the state of a fresh start, so it moves 82 rows
+in all.
 
 
 Errors

@@ -127,6 +127,9 @@ module pds_top
   pds_vmport_if #(
     .DATA_W (pds_csr_pkg::MEM_W)
   ) vm_csr ();
+  pds_vmport_if #(
+    .DATA_W (CTX_ROW_W)
+  ) vm_ctx ();
   pds_jrow_if        jrow_if ();
   pds_jacc_op_if     jacc_op ();
   pds_jacc_status_if jacc_status ();
@@ -154,6 +157,26 @@ module pds_top
   logic                             walk_running;
   logic                             walk_jacc_rows;
   logic                             walk_error;
+
+  // CONTEXT BUS
+  ctx_req_t          ctx_req;
+  ctx_row_t          ctx_rdata;
+  ctx_row_t          ctx_rdata_vrf;
+  ctx_row_t          ctx_rdata_scalar;
+  ctx_row_t          ctx_rdata_decode;
+  ctx_row_t          ctx_rdata_vfma;
+  ctx_row_t          ctx_rdata_valu;
+  ctx_row_t          ctx_rdata_jacc;
+  ctx_row_t          ctx_rdata_agu;
+  ctx_row_t          ctx_rdata_csr;
+  ctx_row_t          ctx_rdata_dma;
+  logic              switch_hold;
+  logic              csr_quiet;
+  logic              jacc_idle;
+
+  assign ctx_rdata = ctx_rdata_vrf | ctx_rdata_scalar | ctx_rdata_decode | ctx_rdata_vfma
+                   | ctx_rdata_valu | ctx_rdata_jacc | ctx_rdata_agu | ctx_rdata_csr
+                   | ctx_rdata_dma;
 
   // FRONT-END SIDEBAND
   logic              fetch_run;
@@ -247,7 +270,9 @@ module pds_top
     .fetch_slot_o     (fetch_slot),
     .loop_set_o       (loop_set),
     .loop_set_level_o (loop_set_level),
-    .loop_set_state_o (loop_set_state)
+    .loop_set_state_o (loop_set_state),
+    .ctx_req_i        (ctx_req),
+    .ctx_rdata_o      (ctx_rdata_decode)
   );
 
   pds_scalar u_scalar (
@@ -278,7 +303,9 @@ module pds_top
     .rmode_o        (rmode),
     .csr_pop_late_i   (csr_pop_late),
     .csr_pop_o        (csr_pop_scalar),
-    .csr_pop_result_i (csr_pop_result)
+    .csr_pop_result_i (csr_pop_result),
+    .ctx_req_i        (ctx_req),
+    .ctx_rdata_o      (ctx_rdata_scalar)
   );
 
   // ---------------------------------------------------------------------------
@@ -301,7 +328,9 @@ module pds_top
     .pr_alu_a       (preg_rd_alu_a.vrf),
     .pr_alu_b       (preg_rd_alu_b.vrf),
     .pw_alu         (preg_wr_alu.vrf),
-    .dbg            (dbg_if.vrf)
+    .dbg            (dbg_if.vrf),
+    .ctx_req_i      (ctx_req),
+    .ctx_rdata_o    (ctx_rdata_vrf)
   );
 
   pds_vfma u_vfma (
@@ -313,7 +342,9 @@ module pds_top
     .coef           (sreg_rd_fma.user),
     .vrf_wr         (vrf_wr_fma.slot),
     .fflags         (fflags_fma.slot),
-    .trace          (trace.vfma)
+    .trace          (trace.vfma),
+    .ctx_req_i      (ctx_req),
+    .ctx_rdata_o    (ctx_rdata_vfma)
   );
 
   pds_valu u_valu (
@@ -331,7 +362,9 @@ module pds_top
     .fflags         (fflags_alu.slot),
     .jacc           (jacc_op.alu),
     .csr_value_i    (vreg_t'(csr_value)),
-    .csr_row_end_i  (csr_value_end)
+    .csr_row_end_i  (csr_value_end),
+    .ctx_req_i      (ctx_req),
+    .ctx_rdata_o    (ctx_rdata_valu)
   );
 
   pds_jacc u_jacc (
@@ -341,7 +374,10 @@ module pds_top
     .op             (jacc_op.jacc),
     .status         (jacc_status.jacc),
     .cfg            (cfg_jacc.target),
-    .load           (load_jacc.target)
+    .load           (load_jacc.target),
+    .ctx_req_i      (ctx_req),
+    .ctx_rdata_o    (ctx_rdata_jacc),
+    .idle_o         (jacc_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -352,7 +388,9 @@ module pds_top
     .rst_ni         (rst_ni),
     .cfg            (cfg_agu.target),
     .load           (load_stream.target),
-    .agu            (agu_if.agu)
+    .agu            (agu_if.agu),
+    .ctx_req_i      (ctx_req),
+    .ctx_rdata_o    (ctx_rdata_agu)
   );
 
   pds_vlsu u_vlsu (
@@ -374,7 +412,8 @@ module pds_top
     .csr_index_i    (csr_index),
     .csr_count_i    (csr_index_count),
     .csr_row_i      (csr_row),
-    .csr_row_end_i  (csr_row_end)
+    .csr_row_end_i  (csr_row_end),
+    .ctx_port       (vm_ctx.lsu)
   );
 
   // Decode reads the ready flags alone, because it pops at issue.
@@ -412,7 +451,11 @@ module pds_top
     .row_result_o     (csr_pop_result),
     .running_o        (walk_running),
     .jacc_rows_o      (walk_jacc_rows),
-    .irq_error_o      (walk_error)
+    .irq_error_o      (walk_error),
+    .ctx_req_i        (ctx_req),
+    .ctx_rdata_o      (ctx_rdata_csr),
+    .hold_i           (switch_hold),
+    .quiet_o          (csr_quiet)
   );
 
   pds_dma u_dma (
@@ -455,7 +498,21 @@ module pds_top
     .m_axi_rid      (m_axi_rid),
     .m_axi_rdata    (m_axi_rdata),
     .m_axi_rresp    (m_axi_rresp),
-    .m_axi_rlast    (m_axi_rlast)
+    .m_axi_rlast    (m_axi_rlast),
+    .ctx_req_i      (ctx_req),
+    .ctx_rdata_o    (ctx_rdata_dma)
   );
+
+  // CONTEXT ENGINE
+  logic unused_switch;
+
+  assign unused_switch = ^{ctx_rdata, csr_quiet, jacc_idle, vm_ctx.gnt, vm_ctx.rvalid, vm_ctx.rdata};
+  assign ctx_req       = '0;
+  assign switch_hold   = 1'b0;
+  assign vm_ctx.req    = 1'b0;
+  assign vm_ctx.we     = 1'b0;
+  assign vm_ctx.addr   = '0;
+  assign vm_ctx.wdata  = '0;
+  assign vm_ctx.wstrb  = '0;
 
 endmodule

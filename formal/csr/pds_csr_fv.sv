@@ -184,7 +184,11 @@ module pds_csr_fv
     .row_mask_o       (row_mask),
     .row_result_o     (row_result),
     .running_o        (running),
-    .irq_error_o      (irq_error)
+    .irq_error_o      (irq_error),
+    .ctx_req_i   ('0),
+    .ctx_rdata_o (),
+    .hold_i      (1'b0),
+    .quiet_o     ()
   );
 
   // MEMORY

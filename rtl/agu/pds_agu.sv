@@ -7,7 +7,9 @@ module pds_agu
 
   pds_cfg_if.target  cfg,
   pds_cfg_load_if.target load,
-  pds_agu_if.agu     agu
+  pds_agu_if.agu     agu,
+  input  ctx_req_t     ctx_req_i,
+  output ctx_row_t     ctx_rdata_o
 );
 
   localparam int unsigned LOAD_FIELDS = 11;
@@ -56,5 +58,11 @@ module pds_agu
 
   logic unused;
   assign unused = ^cfg.wr_tag;
+
+  // CONTEXT PORT
+  logic unused_ctx;
+
+  assign unused_ctx   = ^ctx_req_i;
+  assign ctx_rdata_o = '0;
 
 endmodule

@@ -45,6 +45,50 @@ package pds_pkg;
   localparam logic [VM_ADDR_W-1:0] CTX_AREA0_BASE = 18'h3C000;
   localparam logic [VM_ADDR_W-1:0] CTX_AREA1_BASE = 18'h3E000;
 
+  // Context image rows (128 bytes, moved one a cycle over the context bus)
+  localparam int unsigned CTX_ROW_BYTES = 128;
+  localparam int unsigned CTX_ROW_W     = 8 * CTX_ROW_BYTES;
+  localparam int unsigned CTX_ROW_IDX_W = 6;
+  localparam int unsigned CTX_RD_LAT    = 2;         // rd to the unit's row data
+  typedef logic [CTX_ROW_W-1:0]     ctx_row_t;
+  typedef logic [CTX_ROW_IDX_W-1:0] ctx_ridx_t;
+
+  localparam ctx_ridx_t CTX_ROW_VREG   = 6'd0;      // 16 rows, v(2i) in the low half
+  localparam ctx_ridx_t CTX_ROW_JACC   = 6'd16;     // 16 rows
+  localparam ctx_ridx_t CTX_ROW_ACC    = 6'd32;     // 3 rows
+  localparam ctx_ridx_t CTX_ROW_STREAM = 6'd35;     // 2 rows
+  localparam ctx_ridx_t CTX_ROW_CSR    = 6'd37;
+  localparam ctx_ridx_t CTX_ROW_MISC   = 6'd38;     // DMA staging, ALU carry
+  localparam ctx_ridx_t CTX_ROW_SREG   = 6'd39;
+  localparam ctx_ridx_t CTX_ROW_CORE   = 6'd40;     // predicates, PC, loops, FP control
+  localparam int unsigned CTX_IMAGE_ROWS = 41;
+
+  localparam int unsigned CTX_ROWS_VREG   = 16;
+  localparam int unsigned CTX_ROWS_JACC   = 16;
+  localparam int unsigned CTX_ROWS_ACC    = 3;
+  localparam int unsigned CTX_ROWS_STREAM = 2;
+
+  // fields of the shared rows
+  localparam int unsigned CTX_MISC_DMA_LSB   = 0;    // 512 bits
+  localparam int unsigned CTX_MISC_CARRY_LSB = 512;  // 512 bits
+  localparam int unsigned CTX_CORE_PREG_LSB  = 0;    // 32 bits a register, p0 left zero
+  localparam int unsigned CTX_CORE_PC_LSB    = 256;  // 32 bits
+  localparam int unsigned CTX_CORE_LOOP_LSB  = 288;  // 128 bits a level
+  localparam int unsigned CTX_CORE_LOOP_W    = 128;
+  localparam int unsigned CTX_CORE_FP_LSB    = 672;  // 64 bits
+  localparam int unsigned CTX_CORE_FP_W      = 64;
+
+  // Requests of the context engine, the same to every unit. A unit answers rd
+  // with its part of the row on its own row data exactly CTX_RD_LAT cycles
+  // later and drives zeros in every other cycle and bit, so the top ORs them.
+  typedef struct packed {
+    logic      rd;
+    logic      wr;        // load the unit's part of row from data
+    logic      clear;     // fresh start: context state to its reset value
+    ctx_ridx_t row;
+    ctx_row_t  data;
+  } ctx_req_t;
+
   // Issue tags travel with every op to its write point
   localparam int unsigned TAG_W         = 8;
   typedef logic [TAG_W-1:0] tag_t;

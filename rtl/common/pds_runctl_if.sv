@@ -12,6 +12,8 @@ interface pds_runctl_if;
   logic                resume;       // pulse
   logic                step;         // pulse: issue one bundle, then halt
   logic                abort;        // pulse, only while halted: back to idle
+  logic                preempt_req;  // level: stop at the next bundle boundary for a switch
+  logic                start_resume; // with start: keep the loop state loaded over the context bus
   logic [NUM_BP-1:0]   bp_en;
   pc_t  [NUM_BP-1:0]   bp_pc;
 
@@ -25,6 +27,7 @@ interface pds_runctl_if;
   fault_e              fault_cause;
   pc_t                 fault_pc;
   logic                bp_hit;       // pulse: halted at a breakpoint
+  logic                preempted;    // pulse: stopped for a switch, every issued op finished, now idle
   loop_state_t [NUM_LOOPS-1:0] loop_state;
 
   modport ctrl (
@@ -35,6 +38,8 @@ interface pds_runctl_if;
     output resume,
     output step,
     output abort,
+    output preempt_req,
+    output start_resume,
     output bp_en,
     output bp_pc,
     input  running,
@@ -46,6 +51,7 @@ interface pds_runctl_if;
     input  fault_cause,
     input  fault_pc,
     input  bp_hit,
+    input  preempted,
     input  loop_state
   );
 
@@ -57,6 +63,8 @@ interface pds_runctl_if;
     input  resume,
     input  step,
     input  abort,
+    input  preempt_req,
+    input  start_resume,
     input  bp_en,
     input  bp_pc,
     output running,
@@ -68,6 +76,7 @@ interface pds_runctl_if;
     output fault_cause,
     output fault_pc,
     output bp_hit,
+    output preempted,
     output loop_state
   );
 endinterface

@@ -42,7 +42,11 @@ module pds_csr
   // STATUS
   output logic                running_o,
   output logic                jacc_rows_o,   // a JACC-mode walk has rows left to send
-  output logic                irq_error_o
+  output logic                irq_error_o,
+  input  ctx_req_t     ctx_req_i,
+  output ctx_row_t     ctx_rdata_o,
+  input  logic         hold_i,        // switch pending: no new memory read or JACC row
+  output logic         quiet_o        // held, and no read or row in flight
 );
 
   localparam int unsigned CLIENTS = 5;
@@ -278,5 +282,15 @@ module pds_csr
                     row_chunk.count, chunk_empty[1:0], row_req[1], row_addr[1],
                     idx_jrow_valid, idx_jrow_row, idx_jrow_end, idx_blocks,
                     row_jrow_valid, row_jrow_row, row_jrow_end, row_blocks};
+
+  // CONTEXT PORT
+  logic unused_ctx;
+
+  assign unused_ctx   = ^ctx_req_i;
+  assign ctx_rdata_o = '0;
+  logic unused_hold;
+
+  assign unused_hold = hold_i;
+  assign quiet_o     = 1'b1;
 
 endmodule

@@ -746,6 +746,12 @@ module pds_ctrl
   assign run.resume     = resume_pulse;
   assign run.step       = step_pulse;
   assign run.abort      = abort_pulse;
+  assign run.preempt_req  = 1'b0;
+  assign run.start_resume = 1'b0;
+
+  logic unused_preempted;
+
+  assign unused_preempted = run.preempted;
   assign run.bp_en      = bp_en_q;
   assign run.bp_pc      = bp_pc_q;
 

@@ -28,7 +28,9 @@ module pds_decode
   output logic                 fetch_slot_o,
   output logic                 loop_set_o,
   output logic [1:0]           loop_set_level_o,
-  output loop_state_t          loop_set_state_o
+  output loop_state_t          loop_set_state_o,
+  input  ctx_req_t     ctx_req_i,
+  output ctx_row_t     ctx_rdata_o
 );
 
   localparam int unsigned NUM_BP    = 4;
@@ -693,6 +695,17 @@ module pds_decode
   assign run.fault_cause = fault_cause_q;
   assign run.fault_pc    = fault_pc_q;
   assign run.bp_hit      = bp_hit_q;
+  assign run.preempted   = 1'b0;
+
+  logic unused_switch;
+
+  assign unused_switch = run.preempt_req ^ run.start_resume;
   assign run.loop_state  = loop_q;
+
+  // CONTEXT PORT
+  logic unused_ctx;
+
+  assign unused_ctx   = ^ctx_req_i;
+  assign ctx_rdata_o = '0;
 
 endmodule

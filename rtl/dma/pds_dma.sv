@@ -43,7 +43,9 @@ module pds_dma
   input  logic [AXI_ID_W-1:0]    m_axi_rid,
   input  logic [AXI_DATA_W-1:0]  m_axi_rdata,
   input  logic [1:0]             m_axi_rresp,
-  input  logic                   m_axi_rlast
+  input  logic                   m_axi_rlast,
+  input  ctx_req_t     ctx_req_i,
+  output ctx_row_t     ctx_rdata_o
 );
 
   localparam int unsigned FIELDS  = 7;
@@ -666,5 +668,11 @@ module pds_dma
 
   logic unused;
   assign unused = ^{cfg.wr_tag, cfg.wr_field[4:3], cfg.rd_field[4:3], host_end[VM_ADDR_W]};
+
+  // CONTEXT PORT
+  logic unused_ctx;
+
+  assign unused_ctx   = ^ctx_req_i;
+  assign ctx_rdata_o = '0;
 
 endmodule

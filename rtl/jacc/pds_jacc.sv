@@ -9,7 +9,10 @@ module pds_jacc
   pds_jacc_op_if.jacc        op,
   pds_jacc_status_if.jacc    status,
   pds_cfg_if.target          cfg,
-  pds_cfg_load_if.target     load      // shadow page of group 8
+  pds_cfg_load_if.target     load,      // shadow page of group 8
+  input  ctx_req_t     ctx_req_i,
+  output ctx_row_t     ctx_rdata_o,
+  output logic         idle_o         // no row in the pipeline and the banks hold plain sums
 );
 
   localparam int unsigned OP_DEPTH  = 4;
@@ -358,5 +361,12 @@ module pds_jacc
                          || (mul_q.valid && mul_q.block_end) || (align_q.valid && align_q.block_end);
   assign status.open_walk = open_walk_q;
   assign status.row_hold  = (alu_count >= OP_CNT_W'(OP_HOLD));
+
+  // CONTEXT PORT
+  logic unused_ctx;
+
+  assign unused_ctx   = ^ctx_req_i;
+  assign ctx_rdata_o = '0;
+  assign idle_o      = 1'b1;
 
 endmodule

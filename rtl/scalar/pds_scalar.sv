@@ -31,7 +31,9 @@ module pds_scalar
   // CSR.POP
   input  logic           csr_pop_late_i,     // the row queue was not popped at issue
   output logic           csr_pop_o,
-  input  word_t          csr_pop_result_i
+  input  word_t          csr_pop_result_i,
+  input  ctx_req_t     ctx_req_i,
+  output ctx_row_t     ctx_rdata_o
 );
 
   localparam int unsigned WR_PORTS = 4;
@@ -528,5 +530,11 @@ module pds_scalar
   assign trace.sreg_addr = wr_addr;
   assign trace.sreg_data = wr_data;
   assign trace.sreg_tag  = wr_tag;
+
+  // CONTEXT PORT
+  logic unused_ctx;
+
+  assign unused_ctx   = ^ctx_req_i;
+  assign ctx_rdata_o = '0;
 
 endmodule

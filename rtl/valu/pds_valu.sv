@@ -18,7 +18,9 @@ module pds_valu
 
   // CSR VALUE QUEUE HEAD (popped at issue, held from the register-read cycle)
   input  vreg_t        csr_value_i,
-  input  pmask_t       csr_row_end_i
+  input  pmask_t       csr_row_end_i,
+  input  ctx_req_t     ctx_req_i,
+  output ctx_row_t     ctx_rdata_o
 );
 
   // OP CLASSES
@@ -456,5 +458,11 @@ module pds_valu
       fflags.tag   = b_tag_q;
     end
   end
+
+  // CONTEXT PORT
+  logic unused_ctx;
+
+  assign unused_ctx   = ^ctx_req_i;
+  assign ctx_rdata_o = '0;
 
 endmodule

@@ -10,7 +10,9 @@ module pds_vfma
   pds_sreg_rd_if.user    coef,
   pds_vrf_wr_if.slot     vrf_wr,
   pds_fflags_if.slot     fflags,
-  pds_trace_if.vfma      trace
+  pds_trace_if.vfma      trace,
+  input  ctx_req_t     ctx_req_i,
+  output ctx_row_t     ctx_rdata_o
 );
 
   localparam int unsigned ACC_W = 40;
@@ -353,5 +355,11 @@ module pds_vfma
   assign trace.acc_data    = acc_next;
   assign trace.acc_lane_en = s4_stage.mask;
   assign trace.acc_tag     = s4_stage.tag;
+
+  // CONTEXT PORT
+  logic unused_ctx;
+
+  assign unused_ctx   = ^ctx_req_i;
+  assign ctx_rdata_o = '0;
 
 endmodule

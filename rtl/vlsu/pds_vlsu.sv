@@ -22,7 +22,8 @@ module pds_vlsu
   input  logic [LANES16-1:0][VM_COL_W-1:0] csr_index_i,
   input  logic [5:0]                       csr_count_i,
   input  logic [LANES16-1:0][VM_COL_W-1:0] csr_row_i,
-  input  pmask_t                           csr_row_end_i
+  input  pmask_t                           csr_row_end_i,
+  pds_vmport_if.lsu                        ctx_port       // context engine rows, first on every column
 );
 
   localparam int unsigned NCOLS     = VM_BANKS * VM_COLS;
@@ -383,5 +384,13 @@ module pds_vlsu
     trace.sched_store_row  = sched_row;
     trace.sched_store_data = sched_wdata;
   end
+
+  // CONTEXT PORT
+  logic unused_ctx;
+
+  assign unused_ctx     = ^{ctx_port.req, ctx_port.we, ctx_port.addr, ctx_port.wdata, ctx_port.wstrb};
+  assign ctx_port.gnt    = 1'b0;
+  assign ctx_port.rvalid = 1'b0;
+  assign ctx_port.rdata  = '0;
 
 endmodule

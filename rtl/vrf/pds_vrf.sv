@@ -20,7 +20,9 @@ module pds_vrf
   pds_preg_rd_if.vrf  pr_alu_a,
   pds_preg_rd_if.vrf  pr_alu_b,
   pds_preg_wr_if.vrf  pw_alu,
-  pds_dbg_if.vrf      dbg
+  pds_dbg_if.vrf      dbg,
+  input  ctx_req_t     ctx_req_i,
+  output ctx_row_t     ctx_rdata_o
 );
 
   localparam int unsigned SLICE_LANES = SLICE_W / 16;
@@ -89,5 +91,11 @@ module pds_vrf
   assign dbg_slice      = slice_q[dbg.vreg_word[3:1]][dbg.vreg_addr];
   assign dbg.vreg_data  = dbg.vreg_req ? dbg_slice[32*dbg.vreg_word[0] +: 32] : '0;
   assign dbg.preg_data  = preg_read(dbg.preg_addr);
+
+  // CONTEXT PORT
+  logic unused_ctx;
+
+  assign unused_ctx   = ^ctx_req_i;
+  assign ctx_rdata_o = '0;
 
 endmodule

@@ -20,7 +20,9 @@ module tb_pds_agu;
     .rst_ni (rst_n),
     .cfg    (cfg),
     .load   (load),
-    .agu    (agu)
+    .agu    (agu),
+    .ctx_req_i   ('0),
+    .ctx_rdata_o ()
   );
 
   initial clk = 1'b0;

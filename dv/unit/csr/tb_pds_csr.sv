@@ -59,7 +59,11 @@ module tb_pds_csr;
     .row_result_o     (row_result),
     .running_o        (running),
     .jacc_rows_o      (),
-    .irq_error_o      (irq_error)
+    .irq_error_o      (irq_error),
+    .ctx_req_i   ('0),
+    .ctx_rdata_o (),
+    .hold_i      (1'b0),
+    .quiet_o     ()
   );
 
   assign load.load     = '0;

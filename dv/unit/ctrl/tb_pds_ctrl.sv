@@ -259,6 +259,7 @@ module tb_pds_ctrl #(
 
   initial begin
     run.bp_hit          = 1'b0;
+    run.preempted       = 1'b0;
     commit              = 1'b0;
     stream_live         = '0;
     walk_live           = 1'b0;

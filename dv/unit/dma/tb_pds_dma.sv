@@ -69,7 +69,9 @@ module tb_pds_dma;
     .m_axi_rid     (rid),
     .m_axi_rdata   (axi_rdata),
     .m_axi_rresp   (rresp),
-    .m_axi_rlast   (rlast)
+    .m_axi_rlast   (rlast),
+    .ctx_req_i   ('0),
+    .ctx_rdata_o ()
   );
 
   initial clk = 1'b0;

@@ -86,7 +86,10 @@ module tb_pds_jacc;
     .op     (op),
     .status (status),
     .cfg    (cfg),
-    .load   (load)
+    .load   (load),
+    .ctx_req_i   ('0),
+    .ctx_rdata_o (),
+    .idle_o      ()
   );
 
   initial clk = 1'b0;

@@ -37,7 +37,9 @@ module tb_pds_valu;
     .fflags  (fflags.slot),
     .jacc    (jacc.alu),
     .csr_value_i   ('0),
-    .csr_row_end_i ('0)
+    .csr_row_end_i ('0),
+    .ctx_req_i   ('0),
+    .ctx_rdata_o ()
   );
 
   assign jacc.res_valid   = 1'b0;

@@ -65,7 +65,9 @@ module tb_pds_vfma;
     .coef   (coef),
     .vrf_wr (vrf_wr),
     .fflags (fflags),
-    .trace  (trace)
+    .trace  (trace),
+    .ctx_req_i   ('0),
+    .ctx_rdata_o ()
   );
 
   initial clk = 1'b0;

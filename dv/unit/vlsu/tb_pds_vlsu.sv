@@ -32,7 +32,18 @@ module tb_pds_vlsu;
   pds_vmport_if #(.DATA_W (256))  vm_csr ();
   pds_trace_if                    trace ();
 
-  pds_vlsu u_dut (
+    // The context engine is not driven here.
+  pds_vmport_if #(
+    .DATA_W (pds_pkg::CTX_ROW_W)
+  ) ctx_port ();
+
+  assign ctx_port.req   = 1'b0;
+  assign ctx_port.we    = 1'b0;
+  assign ctx_port.addr  = '0;
+  assign ctx_port.wdata = '0;
+  assign ctx_port.wstrb = '0;
+
+pds_vlsu u_dut (
     .clk_i     (clk),
     .rst_ni    (rst_n),
     .issue     (issue),
@@ -51,7 +62,8 @@ module tb_pds_vlsu;
     .csr_index_i   ('0),
     .csr_count_i   ('0),
     .csr_row_i     ('0),
-    .csr_row_end_i ('0)
+    .csr_row_end_i ('0),
+    .ctx_port      (ctx_port.lsu)
   );
 
   assign vm_csr.req   = 1'b0;
