@@ -12,7 +12,9 @@ module pds_vrf_chk
   input pmask_t fma_lanes,
   input logic   alu_en,
   input ridx_t  alu_addr,
-  input pmask_t alu_lanes
+  input pmask_t alu_lanes,
+  input logic   preg_en,
+  input logic   ctx_wr
 );
 
   // WRITE COLLISIONS
@@ -33,6 +35,13 @@ module pds_vrf_chk
     !(fma_en && ls_en && fma_addr == ls_addr && |(fma_lanes & ls_lanes))
   ) else $error("FMA and LS write v%0d in one cycle", fma_addr);
 
+  // CONTEXT RESTORE
+  // Rows are restored only while the core is drained, so no port writes then.
+  a_ctx_wr_quiet: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ctx_wr |-> !(ls_en || fma_en || alu_en || preg_en)
+  ) else $error("register write during a context restore");
+
 endmodule
 
 bind pds_vrf pds_vrf_chk u_pds_vrf_chk (
@@ -46,5 +55,7 @@ bind pds_vrf pds_vrf_chk u_pds_vrf_chk (
   .fma_lanes (wr_fma.lane_en),
   .alu_en    (wr_alu.en),
   .alu_addr  (wr_alu.addr),
-  .alu_lanes (wr_alu.lane_en)
+  .alu_lanes (wr_alu.lane_en),
+  .preg_en   (pw_alu.en),
+  .ctx_wr    (ctx_req_i.wr)
 );
