@@ -20,7 +20,9 @@ module pds_scalar_chk
   input logic             fp_flags_write,
   input fflags_t          fpstat_q,
   input fflags_t          fpstat_next,
-  input rmode_e           rmode_o
+  input rmode_e           rmode_o,
+  input logic             ctx_sreg_wr,
+  input logic             ctx_fp_wr
 );
 
   // S0 WRITE PORT
@@ -66,6 +68,18 @@ module pds_scalar_chk
     rmode_o inside {RM_RNE, RM_RTZ, RM_RDN, RM_RUP, RM_RMM}
   ) else $error("rmode_o %0d is not a rounding mode", rmode_o);
 
+  // CONTEXT RESTORE
+  // A restore takes the place of every other write, so none may come with it.
+  a_ctx_sreg_quiet: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ctx_sreg_wr |-> wr_en == '0
+  ) else $error("scalar register write during a context restore");
+
+  a_ctx_fp_quiet: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ctx_fp_wr |-> !fp_flags_write && fpstat_next == fpstat_q
+  ) else $error("FP status change during a context restore");
+
 endmodule
 
 bind pds_scalar pds_scalar_chk u_pds_scalar_chk (
@@ -87,5 +101,7 @@ bind pds_scalar pds_scalar_chk u_pds_scalar_chk (
   .fp_flags_write   (fp_flags_write),
   .fpstat_q         (fpstat_q),
   .fpstat_next      (fpstat_next),
-  .rmode_o          (rmode_o)
+  .rmode_o          (rmode_o),
+  .ctx_sreg_wr      (ctx_sreg_wr),
+  .ctx_fp_wr        (ctx_fp_wr)
 );

@@ -47,6 +47,18 @@ module pds_scalar
   localparam int unsigned FIELD_RMODE = int'(CFG_FP_RMODE);
   localparam int unsigned FIELD_FLAGS = int'(CFG_FP_FLAGS);
 
+  // Context row 40 holds the FP control group in bits 735:672: the rounding
+  // mode field as written in the low three bits, the FP status in bits 35:32.
+  localparam int unsigned CTX_RMODE_LSB = CTX_CORE_FP_LSB;
+  localparam int unsigned CTX_FLAGS_LSB = CTX_CORE_FP_LSB + 32;
+
+  // CONTEXT REQUESTS
+  logic ctx_sreg_wr;
+  logic ctx_fp_wr;
+
+  assign ctx_sreg_wr = ctx_req_i.wr && ctx_req_i.row == CTX_ROW_SREG;
+  assign ctx_fp_wr   = ctx_req_i.wr && ctx_req_i.row == CTX_ROW_CORE;
+
   // REGISTER FILE
   // r0 is never stored. Contents are not reset, as the register file is
   // undefined after reset.
@@ -67,6 +79,9 @@ module pds_scalar
         if (wr_en[port] && wr_addr[port] == ridx_t'(i)) begin
           regs_q[i] <= wr_data[port];
         end
+      end
+      if (ctx_sreg_wr) begin
+        regs_q[i] <= ctx_req_i.data[XLEN*i +: XLEN];
       end
     end
   end
@@ -303,8 +318,10 @@ module pds_scalar
   logic [RM_W-1:0] rmode_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_req_i.clear) begin
       rmode_q <= RM_RNE;
+    end else if (ctx_fp_wr) begin
+      rmode_q <= ctx_req_i.data[CTX_RMODE_LSB +: RM_W];
     end else if (fp_rmode_write) begin
       rmode_q <= fp_rmode_value;
     end
@@ -334,9 +351,13 @@ module pds_scalar
     end
   end
 
+  // A restore or a clear sets the status without a trace write, because the
+  // kernel that sees it starts with that status as its own.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_req_i.clear) begin
       fpstat_q <= '0;
+    end else if (ctx_fp_wr) begin
+      fpstat_q <= fflags_t'(ctx_req_i.data[CTX_FLAGS_LSB +: FLAGS_W]);
     end else begin
       fpstat_q <= fpstat_next;
     end
@@ -532,9 +553,42 @@ module pds_scalar
   assign trace.sreg_tag  = wr_tag;
 
   // CONTEXT PORT
-  logic unused_ctx;
+  logic     ctx_sreg_rd_q;
+  logic     ctx_fp_rd_q;
+  ctx_row_t ctx_row;
+  ctx_row_t ctx_rdata_q;
 
-  assign unused_ctx   = ^ctx_req_i;
-  assign ctx_rdata_o = '0;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_sreg_rd_q <= 1'b0;
+      ctx_fp_rd_q   <= 1'b0;
+    end else begin
+      ctx_sreg_rd_q <= ctx_req_i.rd && ctx_req_i.row == CTX_ROW_SREG;
+      ctx_fp_rd_q   <= ctx_req_i.rd && ctx_req_i.row == CTX_ROW_CORE;
+    end
+  end
+
+  always_comb begin
+    ctx_row = '0;
+    if (ctx_sreg_rd_q) begin
+      for (int unsigned i = 1; i < NUM_SREGS; i++) begin
+        ctx_row[XLEN*i +: XLEN] = regs_q[i];
+      end
+    end
+    if (ctx_fp_rd_q) begin
+      ctx_row[CTX_RMODE_LSB +: RM_W]    = rmode_q;
+      ctx_row[CTX_FLAGS_LSB +: FLAGS_W] = fpstat_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_rdata_q <= '0;
+    end else begin
+      ctx_rdata_q <= ctx_row;
+    end
+  end
+
+  assign ctx_rdata_o = ctx_rdata_q;
 
 endmodule
