@@ -17,6 +17,12 @@ module pds_vfma
 
   localparam int unsigned ACC_W = 40;
 
+  // Context rows 32 to 34 hold the 64 accumulator lanes, lane l of
+  // accumulator a as entry j = 32a + l. Row 32 + j / 25 holds entry j in bits
+  // 40k+39:40k with k = j % 25, so no lane spans two rows.
+  localparam int unsigned ROW_ENTRIES   = CTX_ROW_W / ACC_W;
+  localparam int unsigned ACC_ROW_IDX_W = $clog2(CTX_ROWS_ACC);
+
   typedef struct packed {
     logic fp16;        // fp16 arithmetic
     logic fp32;        // fp32 arithmetic and fwiden
@@ -264,6 +270,31 @@ module pds_vfma
 
   assign e5_acc_write = s4_stage.valid && s4_stage.ctrl.acc_write;
 
+  // CONTEXT ROW DECODE
+  logic                     ctx_acc_row;
+  logic [ACC_ROW_IDX_W-1:0] ctx_acc_index;
+  logic [LANES16-1:0][1:0]  ctx_acc_we;
+  logic [LANES16-1:0][ACC_W-1:0] ctx_acc_data;
+  logic [LANES16-1:0][1:0][ACC_W-1:0] acc_state;
+
+  assign ctx_acc_row   = ctx_ridx_t'(ctx_req_i.row - CTX_ROW_ACC) < ctx_ridx_t'(CTX_ROWS_ACC);
+  assign ctx_acc_index = ACC_ROW_IDX_W'(ctx_req_i.row - CTX_ROW_ACC);
+
+  always_comb begin
+    for (int lane = 0; lane < LANES16; lane++) begin
+      ctx_acc_data[lane] = '0;
+      for (int a = 0; a < 2; a++) begin
+        int unsigned entry;
+        entry = LANES16 * a + lane;
+        ctx_acc_we[lane][a] = ctx_req_i.wr && ctx_acc_row
+                           && ctx_acc_index == ACC_ROW_IDX_W'(entry / ROW_ENTRIES);
+        if (ctx_acc_index == ACC_ROW_IDX_W'(entry / ROW_ENTRIES)) begin
+          ctx_acc_data[lane] = ctx_req_i.data[ACC_W * (entry % ROW_ENTRIES) +: ACC_W];
+        end
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < LANES16; lane++) begin : g_int
     pds_vfma_int_lane #(
       .ACC_W (ACC_W)
@@ -284,7 +315,11 @@ module pds_vfma
       .acc_clear_i (s4_stage.ctrl.acc_clear),
       .acc_next_o  (acc_next[lane]),
       .read16_o    (read16[lane]),
-      .read32_o    (read32[lane])
+      .read32_o    (read32[lane]),
+      .ctx_clear_i (ctx_req_i.clear),
+      .ctx_we_i    (ctx_acc_we[lane]),
+      .ctx_data_i  (ctx_acc_data[lane]),
+      .acc_o       (acc_state[lane])
     );
   end
 
@@ -357,9 +392,46 @@ module pds_vfma
   assign trace.acc_tag     = s4_stage.tag;
 
   // CONTEXT PORT
-  logic unused_ctx;
+  logic                     ctx_acc_rd_q;
+  logic [ACC_ROW_IDX_W-1:0] ctx_acc_index_q;
+  ctx_row_t                 ctx_row;
+  ctx_row_t                 ctx_rdata_q;
 
-  assign unused_ctx   = ^ctx_req_i;
-  assign ctx_rdata_o = '0;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_acc_rd_q <= 1'b0;
+    end else begin
+      ctx_acc_rd_q <= ctx_req_i.rd && ctx_acc_row;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctx_req_i.rd) begin
+      ctx_acc_index_q <= ctx_acc_index;
+    end
+  end
+
+  always_comb begin
+    ctx_row = '0;
+    for (int lane = 0; lane < LANES16; lane++) begin
+      for (int a = 0; a < 2; a++) begin
+        int unsigned entry;
+        entry = LANES16 * a + lane;
+        if (ctx_acc_rd_q && ctx_acc_index_q == ACC_ROW_IDX_W'(entry / ROW_ENTRIES)) begin
+          ctx_row[ACC_W * (entry % ROW_ENTRIES) +: ACC_W] = acc_state[lane][a];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_rdata_q <= '0;
+    end else begin
+      ctx_rdata_q <= ctx_row;
+    end
+  end
+
+  assign ctx_rdata_o = ctx_rdata_q;
 
 endmodule

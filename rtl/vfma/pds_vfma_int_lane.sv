@@ -24,7 +24,13 @@ module pds_vfma_int_lane
   input  logic               acc_clear_i,
   output logic [ACC_W-1:0]   acc_next_o,   // accumulator acc_idx_i after this cycle
   output logic [15:0]        read16_o,
-  output logic [31:0]        read32_o
+  output logic [31:0]        read32_o,
+
+  // context save and restore
+  input  logic               ctx_clear_i,
+  input  logic [1:0]         ctx_we_i,
+  input  logic [ACC_W-1:0]   ctx_data_i,
+  output logic [1:0][ACC_W-1:0] acc_o
 );
 
   localparam int unsigned PROD_W = 34;
@@ -126,11 +132,19 @@ module pds_vfma_int_lane
 
   // Accumulators are cleared at reset so the trace never shows undefined lanes.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_clear_i) begin
       acc_q <= '0;
+    end else if (|ctx_we_i) begin
+      for (int i = 0; i < 2; i++) begin
+        if (ctx_we_i[i]) begin
+          acc_q[i] <= ctx_data_i;
+        end
+      end
     end else if (acc_we_i) begin
       acc_q[acc_idx_i] <= acc_next_o;
     end
   end
+
+  assign acc_o = acc_q;
 
 endmodule

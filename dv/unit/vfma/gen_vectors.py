@@ -34,7 +34,14 @@ STIM_FIELDS = [("kind", 4), ("op", 8), ("pred", 4), ("vd", 8), ("vb", 8), ("sub"
                ("mask", 32), ("coef", 32), ("va", 512), ("vbdata", 512), ("vcdata", 512)]
 EXPECT_FIELDS = [("wr_en", 4), ("lane_en", 32), ("data", 512), ("ff_en", 4), ("flags", 4),
                  ("acc_we", 4), ("acc_idx", 4), ("acc_lane_en", 32), ("acc_data", 1280)]
-KIND_BUBBLE, KIND_OP, KIND_END = 0, 1, 0xF
+KIND_BUBBLE, KIND_OP, KIND_CTX_RD, KIND_CTX_WR, KIND_CTX_CLEAR, KIND_END = 0, 1, 2, 3, 4, 0xF
+
+# CONTEXT ROWS
+# Lane l of accumulator a is entry 32a + l, and row 32 + entry // 25 holds it
+# at bit 40 * (entry % 25).
+CTX_ROW_ACC = 32
+CTX_ROWS_ACC = 3
+ROW_ENTRIES = 1024 // 40
 
 
 def pack(fields, values):
@@ -501,6 +508,91 @@ class Generator:
                 self.acc_read(F_ACCRD32, acc_idx, 0, shift, 0, full)
                 self.acc_read(F_ACCRD32, acc_idx, 1, shift, 0, full)
 
+    # CONTEXT PORT
+    def ctx_rows(self, acc):
+        rows = [0] * CTX_ROWS_ACC
+        for a in (0, 1):
+            for lane in range(LANES16):
+                entry = LANES16 * a + lane
+                rows[entry // ROW_ENTRIES] |= (acc[a][lane] & ((1 << 40) - 1)) << (40 * (entry % ROW_ENTRIES))
+        return rows
+
+    def ctx_drain(self):
+        while len(self.stim) - max(self.last_acc_write) < LATENCY_GAP:
+            self.bubble()
+
+    def ctx_save(self):
+        self.ctx_drain()
+        rows = self.ctx_rows(self.acc)
+        for k in range(CTX_ROWS_ACC):
+            self.stim.append({"kind": KIND_CTX_RD, "vd": CTX_ROW_ACC + k})
+            self.expect.append({"acc_data": rows[k]})
+            self.count("ctx_rd")
+        return rows
+
+    def ctx_restore(self, rows):
+        self.ctx_drain()
+        for k in range(CTX_ROWS_ACC):
+            self.stim.append({"kind": KIND_CTX_WR, "vd": CTX_ROW_ACC + k,
+                              "va": rows[k] & ((1 << 512) - 1), "vbdata": rows[k] >> 512})
+            self.expect.append({})
+            self.count("ctx_wr")
+        for a in (0, 1):
+            for lane in range(LANES16):
+                entry = LANES16 * a + lane
+                self.acc[a][lane] = sext(rows[entry // ROW_ENTRIES] >> (40 * (entry % ROW_ENTRIES)), 40)
+        for _ in range(4):
+            self.bubble()
+
+    def ctx_clear(self):
+        self.ctx_drain()
+        self.stim.append({"kind": KIND_CTX_CLEAR})
+        self.expect.append({})
+        self.count("ctx_clear")
+        self.acc = [[0] * LANES16 for _ in range(2)]
+        for _ in range(4):
+            self.bubble()
+
+    def ctx_check_reads(self):
+        full = (1 << LANES16) - 1
+        for acc_idx in (0, 1):
+            self.acc_read(F_ACCRD16, acc_idx, 0, 0, 0, full)
+            for half in (0, 1):
+                self.acc_read(F_ACCRD32, acc_idx, half, 0, 0, full)
+                self.acc_read(F_ACCRD32, acc_idx, half, 9, 0, full)
+
+    def ctx_tests(self, rounds):
+        full = (1 << LANES16) - 1
+        for _ in range(rounds):
+            # save, disturb both accumulators, restore and carry on from the saved state
+            saved = self.ctx_save()
+            for _ in range(6):
+                pred, mask = self.pred_mask(False)
+                self.acc_op(self.rng.choice([F_IMUL, F_IMAC, F_FIR, F_ACCCLR]), self.rng.getrandbits(1),
+                            pred, mask, self.int_lanes("random"), self.int_lanes("random"),
+                            self.rng.getrandbits(32))
+            self.ctx_restore(saved)
+            self.ctx_check_reads()
+            for acc_idx in (0, 1):
+                self.acc_op(F_IMAC, acc_idx, 0, full, self.int_lanes("random"), self.int_lanes("random"), 0)
+            self.ctx_save()
+
+            # a restored image that was never saved, read back both ways
+            image = [self.rng.getrandbits(40 * ROW_ENTRIES) for _ in range(CTX_ROWS_ACC - 1)]
+            image.append(self.rng.getrandbits(40 * (2 * LANES16 - (CTX_ROWS_ACC - 1) * ROW_ENTRIES)))
+            self.ctx_restore(image)
+            self.ctx_save()
+            self.ctx_check_reads()
+
+            # a fresh start clears both accumulators
+            self.ctx_clear()
+            self.ctx_save()
+            self.ctx_check_reads()
+            for acc_idx in (0, 1):
+                pred, mask = self.pred_mask(False)
+                self.acc_op(F_IMAC, acc_idx, pred, mask, self.int_lanes("extreme"), self.int_lanes("random"), 0)
+            self.ctx_check_reads()
+
     def write(self, out_dir):
         os.makedirs(out_dir, exist_ok=True)
         with open(os.path.join(out_dir, "stim.hex"), "w") as stim_file:
@@ -523,12 +615,14 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--fp-random", type=int, default=6, help="random ops per op, format and mode")
     parser.add_argument("--int-random", type=int, default=1500)
+    parser.add_argument("--ctx-rounds", type=int, default=4)
     args = parser.parse_args()
 
     sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
     gen = Generator(random.Random(args.seed))
     gen.reset_tests()
     gen.int_tests(args.int_random)
+    gen.ctx_tests(args.ctx_rounds)
     gen.fp_tests(args.fp_random)
     gen.write(args.out)
     print("wrote %d cycles to %s" % (len(gen.stim), args.out))

@@ -38,8 +38,11 @@ module tb_pds_vfma;
     logic [1279:0] acc_data;
   } expect_t;
 
-  localparam logic [3:0] KIND_OP  = 4'h1;
-  localparam logic [3:0] KIND_END = 4'hF;
+  localparam logic [3:0] KIND_OP        = 4'h1;
+  localparam logic [3:0] KIND_CTX_RD    = 4'h2;
+  localparam logic [3:0] KIND_CTX_WR    = 4'h3;
+  localparam logic [3:0] KIND_CTX_CLEAR = 4'h4;
+  localparam logic [3:0] KIND_END       = 4'hF;
 
   logic [STIM_W-1:0]   stim_mem   [MAX_RECORDS];
   logic [EXPECT_W-1:0] expect_mem [MAX_RECORDS];
@@ -55,6 +58,8 @@ module tb_pds_vfma;
   pds_vrf_wr_if  vrf_wr ();
   pds_fflags_if  fflags ();
   pds_trace_if   trace ();
+  ctx_req_t      ctx_req;
+  ctx_row_t      ctx_rdata;
 
   pds_vfma u_dut (
     .clk_i  (clk),
@@ -66,8 +71,8 @@ module tb_pds_vfma;
     .vrf_wr (vrf_wr),
     .fflags (fflags),
     .trace  (trace),
-    .ctx_req_i   ('0),
-    .ctx_rdata_o ()
+    .ctx_req_i   (ctx_req),
+    .ctx_rdata_o (ctx_rdata)
   );
 
   initial clk = 1'b0;
@@ -150,6 +155,38 @@ module tb_pds_vfma;
     end
   endtask
 
+  // CONTEXT ROW READS
+  // A row read in cycle k is on ctx_rdata in cycle k + 2, and the port drives
+  // zeros in every other cycle.
+  int unsigned checked_rows;
+  logic        row_due   [CTX_RD_LAT];
+  ctx_row_t    row_want  [CTX_RD_LAT];
+  int unsigned row_index [CTX_RD_LAT];
+
+  task automatic check_ctx_row();
+    expect_t want;
+    if (row_due[CTX_RD_LAT-1]) begin
+      checked_rows++;
+      if (ctx_rdata !== row_want[CTX_RD_LAT-1]) begin
+        report("ctx_rdata", row_index[CTX_RD_LAT-1], 1280'(ctx_rdata), 1280'(row_want[CTX_RD_LAT-1]));
+      end
+    end else if (ctx_rdata !== '0) begin
+      report("ctx_rdata outside a read", cycle, 1280'(ctx_rdata), '0);
+    end
+    for (int k = CTX_RD_LAT - 1; k > 0; k--) begin
+      row_due[k]   = row_due[k-1];
+      row_want[k]  = row_want[k-1];
+      row_index[k] = row_index[k-1];
+    end
+    row_due[0] = 1'b0;
+    if (cycle < records && stim_at(cycle).kind == KIND_CTX_RD) begin
+      want         = expect_t'(expect_mem[cycle]);
+      row_due[0]   = 1'b1;
+      row_want[0]  = want.acc_data[CTX_ROW_W-1:0];
+      row_index[0] = cycle;
+    end
+  endtask
+
   // DRIVER
   task automatic drive(stim_t stim);
     vop_t op;
@@ -167,6 +204,12 @@ module tb_pds_vfma;
     op.port_c  = vport_t'(stim.port_c);
     op.tag     = stim.tag;
     current    = stim;
+    ctx_req       <= '0;
+    ctx_req.rd    <= (stim.kind == KIND_CTX_RD);
+    ctx_req.wr    <= (stim.kind == KIND_CTX_WR);
+    ctx_req.clear <= (stim.kind == KIND_CTX_CLEAR);
+    ctx_req.row   <= ctx_ridx_t'(stim.vd);
+    ctx_req.data  <= {stim.vb_data, stim.va};
     issue.op    <= op;
     issue.rmode <= rmode_e'(stim.rmode[2:0]);
     for (int port = 0; port < VRF_RD_PORTS; port++) begin
@@ -203,6 +246,8 @@ module tb_pds_vfma;
     checked_writes = 0;
     checked_flags  = 0;
     checked_acc    = 0;
+    checked_rows   = 0;
+    row_due        = '{default: 1'b0};
     idle           = '0;
     rst_n          = 1'b0;
     drive(idle);
@@ -217,12 +262,13 @@ module tb_pds_vfma;
       end else begin
         check_record(0, 1'b0);
       end
+      check_ctx_row();
       drive(cycle < records ? stim_t'(stim_mem[cycle]) : idle);
     end
 
-    $display("tb_pds_vfma records %0d writes %0d flag reports %0d accumulator writes %0d errors %0d",
-             records, checked_writes, checked_flags, checked_acc, errors);
-    if (errors == 0 && checked_writes > 0 && checked_flags > 0 && checked_acc > 0) begin
+    $display("tb_pds_vfma records %0d writes %0d flag reports %0d accumulator writes %0d context rows %0d errors %0d",
+             records, checked_writes, checked_flags, checked_acc, checked_rows, errors);
+    if (errors == 0 && checked_writes > 0 && checked_flags > 0 && checked_acc > 0 && checked_rows > 0) begin
       $display("PASS");
     end else begin
       $display("FAIL");
