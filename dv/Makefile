@@ -222,7 +222,7 @@ cov-fetch:
 cov-valu:
 	$(MAKE) -C unit/valu BUILD=$(abspath $(ROOT))/$(COV)/valu $(abspath $(ROOT))/$(COV)/valu/stim.hex
 	@$(call cov_build,valu,tb_pds_valu,$(VALU_SRC) rtl/checkers/pds_vop_cov.sv)
-	@cd $(ROOT) && $(call cov_run,valu,seed1,+stim=$(COV)/valu/stim.hex +expect=$(COV)/valu/expect.hex,^1 passed$(comma) 0 failed)
+	@cd $(ROOT) && $(call cov_run,valu,seed1,+stim=$(COV)/valu/stim.hex +expect=$(COV)/valu/expect.hex +ctx=$(COV)/valu/ctx.hex,^1 passed$(comma) 0 failed)
 
 cov-vfma:
 	$(MAKE) -C unit/vfma BUILD=$(abspath $(ROOT))/$(COV)/vfma vectors

@@ -14,7 +14,8 @@ module pds_valu_chk
   input logic    issue_valid,    // op at issue
   input opcode_t issue_code,
   input logic [2:0] issue_sub,
-  input rmode_e  rmode
+  input rmode_e  rmode,
+  input logic    ctx_req         // context read, write or clear
 );
 
   logic a_vrf;
@@ -73,6 +74,14 @@ module pds_valu_chk
     seg_write == seg_started_q[LAT_SEG-2]
   ) else $error("segmented write not at the latency of an op started before it");
 
+  // CONTEXT PORT
+  // The carry is saved, restored and cleared only with no segmented op in
+  // flight, as a second value may still be on its way into the carry.
+  a_ctx_seg_idle: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ctx_req |-> !seg_start && seg_started_q == '0
+  ) else $error("context request with a segmented op in flight");
+
   // COVER POINTS
   // Each rounding mode with the conversions that round and with the fp segmented sums.
   logic is_cvt;
@@ -108,5 +117,6 @@ bind pds_valu pds_valu_chk u_pds_valu_chk (
   .issue_valid (op.valid),
   .issue_code (op.op),
   .issue_sub (op.sub),
-  .rmode     (issue.rmode)
+  .rmode     (issue.rmode),
+  .ctx_req   (ctx_req_i.rd || ctx_req_i.wr || ctx_req_i.clear)
 );

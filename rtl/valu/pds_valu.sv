@@ -323,6 +323,33 @@ module pds_valu
   logic    seg_flags_en;
   fflags_t seg_flags;
 
+  // SEGMENTED CARRY CONTEXT
+  // Row 38 holds the carry in bits 1023:512. From bit 512 on, the 16-bit
+  // width's first and second values and the 32-bit width's first and second
+  // values take a 32-bit slot each (a 16-bit value in the low half), and bits
+  // 643:640 are the valid flags in the same order.
+  localparam int unsigned CARRY_HALF_FIRST    = CTX_MISC_CARRY_LSB;
+  localparam int unsigned CARRY_HALF_SECOND   = CTX_MISC_CARRY_LSB + 32;
+  localparam int unsigned CARRY_SINGLE_FIRST  = CTX_MISC_CARRY_LSB + 64;
+  localparam int unsigned CARRY_SINGLE_SECOND = CTX_MISC_CARRY_LSB + 96;
+  localparam int unsigned CARRY_VALID         = CTX_MISC_CARRY_LSB + 128;
+
+  logic        ctx_carry_wr;
+  logic [33:0] ctx_half_carry;
+  logic [65:0] ctx_single_carry;
+  logic [33:0] half_carry;
+  logic [65:0] single_carry;
+
+  assign ctx_carry_wr     = ctx_req_i.wr && ctx_req_i.row == CTX_ROW_MISC;
+  assign ctx_half_carry   = {ctx_req_i.data[CARRY_VALID + 1],
+                             ctx_req_i.data[CARRY_VALID],
+                             ctx_req_i.data[CARRY_HALF_SECOND +: 16],
+                             ctx_req_i.data[CARRY_HALF_FIRST +: 16]};
+  assign ctx_single_carry = {ctx_req_i.data[CARRY_VALID + 3],
+                             ctx_req_i.data[CARRY_VALID + 2],
+                             ctx_req_i.data[CARRY_SINGLE_SECOND +: 32],
+                             ctx_req_i.data[CARRY_SINGLE_FIRST +: 32]};
+
   pds_valu_seg u_seg (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -342,7 +369,13 @@ module pds_valu
     .wr_lane_en_o (seg_wr_lanes),
     .wr_tag_o     (seg_wr_tag),
     .flags_en_o   (seg_flags_en),
-    .flags_o      (seg_flags)
+    .flags_o      (seg_flags),
+    .ctx_clear_i    (ctx_req_i.clear),
+    .ctx_we_i       (ctx_carry_wr),
+    .ctx_half_i     (ctx_half_carry),
+    .ctx_single_i   (ctx_single_carry),
+    .half_carry_o   (half_carry),
+    .single_carry_o (single_carry)
   );
 
   // VRF WRITE PORT
@@ -460,9 +493,37 @@ module pds_valu
   end
 
   // CONTEXT PORT
-  logic unused_ctx;
+  logic     ctx_carry_rd_q;
+  ctx_row_t ctx_row;
+  ctx_row_t ctx_rdata_q;
 
-  assign unused_ctx   = ^ctx_req_i;
-  assign ctx_rdata_o = '0;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_carry_rd_q <= 1'b0;
+    end else begin
+      ctx_carry_rd_q <= ctx_req_i.rd && ctx_req_i.row == CTX_ROW_MISC;
+    end
+  end
+
+  always_comb begin
+    ctx_row = '0;
+    if (ctx_carry_rd_q) begin
+      ctx_row[CARRY_HALF_FIRST +: 16]    = half_carry[15:0];
+      ctx_row[CARRY_HALF_SECOND +: 16]   = half_carry[31:16];
+      ctx_row[CARRY_SINGLE_FIRST +: 32]  = single_carry[31:0];
+      ctx_row[CARRY_SINGLE_SECOND +: 32] = single_carry[63:32];
+      ctx_row[CARRY_VALID +: 4]          = {single_carry[65:64], half_carry[33:32]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_rdata_q <= '0;
+    end else begin
+      ctx_rdata_q <= ctx_row;
+    end
+  end
+
+  assign ctx_rdata_o = ctx_rdata_q;
 
 endmodule

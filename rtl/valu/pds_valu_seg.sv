@@ -22,7 +22,15 @@ module pds_valu_seg
   output pmask_t                wr_lane_en_o,
   output tag_t                  wr_tag_o,
   output logic                  flags_en_o,
-  output fflags_t               flags_o
+  output fflags_t               flags_o,
+
+  // carry save and restore, {second has, first has, second, first} of each width
+  input  logic                  ctx_clear_i,
+  input  logic                  ctx_we_i,
+  input  logic [33:0]           ctx_half_i,
+  input  logic [65:0]           ctx_single_i,
+  output logic [33:0]           half_carry_o,
+  output logic [65:0]           single_carry_o
 );
 
   // Stage s of the pipeline is the op's execute cycle s (1 is the first).
@@ -214,7 +222,11 @@ module pds_valu_seg
     .root_tail_flags_i (half_tail_flags),
     .first_o           (half_first),
     .first_flags_o     (half_first_flags),
-    .carry_flags_o     (half_carry_flags)
+    .carry_flags_o     (half_carry_flags),
+    .ctx_clear_i       (ctx_clear_i),
+    .ctx_we_i          (ctx_we_i),
+    .ctx_carry_i       (ctx_half_i),
+    .carry_o           (half_carry_o)
   );
 
   pds_valu_seg_join #(
@@ -237,7 +249,11 @@ module pds_valu_seg
     .root_tail_flags_i (single_tail_flags),
     .first_o           (single_first),
     .first_flags_o     (single_first_flags),
-    .carry_flags_o     (single_carry_flags)
+    .carry_flags_o     (single_carry_flags),
+    .ctx_clear_i       (ctx_clear_i),
+    .ctx_we_i          (ctx_we_i),
+    .ctx_carry_i       (ctx_single_i),
+    .carry_o           (single_carry_o)
   );
 
   // CLOSED SEGMENTS

@@ -23,7 +23,13 @@ module pds_valu_seg_join
 
   output logic [EXP_W+MAN_W:0] first_o,          // first segment, three cycles after step_i
   output fflags_t              first_flags_o,
-  output fflags_t              carry_flags_o     // flags of the carry values the op leaves
+  output fflags_t              carry_flags_o,    // flags of the carry values the op leaves
+
+  // context save and restore: {second has, first has, second, first}
+  input  logic                 ctx_clear_i,
+  input  logic                 ctx_we_i,
+  input  logic [2*(EXP_W+MAN_W+1)+1:0] ctx_carry_i,
+  output logic [2*(EXP_W+MAN_W+1)+1:0] carry_o
 );
 
   localparam int unsigned W = EXP_W + MAN_W + 1;
@@ -71,9 +77,13 @@ module pds_valu_seg_join
       first_has_q      <= 1'b0;
       second_has_q     <= 1'b0;
       second_pending_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (clear_i || ctx_clear_i) begin
       first_has_q      <= 1'b0;
       second_has_q     <= 1'b0;
+      second_pending_q <= 1'b0;
+    end else if (ctx_we_i) begin
+      first_has_q      <= ctx_carry_i[2*W];
+      second_has_q     <= ctx_carry_i[2*W+1];
       second_pending_q <= 1'b0;
     end else if (step_i && root_end_i) begin
       first_has_q      <= root_tail_has_i;
@@ -89,13 +99,21 @@ module pds_valu_seg_join
   end
 
   always_ff @(posedge clk_i) begin
-    if (step_i) begin
-      first_q <= root_end_i ? root_tail_i : second_now;
-    end
-    if (!step_i && second_pending_q) begin
-      second_q <= loop_value;
+    if (ctx_we_i) begin
+      first_q  <= ctx_carry_i[W-1:0];
+      second_q <= ctx_carry_i[2*W-1:W];
+    end else begin
+      if (step_i) begin
+        first_q <= root_end_i ? root_tail_i : second_now;
+      end
+      if (!step_i && second_pending_q) begin
+        second_q <= loop_value;
+      end
     end
   end
+
+  // The core is drained before a save, so no second value is in flight then.
+  assign carry_o = {second_has_q, first_has_q, second_q, first_q};
 
   // FIRST SEGMENT
   // (first + head) + second, where second may still be in flight when the op arrives

@@ -18,7 +18,7 @@ VFLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style --assert \
 .PHONY: test deps clean
 
 test: $(BUILD)/obj/Vtb_pds_valu $(BUILD)/stim.hex
-	cd $(BUILD) && ./obj/Vtb_pds_valu +stim=stim.hex +expect=expect.hex | tee sim.log
+	cd $(BUILD) && ./obj/Vtb_pds_valu +stim=stim.hex +expect=expect.hex +ctx=ctx.hex | tee sim.log
 	grep -q "^1 passed, 0 failed" $(BUILD)/sim.log
 
 deps:

@@ -132,48 +132,65 @@ def ports(code):
     return used
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument('--ops', type=int, default=3000)
-    parser.add_argument('--seed', type=int, default=1)
-    parser.add_argument('--out', default='.')
-    args = parser.parse_args()
-    rng = random.Random(args.seed)
+# CONTEXT ROW
+# Row 38 holds the carry from bit 512: the 16-bit width's first and second
+# values, then the 32-bit width's, in 32-bit slots, and the four valid flags
+# in the same order at bit 640.
+CTX_ROW_MISC = 38
+CARRY_LSB = 512
+CARRY_VALID = CARRY_LSB + 128
+CTX_RD, CTX_WR, CTX_CLEAR = 0, 1, 2
 
-    carry = m.Carry()
-    carry_type = 0
-    busy = {}            # (port, cycle) already taken
-    cycle = 0
-    stim = []
-    events = []
 
-    burst = 0            # segmented ops still to come back to back
-    for tag in range(args.ops):
-        op = make_op(rng, tag)
-        if burst:
-            # a run of one element type, chained through the carry
-            while op['code'] not in m.SEG_OPS or op['sub'] & 3 != carry_type:
-                op = make_op(rng, tag)
-            if rng.random() < 0.4:
-                op['pb'] = 0
-            burst -= 1
-        elif op['code'] in m.SEG_OPS and rng.random() < 0.3:
-            burst = rng.randint(2, 8)
+def carry_image(carry, typ):
+    """The carry bits of row 38 and the mask of the bits the model defines.
+
+    Values of an empty carry and of the width not in use are left open,
+    only their valid flags are defined.
+    """
+    wide = typ & 1
+    width = 32 if wide else 16
+    image = 0
+    mask = 0xF << CARRY_VALID
+    for k, value in enumerate((carry.first, carry.second)):
+        slot = CARRY_LSB + 64 * wide + 32 * k
+        if value is not None:
+            image |= value[0] << slot
+            image |= 1 << (CARRY_VALID + 2 * wide + k)
+            mask |= ((1 << width) - 1) << slot
+    return image, mask
+
+
+class Stream:
+    def __init__(self, rng):
+        self.rng = rng
+        self.carry = m.Carry()
+        self.carry_type = 0
+        self.busy = {}
+        self.cycle = 0
+        self.last_land = 0
+        self.stim = []
+        self.events = []
+        self.ctx = []
+        self.tag = 0
+
+    def emit(self, op, gap):
         # Mixing element types while the carry holds a value is undefined, so empty it first.
         if op['code'] in m.SEG_OPS:
-            if not carry.empty() and carry_type != op['sub'] & 3:
+            if not self.carry.empty() and self.carry_type != op['sub'] & 3:
                 op['code'] = m.A_SEGCLR
             else:
-                carry_type = op['sub'] & 3
+                self.carry_type = op['sub'] & 3
         lat = m.latency(op['code'], op['sub'])
-        cycle += 1 + (not burst and rng.random() < 0.3) * rng.randint(0, 3)
-        while any((p, cycle + lat - 1) in busy for p in ports(op['code'])):
-            cycle += 1
-        land = cycle + lat - 1
+        self.cycle += 1 + gap
+        while any((p, self.cycle + lat - 1) in self.busy for p in ports(op['code'])):
+            self.cycle += 1
+        land = self.cycle + lat - 1
+        self.last_land = max(self.last_land, land)
         for p in ports(op['code']):
-            busy[(p, land)] = True
+            self.busy[(p, land)] = True
 
-        res = m.execute(op, carry)
+        res = m.execute(op, self.carry)
         code = op['code']
         seg = code in m.SEG_OPS
         pb_addr = (op['vb'] & 7) if seg else (op['vb'] >> 2)
@@ -182,27 +199,142 @@ def main():
             if uses_scalar else NO_ADDR
         uses_pa = m.A_PAND <= code <= m.A_PANDN or code == m.A_PTOS
         uses_pb = m.A_PAND <= code <= m.A_PANDN or seg
-        stim.append([cycle, code, op['sub'], op['pred'], op['vd'], op['va'], op['vb'],
-                     op['rmode'], op['mask'], op['pa'], op['pb'], op['scalar'], op['tag'],
-                     (op['va'] >> 2) if uses_pa else NO_ADDR, pb_addr if uses_pb else NO_ADDR,
-                     sreg_addr, op['a'], op['b'], op['c']])
+        self.stim.append([self.cycle, code, op['sub'], op['pred'], op['vd'], op['va'], op['vb'],
+                          op['rmode'], op['mask'], op['pa'], op['pb'], op['scalar'], op['tag'],
+                          (op['va'] >> 2) if uses_pa else NO_ADDR, pb_addr if uses_pb else NO_ADDR,
+                          sreg_addr, op['a'], op['b'], op['c']])
         if 'vrf' in res:
-            events.append([land, 0, op['tag'], op['vd'], res['vrf'][1], res['vrf'][0]])
+            self.events.append([land, 0, op['tag'], op['vd'], res['vrf'][1], res['vrf'][0]])
         if 'preg' in res:
-            events.append([land, 1, op['tag'], op['vd'] >> 2, res['preg'][1], res['preg'][0]])
+            self.events.append([land, 1, op['tag'], op['vd'] >> 2, res['preg'][1], res['preg'][0]])
         if 'sreg' in res:
-            events.append([land, 2, op['tag'], op['vd'], 1, res['sreg']])
+            self.events.append([land, 2, op['tag'], op['vd'], 1, res['sreg']])
         if 'flags' in res:
-            events.append([land, 3, op['tag'], 0, 1, res['flags']])
+            self.events.append([land, 3, op['tag'], 0, 1, res['flags']])
 
-    events.sort(key=lambda e: (e[0], e[1]))
+    def next_op(self):
+        op = make_op(self.rng, self.tag)
+        self.tag += 1
+        return op
+
+    def seg_op(self, typ, ends_allowed):
+        op = self.next_op()
+        while op['code'] not in m.SEG_OPS or op['sub'] & 3 != typ:
+            op = make_op(self.rng, op['tag'])
+        if not ends_allowed or self.rng.random() < 0.4:
+            op['pb'] = 0
+        return op
+
+    def segclr(self):
+        op = self.next_op()
+        op['code'] = m.A_SEGCLR
+        return op
+
+    # CONTEXT REQUESTS
+    # The core is drained before a save and the next op comes four cycles
+    # after a restore.
+    # A write with a source writes back the row read by request source - 1.
+    def ctx_request(self, kind, data=0, mask=0, source=0):
+        self.cycle = max(self.cycle, self.last_land) + 2
+        self.ctx.append([self.cycle, kind, source, CTX_ROW_MISC, data, mask])
+        self.cycle += 4
+
+    def ctx_save(self):
+        image, mask = carry_image(self.carry, self.carry_type)
+        self.ctx_request(CTX_RD, image, mask)
+        return len(self.ctx), (self.carry.first, self.carry.second, self.carry_type)
+
+    def ctx_restore_saved(self, saved):
+        source, state = saved
+        self.ctx_request(CTX_WR, source=source)
+        self.carry.first, self.carry.second, self.carry_type = state
+
+    def ctx_restore_image(self, typ):
+        # a carry state the unit never held, put in through the write path
+        width = 32 if typ & 1 else 16
+        values = [(self.rng.getrandbits(width), 0) if self.rng.random() < 0.7 else None for _ in range(2)]
+        self.carry.first, self.carry.second = values
+        self.carry_type = typ
+        image, _ = carry_image(self.carry, typ)
+        self.ctx_request(CTX_WR, image)
+        self.ctx_save()
+
+    def ctx_clear(self):
+        self.ctx_request(CTX_CLEAR)
+        self.carry.first = self.carry.second = None
+        self.ctx_save()
+
+    def context_rounds(self, rounds):
+        for _ in range(rounds):
+            typ = self.rng.randrange(4)
+
+            # a chain broken by a switch: save, another kernel's chain, restore, go on
+            self.emit(self.segclr(), 0)
+            for _ in range(self.rng.randint(1, 4)):
+                self.emit(self.seg_op(typ, True), 0)
+            self.emit(self.seg_op(typ, False), 0)
+            saved = self.ctx_save()
+            other = self.rng.randrange(4)
+            self.emit(self.segclr(), 0)
+            for _ in range(self.rng.randint(1, 4)):
+                self.emit(self.seg_op(other, True), 0)
+            self.emit(self.seg_op(other, False), 0)
+            self.ctx_save()
+            self.ctx_restore_saved(saved)
+            for _ in range(self.rng.randint(2, 5)):
+                self.emit(self.seg_op(typ, True), 0)
+
+            # a written image continued by the chain
+            typ = self.rng.randrange(4)
+            self.ctx_restore_image(typ)
+            for _ in range(self.rng.randint(2, 5)):
+                self.emit(self.seg_op(typ, True), 0)
+
+            # a fresh start empties the carry
+            self.emit(self.seg_op(typ, False), 0)
+            self.ctx_clear()
+            for _ in range(self.rng.randint(2, 5)):
+                self.emit(self.seg_op(self.rng.randrange(4), True), 0)
+            self.emit(self.segclr(), 0)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--ops', type=int, default=3000)
+    parser.add_argument('--ctx-rounds', type=int, default=24)
+    parser.add_argument('--seed', type=int, default=1)
+    parser.add_argument('--out', default='.')
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    stream = Stream(rng)
+
+    burst = 0            # segmented ops still to come back to back
+    for _ in range(args.ops):
+        op = stream.next_op()
+        if burst:
+            # a run of one element type, chained through the carry
+            while op['code'] not in m.SEG_OPS or op['sub'] & 3 != stream.carry_type:
+                op = make_op(rng, op['tag'])
+            if rng.random() < 0.4:
+                op['pb'] = 0
+            burst -= 1
+        elif op['code'] in m.SEG_OPS and rng.random() < 0.3:
+            burst = rng.randint(2, 8)
+        stream.emit(op, (not burst and rng.random() < 0.3) * rng.randint(0, 3))
+    stream.context_rounds(args.ctx_rounds)
+
+    stream.events.sort(key=lambda e: (e[0], e[1]))
     with open(f'{args.out}/stim.hex', 'w') as f:
-        for s in stim:
+        for s in stream.stim:
             f.write(' '.join(f'{x:x}' for x in s) + '\n')
     with open(f'{args.out}/expect.hex', 'w') as f:
-        for e in events:
+        for e in stream.events:
             f.write(' '.join(f'{x:x}' for x in e) + '\n')
-    print(f'{len(stim)} ops, {len(events)} expected writes, last cycle {cycle}')
+    with open(f'{args.out}/ctx.hex', 'w') as f:
+        for c in stream.ctx:
+            f.write(' '.join(f'{x:x}' for x in c) + '\n')
+    print(f'{len(stream.stim)} ops, {len(stream.events)} expected writes, '
+          f'{len(stream.ctx)} context requests, last cycle {stream.cycle}')
 
 
 if __name__ == '__main__':

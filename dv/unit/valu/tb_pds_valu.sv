@@ -5,6 +5,10 @@ module tb_pds_valu;
   localparam int unsigned MAX_OPS    = 8192;
   localparam int unsigned MAX_EVENTS = 16384;
   localparam int unsigned WATCHDOG   = 200000;
+  localparam int unsigned MAX_CTX    = 1024;
+  localparam int unsigned CTX_RD     = 0;
+  localparam int unsigned CTX_WR     = 1;
+  localparam int unsigned CTX_CLEAR  = 2;
 
   logic clk;
   logic rst_n;
@@ -21,6 +25,8 @@ module tb_pds_valu;
   pds_sreg_wr_if  sreg_wr ();
   pds_fflags_if   fflags ();
   pds_jacc_op_if  jacc ();
+  ctx_req_t       ctx_req;
+  ctx_row_t       ctx_rdata;
 
   pds_valu u_dut (
     .clk_i   (clk),
@@ -38,8 +44,8 @@ module tb_pds_valu;
     .jacc    (jacc.alu),
     .csr_value_i   ('0),
     .csr_row_end_i ('0),
-    .ctx_req_i   ('0),
-    .ctx_rdata_o ()
+    .ctx_req_i   (ctx_req),
+    .ctx_rdata_o (ctx_rdata)
   );
 
   assign jacc.res_valid   = 1'b0;
@@ -82,8 +88,21 @@ module tb_pds_valu;
   logic [511:0] ev_data  [MAX_EVENTS];
   int unsigned  num_events;
 
+  // Context requests: a read carries the row the model expects and the mask
+  // of the bits it defines, a write its row or the number of the read whose
+  // row it writes back, plus one.
+  int unsigned  ctx_cycle  [MAX_CTX];
+  int unsigned  ctx_kind   [MAX_CTX];
+  int unsigned  ctx_source [MAX_CTX];
+  ctx_row_t     ctx_seen   [MAX_CTX];
+  logic [5:0]   ctx_row   [MAX_CTX];
+  ctx_row_t     ctx_data  [MAX_CTX];
+  ctx_row_t     ctx_mask  [MAX_CTX];
+  int unsigned  num_ctx;
+
   string stim_file;
   string expect_file;
+  string ctx_file;
 
   initial begin
     int fd;
@@ -123,7 +142,21 @@ module tb_pds_valu;
       end
     end
     $fclose(fd);
-    if (num_ops == 0 || num_events == 0) $fatal(1, "empty stimulus or expectation");
+    if (!$value$plusargs("ctx=%s", ctx_file)) ctx_file = "ctx.hex";
+    fd = $fopen(ctx_file, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", ctx_file);
+    num_ctx = 0;
+    while (!$feof(fd)) begin
+      count = $fscanf(fd, "%h %h %h %h %h %h\n", ctx_cycle[num_ctx], ctx_kind[num_ctx],
+                      ctx_source[num_ctx], ctx_row[num_ctx], ctx_data[num_ctx], ctx_mask[num_ctx]);
+      if (count == 6) begin
+        num_ctx++;
+      end else if (count > 0) begin
+        $fatal(1, "unparsed line %0d of %s", num_ctx + 1, ctx_file);
+      end
+    end
+    $fclose(fd);
+    if (num_ops == 0 || num_events == 0 || num_ctx == 0) $fatal(1, "empty stimulus or expectation");
   end
 
   // DRIVE
@@ -168,6 +201,22 @@ module tb_pds_valu;
     end
   end
 
+  // CONTEXT REQUESTS
+  int          ctx_current;
+  int unsigned next_ctx;
+
+  always_comb begin
+    ctx_req = '0;
+    if (ctx_current >= 0) begin
+      ctx_req.rd    = ctx_kind[ctx_current] == CTX_RD;
+      ctx_req.wr    = ctx_kind[ctx_current] == CTX_WR;
+      ctx_req.clear = ctx_kind[ctx_current] == CTX_CLEAR;
+      ctx_req.row   = ctx_ridx_t'(ctx_row[ctx_current]);
+      ctx_req.data  = ctx_source[ctx_current] != 0 ? ctx_seen[ctx_source[ctx_current] - 1]
+                                                    : ctx_data[ctx_current];
+    end
+  end
+
   // CHECK
   int unsigned errors;
   int unsigned checked;
@@ -178,11 +227,28 @@ module tb_pds_valu;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
   endtask
 
+  int unsigned checked_rows;
+  int          ctx_read_q [CTX_RD_LAT];
+
   always @(negedge clk) begin
     logic        want [4];
     int          which [4];
 
     if (rst_n) begin
+      // context row two cycles after its read, zeros otherwise
+      if (ctx_read_q[CTX_RD_LAT-1] >= 0) begin
+        int r;
+        r = ctx_read_q[CTX_RD_LAT-1];
+        checked_rows++;
+        ctx_seen[r] = ctx_rdata;
+        if ((ctx_rdata & ctx_mask[r]) != (ctx_data[r] & ctx_mask[r]))
+          fail($sformatf("context row %0d read %h, expected %h under mask %h", ctx_row[r],
+                         ctx_rdata[1023:512], ctx_data[r][1023:512], ctx_mask[r][1023:512]));
+        if (ctx_rdata[511:0] != '0 || ctx_rdata[1023:644] != '0)
+          fail("context row read outside the ALU carry bits");
+      end else if (ctx_rdata != '0) begin
+        fail("context row data outside a read");
+      end
       // register-read addresses of the op in this cycle
       if (current >= 0) begin
         if (mask.addr != op_pred[current]) fail($sformatf("mask addr %0d", mask.addr));
@@ -265,9 +331,29 @@ module tb_pds_valu;
     end
   end
 
+  always @(posedge clk) begin
+    ctx_read_q[0] <= (ctx_current >= 0 && ctx_kind[ctx_current] == CTX_RD) ? ctx_current : -1;
+    for (int k = 1; k < CTX_RD_LAT; k++) begin
+      ctx_read_q[k] <= ctx_read_q[k-1];
+    end
+  end
+
+  function automatic int unsigned count_reads();
+    int unsigned n;
+    n = 0;
+    for (int unsigned k = 0; k < num_ctx; k++) begin
+      if (ctx_kind[k] == CTX_RD) n++;
+    end
+    return n;
+  endfunction
+
   // SEQUENCE
   initial begin
     current = -1;
+    ctx_current   = -1;
+    next_ctx      = 0;
+    checked_rows  = 0;
+    for (int k = 0; k < CTX_RD_LAT; k++) ctx_read_q[k] = -1;
     cycle   = 0;
     next_op = 0;
     next_event = 0;
@@ -280,7 +366,7 @@ module tb_pds_valu;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    while (next_event < num_events) begin
+    while (next_event < num_events || next_ctx < num_ctx) begin
       if (next_op < num_ops && op_cycle[next_op] == cycle) begin
         current = next_op;
         next_op++;
@@ -291,6 +377,12 @@ module tb_pds_valu;
       end else begin
         current = -1;
       end
+      if (next_ctx < num_ctx && ctx_cycle[next_ctx] == cycle) begin
+        ctx_current = next_ctx;
+        next_ctx++;
+      end else begin
+        ctx_current = -1;
+      end
       @(posedge clk);
       #1;
       cycle++;
@@ -298,8 +390,9 @@ module tb_pds_valu;
     end
 
     repeat (16) @(posedge clk);
-    $display("%0d ops, %0d port writes checked, %0d errors", num_ops, checked, errors);
-    if (errors == 0 && checked == num_events) $display("1 passed, 0 failed");
+    $display("%0d ops, %0d port writes checked, %0d context rows checked, %0d errors", num_ops, checked,
+             checked_rows, errors);
+    if (errors == 0 && checked == num_events && checked_rows == count_reads()) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
     $finish;
   end
