@@ -41,7 +41,13 @@ module pds_dma_chk
   input logic                           kern_check,
   input dma_result_e                    kern_result,
   input logic                           host_check,
-  input dma_result_e                    host_result
+  input dma_result_e                    host_result,
+
+  input logic                           kern_go,
+  input logic                           kern_calc,
+  input logic                           stage_cfg_write,
+  input logic                           ctx_stage_write,
+  input logic                           ctx_clear
 );
 
   localparam int unsigned MAX_OUTSTANDING = 4;
@@ -223,6 +229,14 @@ module pds_dma_chk
     quiesce && idle && $past(quiesce && !idle)
   );
 
+  // KERNEL STAGING CONTEXT
+  // A restore or clear of the staging comes only before the kernel's first
+  // bundle, so no cfg write or dma.go of a kernel can meet it.
+  a_ctx_stage_alone: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (ctx_stage_write || ctx_clear) |-> !stage_cfg_write && !kern_go && !kern_calc
+  ) else $error("kernel staging restored or cleared under a cfg write or dma.go");
+
 endmodule
 
 bind pds_dma pds_dma_chk u_pds_dma_chk (
@@ -262,5 +276,10 @@ bind pds_dma pds_dma_chk u_pds_dma_chk (
   .kern_check  (kern_check_q),
   .kern_result (kern_result),
   .host_check  (host_check_q),
-  .host_result (host_result)
+  .host_result (host_result),
+  .kern_go         (ctl.go),
+  .kern_calc       (kern_calc_q),
+  .stage_cfg_write (cfg.wr_en && cfg.wr_group == CFG_GRP_DMA),
+  .ctx_stage_write (ctx_stage_wr),
+  .ctx_clear       (ctx_req_i.clear)
 );

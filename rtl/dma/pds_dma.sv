@@ -195,11 +195,18 @@ module pds_dma
   end
 
   // KERNEL STAGING
+  // Context row 38 holds staging field f in bits 32f+31:32f, so bits 223:0
+  // are used. The staged fields are all that dma.go reads.
   stage_t kern_stage_q;
+  logic   ctx_stage_wr;
+
+  assign ctx_stage_wr = ctx_req_i.wr && ctx_req_i.row == CTX_ROW_MISC;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_req_i.clear) begin
       kern_stage_q <= '0;
+    end else if (ctx_stage_wr) begin
+      kern_stage_q <= ctx_req_i.data[CTX_MISC_DMA_LSB +: $bits(stage_t)];
     end else if (cfg.wr_en && cfg.wr_group == CFG_GRP_DMA && cfg.wr_field <= CFG_DMA_FLAGS) begin
       kern_stage_q[cfg.wr_field[2:0]] <= cfg.wr_data;
     end
@@ -670,9 +677,28 @@ module pds_dma
   assign unused = ^{cfg.wr_tag, cfg.wr_field[4:3], cfg.rd_field[4:3], host_end[VM_ADDR_W]};
 
   // CONTEXT PORT
-  logic unused_ctx;
+  logic     ctx_stage_rd_q;
+  ctx_row_t ctx_rdata_q;
 
-  assign unused_ctx   = ^ctx_req_i;
-  assign ctx_rdata_o = '0;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_stage_rd_q <= 1'b0;
+    end else begin
+      ctx_stage_rd_q <= ctx_req_i.rd && ctx_req_i.row == CTX_ROW_MISC;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_rdata_q <= '0;
+    end else begin
+      ctx_rdata_q <= '0;
+      if (ctx_stage_rd_q) begin
+        ctx_rdata_q[CTX_MISC_DMA_LSB +: $bits(stage_t)] <= kern_stage_q;
+      end
+    end
+  end
+
+  assign ctx_rdata_o = ctx_rdata_q;
 
 endmodule

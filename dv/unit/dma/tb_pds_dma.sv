@@ -70,14 +70,16 @@ module tb_pds_dma;
     .m_axi_rdata   (axi_rdata),
     .m_axi_rresp   (rresp),
     .m_axi_rlast   (rlast),
-    .ctx_req_i   ('0),
-    .ctx_rdata_o ()
+    .ctx_req_i   (ctx_req),
+    .ctx_rdata_o (ctx_rdata)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
   longint cycle;
+  ctx_req_t ctx_req;
+  ctx_row_t ctx_rdata;
   always @(posedge clk) cycle <= cycle + 1;
 
   // RANDOM SOURCE
@@ -1210,6 +1212,136 @@ module tb_pds_dma;
     check_memories("reset");
   endtask
 
+  // CONTEXT ROW
+  // The staging fields go to row 38 as field f in bits 32f+31:32f, and the
+  // other bits of every row read as zero.
+  function automatic ctx_row_t stage_row(logic [31:0] field [7]);
+    ctx_row_t row;
+    row = '0;
+    for (int f = 0; f < 7; f++) row[32*f +: 32] = field[f];
+    return row;
+  endfunction
+
+  // A row read in one cycle is on the port two cycles later and only then.
+  task automatic ctx_read(ctx_ridx_t row, output ctx_row_t data);
+    ctx_req     = '0;
+    ctx_req.rd  = 1'b1;
+    ctx_req.row = row;
+    @(posedge clk);
+    #1;
+    ctx_req = '0;
+    if (ctx_rdata !== '0) begin
+      errors++;
+      $error("context row data one cycle after the read");
+    end
+    @(posedge clk);
+    #1;
+    data = ctx_rdata;
+    @(posedge clk);
+    #1;
+    if (ctx_rdata !== '0) begin
+      errors++;
+      $error("context row data held past its cycle");
+    end
+  endtask
+
+  // The engine leaves four cycles after a restore before the kernel runs.
+  task automatic ctx_write(ctx_ridx_t row, ctx_row_t data);
+    ctx_req      = '0;
+    ctx_req.wr   = 1'b1;
+    ctx_req.row  = row;
+    ctx_req.data = data;
+    @(posedge clk);
+    #1;
+    ctx_req = '0;
+    repeat (4) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic ctx_clear();
+    ctx_req       = '0;
+    ctx_req.clear = 1'b1;
+    @(posedge clk);
+    #1;
+    ctx_req = '0;
+    repeat (4) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic check_staged(logic [31:0] field [7], string phase);
+    for (int f = 0; f < 7; f++) begin
+      cfg.rd_group = CFG_GRP_DMA;
+      cfg.rd_field = 5'(f);
+      #1;
+      if (cfg.rd_data !== field[f]) begin
+        errors++;
+        $error("%s: staged kernel field %0d reads %h, expected %h", phase, f, cfg.rd_data, field[f]);
+      end
+    end
+  endtask
+
+  // Save the staging, let another kernel stage and push, restore, then a
+  // dma.go without staging pushes the saved descriptor. A fresh start
+  // stages the reset value, which dma.go refuses.
+  task automatic case_context();
+    ctx_row_t    saved;
+    ctx_row_t    other;
+    logic [31:0] zero [7];
+    logic [31:0] image [7];
+
+    make_desc(d1, 32'h0008_0000, 32'h0000_5000, 256, 3, 512, 256, 1'b0, 1'b0);
+    kernel_stage(d1);
+    ctx_read(CTX_ROW_MISC, saved);
+    if (saved !== stage_row(d1)) begin
+      errors++;
+      $error("saved staging row %h, expected %h", saved, stage_row(d1));
+    end
+    ctx_read(CTX_ROW_SREG, other);
+    if (other !== '0) begin
+      errors++;
+      $error("row 39 read %h from the DMA", other);
+    end
+
+    make_desc(d2, 32'h0009_0000, 32'h0000_6000, 128, 2, 128, 128, 1'b1, 1'b0);
+    kernel_push(1, d2, code);
+    ctx_write(CTX_ROW_MISC, saved);
+    check_staged(d1, "restored staging");
+    kernel_go(2, d1, code);
+    if (code != DMA_OK) begin
+      errors++;
+      $error("dma.go of the restored staging refused with %0d", code);
+    end
+
+    // a row that was never saved, then rows of other units, which the DMA ignores
+    make_desc(image, 32'h000A_0000, 32'h0000_7000, 64, 1, 0, 0, 1'b1, 1'b1);
+    ctx_write(CTX_ROW_MISC, stage_row(image) | {CTX_ROW_W/2{2'b10}} & ~stage_row('{default: '1}));
+    check_staged(image, "written staging");
+    ctx_write(CTX_ROW_SREG, stage_row(d2));
+    ctx_write(CTX_ROW_CORE, stage_row(d2));
+    check_staged(image, "staging after other rows");
+    kernel_go(3, image, code);
+    if (code != DMA_OK) begin
+      errors++;
+      $error("dma.go of the written staging refused with %0d", code);
+    end
+
+    ctx_clear();
+    zero = '{default: '0};
+    check_staged(zero, "cleared staging");
+    ctx_read(CTX_ROW_MISC, saved);
+    if (saved !== '0) begin
+      errors++;
+      $error("cleared staging row %h", saved);
+    end
+    kernel_go(0, zero, code);
+    if (code != DMA_ALIGN) begin
+      errors++;
+      $error("dma.go of the cleared staging gave %0d, expected a format refusal", code);
+    end
+    wait_all();
+    check_memories("context");
+  endtask
+
   // UNMAPPED OFFSETS
   task automatic case_unmapped();
     logic [31:0] value;
@@ -1257,6 +1389,7 @@ module tb_pds_dma;
     cfg.wr_tag = '0;
     cfg.rd_group = '0;
     cfg.rd_field = '0;
+    ctx_req = '0;
     quiesce_watch = 1'b0;
     for (int unsigned line = 0; line < VM_LINES; line++) begin
       vm_mem[line] = {4{32'(line) * 32'h9E37_79B1}};
@@ -1278,6 +1411,7 @@ module tb_pds_dma;
     case_errors();
     random_traffic();
     case_quiesce();
+    case_context();
     case_reset();
 
     $display("tb_pds_dma: %0d finished (%0d with error), %0d read and %0d write bursts, %0d error responses, %0d fences checked, %0d R stalls",
