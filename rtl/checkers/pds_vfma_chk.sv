@@ -18,7 +18,10 @@ module pds_vfma_chk
   input pmask_t  acc_lane_en_i,
   input tag_t    acc_tag_i,
   input rmode_e  rmode_i,
-  input fflags_t fflags_i
+  input fflags_t fflags_i,
+  input logic    ctx_rd_i,
+  input logic    ctx_wr_i,
+  input logic    ctx_clear_i
 );
 
   // Cycles from the register-read cycle to the write cycle.
@@ -153,6 +156,19 @@ module pds_vfma_chk
   c_flag_uf: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.uf);
   c_flag_nx: cover property (@(posedge clk_i) disable iff (!rst_ni) fflags_en_i && fflags_i.nx);
 
+  // CONTEXT PORT
+  // The accumulators are saved, restored and cleared only while the slot is
+  // drained, so no accumulator write may meet a request or the read after it.
+  a_ctx_no_acc_write: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (ctx_wr_i || ctx_clear_i) |-> !acc_we_i
+  ) else $error("accumulator write together with a context restore or clear");
+
+  a_ctx_read_stable: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ctx_rd_i |-> !acc_we_i ##1 !acc_we_i
+  ) else $error("accumulator write while a context row is read");
+
   // Lane enables are checked against data by the unit testbench.
   logic unused_inputs;
   assign unused_inputs = ^{acc_lane_en_i, op_i.va, op_i.vb, op_i.imm, op_i.has_ext,
@@ -177,5 +193,8 @@ bind pds_vfma pds_vfma_chk u_pds_vfma_chk (
   .acc_lane_en_i    (trace.acc_lane_en),
   .acc_tag_i        (trace.acc_tag),
   .rmode_i          (issue.rmode),
-  .fflags_i         (fflags.flags)
+  .fflags_i         (fflags.flags),
+  .ctx_rd_i         (ctx_req_i.rd),
+  .ctx_wr_i         (ctx_req_i.wr),
+  .ctx_clear_i      (ctx_req_i.clear)
 );
