@@ -92,11 +92,13 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
+.PHONY: ctrl ctrl-sim valu vfma regs vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
 	$(MAKE) -C unit/vfma test
+regs:
+	$(MAKE) -C unit/regs test
 vlsu:
 	$(MAKE) -C unit/vlsu test
 dma:
