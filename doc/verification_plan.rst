@@ -46,11 +46,21 @@ Tests
    * - VFMA vectors
      - unit
      - every fp op, format and rounding mode against softfloatpy, with
-       specials and random operands; INT16 and FIR against an integer model
+       specials and random operands; INT16 and FIR against an integer model;
+       accumulator context rows saved, restored from saved and from random
+       images, and cleared, each followed by readouts and accumulation
    * - VALU vectors
      - unit
      - conversions, compares, min and max against softfloatpy; segmented
-       reductions and shuffles against a model of the specified order
+       reductions and shuffles against a model of the specified order;
+       segmented chains broken by a carry save, another chain and a restore,
+       chains continued from a written carry image, and a clear
+   * - register context test
+     - unit
+     - rows 0 to 15, 39 and 40 of the vector, predicate and scalar registers
+       and the FP control group read against the row table, restored in
+       reverse order from saved and random images and read back through the
+       register ports, and the FP group after a clear
    * - VLSU scheduler
      - unit
      - ordering, nothing lost or duplicated, conflicts, combining, aging
@@ -59,7 +69,8 @@ Tests
      - unit
      - 2D shapes, 4 KiB crossings, backpressure, error responses,
        ownership refusals against queued descriptors, fences, quiesce, reset
-       in mid-transfer, first access after reset
+       in mid-transfer, first access after reset, and a dma.go after the
+       kernel staging is saved, overwritten and restored, or cleared
    * - main path
      - top
      - host loads a program, starts slot 0, scalar, loop, vector load, FMA,
