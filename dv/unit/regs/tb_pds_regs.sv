@@ -242,9 +242,24 @@ module tb_pds_regs;
     int unsigned port;
     port = draw() % 3;
     case (port)
-      0: begin wr_ls.en = 1'b1;  wr_ls.addr = ridx_t'(r);  wr_ls.data = data;  wr_ls.lane_en = lanes;  end
-      1: begin wr_fma.en = 1'b1; wr_fma.addr = ridx_t'(r); wr_fma.data = data; wr_fma.lane_en = lanes; end
-      default: begin wr_alu.en = 1'b1; wr_alu.addr = ridx_t'(r); wr_alu.data = data; wr_alu.lane_en = lanes; end
+      0: begin
+        wr_ls.en      = 1'b1;
+        wr_ls.addr    = ridx_t'(r);
+        wr_ls.data    = data;
+        wr_ls.lane_en = lanes;
+      end
+      1: begin
+        wr_fma.en      = 1'b1;
+        wr_fma.addr    = ridx_t'(r);
+        wr_fma.data    = data;
+        wr_fma.lane_en = lanes;
+      end
+      default: begin
+        wr_alu.en      = 1'b1;
+        wr_alu.addr    = ridx_t'(r);
+        wr_alu.data    = data;
+        wr_alu.lane_en = lanes;
+      end
     endcase
     for (int lane = 0; lane < LANES16; lane++) begin
       if (lanes[lane]) vshadow[r][16*lane +: 16] = data[16*lane +: 16];
@@ -343,7 +358,9 @@ module tb_pds_regs;
     for (int unsigned row = 0; row < CTX_IMAGE_ROWS; row++) begin
       ctx_read(row, vrf_part, scalar_part);
       checks++;
-      if (vrf_part !== vrf_row(row)) mismatch($sformatf("%s: VRF part of row %0d", phase, row), vrf_part, vrf_row(row));
+      if (vrf_part !== vrf_row(row)) begin
+        mismatch($sformatf("%s: VRF part of row %0d", phase, row), vrf_part, vrf_row(row));
+      end
       if (scalar_part !== scalar_row(row)) begin
         mismatch($sformatf("%s: scalar part of row %0d", phase, row), scalar_part, scalar_row(row));
       end
@@ -385,15 +402,17 @@ module tb_pds_regs;
       int unsigned word;
       port = r % VRF_RD_PORTS;
       word = draw() % (VLEN / 32);
-      vrf_rd.en        = '0;
-      vrf_rd.en[port]  = 1'b1;
+      vrf_rd.en         = '0;
+      vrf_rd.en[port]   = 1'b1;
       vrf_rd.addr[port] = ridx_t'(r);
-      dbg.vreg_req     = 1'b1;
-      dbg.vreg_addr    = ridx_t'(r);
-      dbg.vreg_word    = 4'(word);
+      dbg.vreg_req      = 1'b1;
+      dbg.vreg_addr     = ridx_t'(r);
+      dbg.vreg_word     = 4'(word);
       #1;
       checks++;
-      if (vrf_rd.data[port] !== vshadow[r]) mismatch($sformatf("%s: v%0d", phase, r), 1024'(vrf_rd.data[port]), 1024'(vshadow[r]));
+      if (vrf_rd.data[port] !== vshadow[r]) begin
+        mismatch($sformatf("%s: v%0d", phase, r), 1024'(vrf_rd.data[port]), 1024'(vshadow[r]));
+      end
       if (dbg.vreg_data !== vshadow[r][32*word +: 32]) begin
         mismatch($sformatf("%s: debug read of v%0d word %0d", phase, r, word), 1024'(dbg.vreg_data),
                  1024'(vshadow[r][32*word +: 32]));
@@ -428,7 +447,9 @@ module tb_pds_regs;
     next_cycle();
     cfg_read(CFG_FP_RMODE, value);
     checks++;
-    if (value !== word_t'(rm_shadow)) mismatch($sformatf("%s: rounding mode field", phase), 1024'(value), 1024'(rm_shadow));
+    if (value !== word_t'(rm_shadow)) begin
+      mismatch($sformatf("%s: rounding mode field", phase), 1024'(value), 1024'(rm_shadow));
+    end
     if (rmode !== ((rm_shadow > 3'(RM_RMM)) ? RM_RNE : rmode_e'(rm_shadow))) begin
       mismatch($sformatf("%s: rounding mode in use", phase), 1024'(rmode), 1024'(rm_shadow));
     end
