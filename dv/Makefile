@@ -92,11 +92,13 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
+.PHONY: ctrl ctrl-sim valu vfma regs vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
 	$(MAKE) -C unit/vfma test
+regs:
+	$(MAKE) -C unit/regs test
 vlsu:
 	$(MAKE) -C unit/vlsu test
 dma:
@@ -222,7 +224,7 @@ cov-fetch:
 cov-valu:
 	$(MAKE) -C unit/valu BUILD=$(abspath $(ROOT))/$(COV)/valu $(abspath $(ROOT))/$(COV)/valu/stim.hex
 	@$(call cov_build,valu,tb_pds_valu,$(VALU_SRC) rtl/checkers/pds_vop_cov.sv)
-	@cd $(ROOT) && $(call cov_run,valu,seed1,+stim=$(COV)/valu/stim.hex +expect=$(COV)/valu/expect.hex,^1 passed$(comma) 0 failed)
+	@cd $(ROOT) && $(call cov_run,valu,seed1,+stim=$(COV)/valu/stim.hex +expect=$(COV)/valu/expect.hex +ctx=$(COV)/valu/ctx.hex,^1 passed$(comma) 0 failed)
 
 cov-vfma:
 	$(MAKE) -C unit/vfma BUILD=$(abspath $(ROOT))/$(COV)/vfma vectors
