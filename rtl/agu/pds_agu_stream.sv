@@ -2,7 +2,8 @@
 module pds_agu_stream
   import pds_pkg::*;
 #(
-  parameter int unsigned LOAD_FIELDS = 11
+  parameter int unsigned LOAD_FIELDS = 11,
+  parameter int unsigned CTX_W       = CTX_ROW_W / 2
 ) (
   input  logic                       clk_i,
   input  logic                       rst_ni,
@@ -25,7 +26,13 @@ module pds_agu_stream
 
   // STATUS
   output logic                       busy_o,
-  output logic                       running_o
+  output logic                       running_o,
+
+  // CONTEXT
+  input  logic                       ctx_clear_i,
+  input  logic                       ctx_wr_i,
+  input  logic [CTX_W-1:0]           ctx_data_i,
+  output logic [CTX_W-1:0]           ctx_state_o
 );
 
   localparam int unsigned DIMS = 3;
@@ -42,6 +49,29 @@ module pds_agu_stream
   localparam int unsigned F_CLEN    = int'(CFG_AGU_CLEN);
   localparam int unsigned F_CSTEP   = int'(CFG_AGU_CSTEP);
   localparam int unsigned F_CPTR    = int'(CFG_AGU_CPTR);
+
+  // CONTEXT IMAGE, 32-bit words of the stream's half row
+  //   0       base            8   pointer as written
+  //   1, 2    count0, stride0 9   15:0 B, 31:16 circular pointer
+  //   3, 4    count1, stride1 10  17:0 plane address, 28 circular, 29 configured,
+  //   5, 6    count2, stride2     30 exhausted, 31 set-up unfinished
+  //   7       step as written 11 to 13 index0 to index2
+  //                           14  next affine address, 15 run address
+  localparam int unsigned CW_BASE     = 0;
+  localparam int unsigned CW_COUNT0   = 1;
+  localparam int unsigned CW_STEP     = 7;
+  localparam int unsigned CW_PTR_CFG  = 8;
+  localparam int unsigned CW_LENGTH   = 9;
+  localparam int unsigned CW_FLAGS    = 10;
+  localparam int unsigned CW_INDEX0   = 11;
+  localparam int unsigned CW_ADDR     = 14;
+  localparam int unsigned CW_RUN      = 15;
+  localparam int unsigned CB_PTR      = 32 * CW_LENGTH + 16;
+  localparam int unsigned CB_PLANE    = 32 * CW_FLAGS;
+  localparam int unsigned CB_CIRCULAR = 32 * CW_FLAGS + 28;
+  localparam int unsigned CB_CONFIG   = 32 * CW_FLAGS + 29;
+  localparam int unsigned CB_EXHAUST  = 32 * CW_FLAGS + 30;
+  localparam int unsigned CB_PENDING  = 32 * CW_FLAGS + 31;
 
   typedef enum logic [1:0] {
     ENG_IDLE,
@@ -85,8 +115,29 @@ module pds_agu_stream
   assign stride_we   = {field_we[F_STRIDE2], field_we[F_STRIDE1], field_we[F_STRIDE0]};
   assign stride_data = {field_data[F_STRIDE2], field_data[F_STRIDE1], field_data[F_STRIDE0]};
 
+  // RESTORE FIELDS
+  word_t [DIMS-1:0] ctx_count;
+  word_t [DIMS-1:0] ctx_stride;
+  logic  [15:0]     ctx_length;
+  word_t            ctx_step;
+  word_t            ctx_ptr_cfg;
+  word_t            ctx_ptr;
+
+  // A stream saved before its set-up engine finished has not been used
+  // since the write, so its pointer is rebuilt from the written value.
+  always_comb begin
+    for (int d = 0; d < DIMS; d++) begin
+      ctx_count[d]  = ctx_data_i[32 * (CW_COUNT0 + 2 * d) +: 32];
+      ctx_stride[d] = ctx_data_i[32 * (CW_COUNT0 + 2 * d + 1) +: 32];
+    end
+    ctx_length  = ctx_data_i[32 * CW_LENGTH +: 16];
+    ctx_step    = ctx_data_i[32 * CW_STEP +: 32];
+    ctx_ptr_cfg = ctx_data_i[32 * CW_PTR_CFG +: 32];
+    ctx_ptr     = ctx_data_i[CB_PENDING] ? ctx_ptr_cfg : {16'd0, ctx_data_i[CB_PTR +: 16]};
+  end
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_clear_i) begin
       circular_q   <= 1'b0;
       base_q       <= '0;
       count_q      <= '0;
@@ -96,6 +147,18 @@ module pds_agu_stream
       step_cfg_q   <= '0;
       ptr_cfg_q    <= '0;
       configured_q <= 1'b0;
+    end else if (ctx_wr_i) begin
+      circular_q   <= ctx_data_i[CB_CIRCULAR];
+      base_q       <= ctx_data_i[32 * CW_BASE +: 32];
+      count_q      <= ctx_count;
+      stride_q     <= ctx_stride;
+      length_q     <= ctx_length;
+      step_cfg_q   <= ctx_step;
+      ptr_cfg_q    <= ctx_ptr_cfg;
+      configured_q <= ctx_data_i[CB_CONFIG];
+      for (int d = 0; d < DIMS; d++) begin
+        last_q[d] <= (ctx_count[d] == '0) ? '0 : ctx_count[d] - 32'd1;
+      end
     end else if (write) begin
       configured_q <= 1'b1;
       if (field_we[F_MODE]) begin
@@ -144,11 +207,32 @@ module pds_agu_stream
   logic [16:0]             offset_sum;
   logic [16:0]             offset_wrap;
 
+  // A restored row starts the engine as a write does, from the restored
+  // step and pointer.
+  logic        setup;
+  logic [15:0] setup_length;
+  word_t       setup_step;
+  word_t       setup_ptr;
+
+  assign setup = write || ctx_wr_i;
+
+  always_comb begin
+    if (ctx_wr_i) begin
+      setup_length = ctx_length;
+      setup_step   = ctx_step;
+      setup_ptr    = ctx_ptr;
+    end else begin
+      setup_length = field_we[F_CLEN] ? field_data[F_CLEN][15:0] : length_q;
+      setup_step   = field_we[F_CSTEP] ? field_data[F_CSTEP] : step_cfg_q;
+      setup_ptr    = field_we[F_CPTR] ? field_data[F_CPTR] : ptr_cfg_q;
+    end
+  end
+
   // The divisor is shifted one place a cycle in a register of its own, and its
   // bits above the remainder only decide the compare, so each step is one 32-bit subtraction.
   always_ff @(posedge clk_i) begin
-    if (write) begin
-      divisor_q <= {1'b0, field_we[F_CLEN] ? field_data[F_CLEN][15:0] : length_q, 31'd0};
+    if (setup) begin
+      divisor_q <= {1'b0, setup_length, 31'd0};
     end else if (engine_q == ENG_REDUCE) begin
       divisor_q <= divisor_q >> 1;
     end
@@ -163,11 +247,11 @@ module pds_agu_stream
   assign offset_wrap = offset_sum - {1'b0, length_q};
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_clear_i) begin
       engine_q <= ENG_IDLE;
       shift_q  <= '0;
       lane_q   <= '0;
-    end else if (write) begin
+    end else if (setup) begin
       engine_q <= ENG_REDUCE;
       shift_q  <= 5'd31;
     end else begin
@@ -193,9 +277,9 @@ module pds_agu_stream
   end
 
   always_ff @(posedge clk_i) begin
-    if (write) begin
-      step_rem_q <= field_we[F_CSTEP] ? field_data[F_CSTEP] : step_cfg_q;
-      ptr_rem_q  <= field_we[F_CPTR] ? field_data[F_CPTR] : ptr_cfg_q;
+    if (setup) begin
+      step_rem_q <= setup_step;
+      ptr_rem_q  <= setup_ptr;
     end else if (engine_q == ENG_REDUCE) begin
       if (!step_below) begin
         step_rem_q <= step_diff[31:0];
@@ -207,8 +291,15 @@ module pds_agu_stream
   end
 
   always_ff @(posedge clk_i) begin
+    if (!rst_ni || ctx_clear_i) begin
+      step_q <= '0;
+    end else if (engine_q == ENG_REDUCE && shift_q == '0) begin
+      step_q <= step_below ? step_rem_q[15:0] : step_diff[15:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (engine_q == ENG_REDUCE && shift_q == '0) begin
-      step_q      <= step_below ? step_rem_q[15:0] : step_diff[15:0];
       offset_q[0] <= '0;
     end else if (engine_q == ENG_OFFSETS) begin
       offset_q[lane_q] <= offset_wrap[16] ? offset_sum[15:0] : offset_wrap[15:0];
@@ -223,12 +314,14 @@ module pds_agu_stream
   logic [16:0] ptr_wrap;
   logic        circular_use;
 
-  assign circular_use = use_i && circular_q && !write;
+  assign circular_use = use_i && circular_q && !setup;
   assign ptr_sum      = {1'b0, ptr_q} + {1'b0, step_q};
   assign ptr_wrap     = ptr_sum - {1'b0, length_q};
 
   always_ff @(posedge clk_i) begin
-    if (engine_q == ENG_REDUCE && shift_q == '0) begin
+    if (!rst_ni || ctx_clear_i) begin
+      ptr_q <= '0;
+    end else if (engine_q == ENG_REDUCE && shift_q == '0) begin
       ptr_q <= ptr_below ? ptr_rem_q[15:0] : ptr_diff[15:0];
     end else if (circular_use) begin
       ptr_q <= ptr_wrap[16] ? ptr_sum[15:0] : ptr_wrap[15:0];
@@ -248,15 +341,20 @@ module pds_agu_stream
   vmaddr_t          run_next;
   vmaddr_t          plane_next;
 
-  assign affine_use = use_i && !circular_q && !write;
+  assign affine_use = use_i && !circular_q && !setup;
   assign base_next  = field_we[F_BASE] ? field_data[F_BASE][VM_ADDR_W-1:0] : base_q[VM_ADDR_W-1:0];
   assign run_next   = start1_q + stride_q[1][VM_ADDR_W-1:0];
   assign plane_next = start2_q + stride_q[2][VM_ADDR_W-1:0];
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_clear_i) begin
       index_q     <= '0;
       exhausted_q <= 1'b0;
+    end else if (ctx_wr_i) begin
+      for (int d = 0; d < DIMS; d++) begin
+        index_q[d] <= ctx_data_i[32 * (CW_INDEX0 + d) +: 32];
+      end
+      exhausted_q <= ctx_data_i[CB_EXHAUST];
     end else if (write) begin
       index_q     <= '0;
       exhausted_q <= 1'b0;
@@ -278,7 +376,15 @@ module pds_agu_stream
   end
 
   always_ff @(posedge clk_i) begin
-    if (write) begin
+    if (!rst_ni || ctx_clear_i) begin
+      addr_q   <= '0;
+      start1_q <= '0;
+      start2_q <= '0;
+    end else if (ctx_wr_i) begin
+      addr_q   <= ctx_data_i[32 * CW_ADDR +: VM_ADDR_W];
+      start1_q <= ctx_data_i[32 * CW_RUN +: VM_ADDR_W];
+      start2_q <= ctx_data_i[CB_PLANE +: VM_ADDR_W];
+    end else if (write) begin
       addr_q   <= base_next;
       start1_q <= base_next;
       start2_q <= base_next;
@@ -325,6 +431,28 @@ module pds_agu_stream
   end
 
   assign running_o = configured_q && (circular_q || !exhausted_q);
+
+  // SAVE
+  always_comb begin
+    ctx_state_o = '0;
+    ctx_state_o[32 * CW_BASE +: 32]    = base_q;
+    for (int d = 0; d < DIMS; d++) begin
+      ctx_state_o[32 * (CW_COUNT0 + 2 * d) +: 32]     = count_q[d];
+      ctx_state_o[32 * (CW_COUNT0 + 2 * d + 1) +: 32] = stride_q[d];
+      ctx_state_o[32 * (CW_INDEX0 + d) +: 32]         = index_q[d];
+    end
+    ctx_state_o[32 * CW_STEP +: 32]    = step_cfg_q;
+    ctx_state_o[32 * CW_PTR_CFG +: 32] = ptr_cfg_q;
+    ctx_state_o[32 * CW_LENGTH +: 16]  = length_q;
+    ctx_state_o[CB_PTR +: 16]          = ptr_q;
+    ctx_state_o[CB_PLANE +: VM_ADDR_W] = start2_q;
+    ctx_state_o[CB_CIRCULAR]           = circular_q;
+    ctx_state_o[CB_CONFIG]             = configured_q;
+    ctx_state_o[CB_EXHAUST]            = exhausted_q;
+    ctx_state_o[CB_PENDING]            = engine_q != ENG_IDLE;
+    ctx_state_o[32 * CW_ADDR +: VM_ADDR_W] = addr_q;
+    ctx_state_o[32 * CW_RUN +: VM_ADDR_W]  = start1_q;
+  end
 
   // READ BACK
   always_comb begin

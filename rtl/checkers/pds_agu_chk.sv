@@ -17,7 +17,8 @@ module pds_agu_chk
   input logic [LANES16-1:0][15:0]   lane_elem_o
 );
 
-  // The set-up engine takes 32 reduction and 31 offset cycles.
+  // The set-up engine takes 32 reduction and 31 offset cycles after a write
+  // or a restore.
   localparam int unsigned SETUP_CYCLES = 64;
 
   int unsigned since_write;
@@ -77,7 +78,7 @@ endmodule
 bind pds_agu_stream pds_agu_chk u_pds_agu_chk (
   .clk_i       (clk_i),
   .rst_ni      (rst_ni),
-  .cfg_write_i (write),
+  .cfg_write_i (setup),
   .use_i       (use_i),
   .busy_o      (busy_o),
   .running_o   (running_o),

@@ -5,7 +5,7 @@ SEED  ?= 1
 FILES := $(addprefix $(ROOT)/,$(shell cat files.f))
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   -O1 -j 0 --x-assign unique --x-initial unique \
+                   -O1 -j 2 --x-assign unique --x-initial unique \
                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                    --top-module tb_pds_agu -Mdir $(BUILD)/obj
 

@@ -15,14 +15,17 @@ module tb_pds_agu;
     .FIELDS (11)
   ) load ();
 
+  ctx_req_t ctx_req;
+  ctx_row_t ctx_rdata;
+
   pds_agu u_dut (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .cfg    (cfg),
-    .load   (load),
-    .agu    (agu),
-    .ctx_req_i   ('0),
-    .ctx_rdata_o ()
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .cfg         (cfg),
+    .load        (load),
+    .agu         (agu),
+    .ctx_req_i   (ctx_req),
+    .ctx_rdata_o (ctx_rdata)
   );
 
   initial clk = 1'b0;
@@ -47,6 +50,7 @@ module tb_pds_agu;
     int unsigned length;
     int unsigned step;
     int unsigned ptr;
+    int unsigned ptr_cfg;
     int unsigned index [3];
     bit          exhausted;
     bit          configured;
@@ -118,9 +122,13 @@ module tb_pds_agu;
       CFG_AGU_STRIDE2: model[k].stride[2] = value;
       CFG_AGU_CLEN:    model[k].length = value[15:0];
       CFG_AGU_CSTEP:   model[k].step = value;
-      CFG_AGU_CPTR:    model[k].ptr = value;
+      CFG_AGU_CPTR:    model[k].ptr_cfg = value;
       default: ;
     endcase
+    // any write restarts the pointer from its written value
+    if (model[k].length != 0) begin
+      model[k].ptr = model[k].ptr_cfg % model[k].length;
+    end
   endfunction
 
   // A shadow page group load, taken by the model as cfg writes of the marked
@@ -265,6 +273,204 @@ module tb_pds_agu;
     end
   endtask
 
+  // CONTEXT BUS
+  int unsigned ctx_rows;
+  int unsigned restores;
+  int unsigned restore_uses;
+
+  // Row data must come exactly two cycles after the read and be zero in the
+  // cycles either side.
+  task automatic ctx_read(ctx_ridx_t row, output ctx_row_t data);
+    ctx_req.rd  = 1'b1;
+    ctx_req.row = row;
+    @(posedge clk);
+    #1;
+    ctx_req.rd  = 1'b0;
+    ctx_req.row = '0;
+    if (ctx_rdata !== '0) begin
+      errors++;
+      $error("row %0d: data one cycle after the read", row);
+    end
+    @(posedge clk);
+    #1;
+    data = ctx_rdata;
+    @(posedge clk);
+    #1;
+    if (ctx_rdata !== '0) begin
+      errors++;
+      $error("row %0d: data held past its cycle", row);
+    end
+    ctx_rows++;
+  endtask
+
+  task automatic ctx_write(ctx_ridx_t row, ctx_row_t data);
+    ctx_req.wr   = 1'b1;
+    ctx_req.row  = row;
+    ctx_req.data = data;
+    @(posedge clk);
+    #1;
+    ctx_req.wr   = 1'b0;
+    ctx_req.row  = '0;
+    ctx_req.data = '0;
+  endtask
+
+  task automatic ctx_clear();
+    ctx_req.clear = 1'b1;
+    @(posedge clk);
+    #1;
+    ctx_req.clear = 1'b0;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      model[k] = '{default: 0};
+      model[k].length = 1;
+    end
+  endtask
+
+  // Every field a kernel can read back, against the model
+  task automatic check_fields(int k, string when);
+    logic [31:0] expected [12];
+    expected = '{default: 0};
+    expected[CFG_AGU_MODE]    = 32'(model[k].circular);
+    expected[CFG_AGU_BASE]    = model[k].base;
+    expected[CFG_AGU_COUNT0]  = model[k].count[0];
+    expected[CFG_AGU_STRIDE0] = model[k].stride[0];
+    expected[CFG_AGU_COUNT1]  = model[k].count[1];
+    expected[CFG_AGU_STRIDE1] = model[k].stride[1];
+    expected[CFG_AGU_COUNT2]  = model[k].count[2];
+    expected[CFG_AGU_STRIDE2] = model[k].stride[2];
+    expected[CFG_AGU_CLEN]    = model[k].length;
+    expected[CFG_AGU_CSTEP]   = model[k].step;
+    expected[CFG_AGU_CPTR]    = model[k].ptr;
+    expected[CFG_AGU_ADDR]    = 32'(model_addr(k));
+    // The pointer of an affine stream settles when the set-up engine ends,
+    // which busy does not show.
+    if (!model[k].circular) begin
+      repeat (66) @(posedge clk);
+      #1;
+    end
+    for (int f = 0; f < 12; f++) begin
+      logic [31:0] value;
+      cfg.rd_group = CFG_GRP_AGU0 + 5'(k);
+      cfg.rd_field = 5'(f);
+      #1;
+      value = cfg.rd_data;
+      if (value !== expected[f]) begin
+        errors++;
+        $error("%s: stream %0d field %0d reads %h, model %h", when, k, f, value, expected[f]);
+      end
+    end
+    if (agu.running[k] !== (model[k].configured && (model[k].circular || !model[k].exhausted))) begin
+      errors++;
+      $error("%s: stream %0d running %b", when, k, agu.running[k]);
+    end
+  endtask
+
+  // A random set-up of one stream, by cfg writes, then some uses
+  task automatic random_stream(int k);
+    if (draw() % 2 == 0) begin
+      for (int d = 0; d < 3; d++) begin
+        counts[d]  = draw() % 6;
+        strides[d] = int'(draw() % 2048) - 1024;
+      end
+      affine(k, draw(), counts, strides);
+      run_uses(k, draw() % 40, 1'b0);
+    end else begin
+      circular(k, draw(), 1 + draw() % ((draw() % 2 == 0) ? 64 : 65535),
+               (draw() % 2 == 0) ? draw() % 200 : draw(), (draw() % 2 == 0) ? draw() % 200 : draw());
+      for (int u = draw() % 12; u > 0; u--) begin
+        run_uses(k, 1, draw() % 3 == 0);
+      end
+    end
+  endtask
+
+  // Save every stream mid-run, disturb them, restore, and check that each
+  // continues as the uninterrupted model does. The disturbance is a clear,
+  // new configurations, or uses, chosen by mode.
+  task automatic save_restore(int unsigned mode, bit busy_at_save);
+    stream_t  kept [NUM_STREAMS];
+    ctx_row_t image [2];
+
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      random_stream(k);
+    end
+
+    // a circular stream saved while its set-up engine still runs
+    if (busy_at_save) begin
+      int k;
+      k = int'(draw() % NUM_STREAMS);
+      cfg_write(k, CFG_AGU_MODE, 32'd1);
+      cfg_write(k, CFG_AGU_CLEN, 1 + draw() % 1000);
+      cfg_write(k, CFG_AGU_CSTEP, draw() % 3000);
+      cfg_write(k, CFG_AGU_CPTR, draw());
+      repeat (draw() % 40) @(posedge clk);
+      #1;
+      if (!agu.busy[k]) begin
+        errors++;
+        $error("stream %0d set-up not running at the save", k);
+      end
+    end
+
+    kept = model;
+    ctx_read(CTX_ROW_STREAM, image[0]);
+    ctx_read(CTX_ROW_STREAM + 1'b1, image[1]);
+
+    unique case (mode)
+      0: begin
+        ctx_clear();
+        #1;
+        if (agu.running !== '0 || agu.busy !== '0) begin
+          errors++;
+          $error("streams not idle after a clear");
+        end
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          check_fields(k, "after clear");
+        end
+      end
+      1: begin
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          random_stream(k);
+        end
+      end
+      default: begin
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          wait_ready(k);
+          if (!model[k].circular) run_uses(k, 1 + draw() % 20, 1'b0);
+          else run_uses(k, 1 + draw() % 20, draw() % 2 == 0);
+        end
+      end
+    endcase
+
+    // the restore order of the engine is not fixed, so the rows go in either order
+    if (draw() % 2 == 0) begin
+      ctx_write(CTX_ROW_STREAM, image[0]);
+      ctx_write(CTX_ROW_STREAM + 1'b1, image[1]);
+    end else begin
+      ctx_write(CTX_ROW_STREAM + 1'b1, image[1]);
+      ctx_write(CTX_ROW_STREAM, image[0]);
+    end
+    model = kept;
+    restores++;
+
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      wait_ready(k);
+      check_fields(k, "after restore");
+      for (int u = 0; u < 12; u++) begin
+        check_readback(k);
+        use_stream(k, model[k].circular && draw() % 3 == 0);
+        restore_uses++;
+      end
+    end
+
+    // A write after the restore restarts from the pointer as written.
+    begin
+      int k;
+      k = int'(draw() % NUM_STREAMS);
+      cfg_write(k, CFG_AGU_BASE, draw());
+      wait_ready(k);
+      check_fields(k, "write after restore");
+      run_uses(k, 6, 1'b0);
+    end
+  endtask
+
   // SEQUENCE
   int unsigned counts [3];
   int          strides [3];
@@ -293,6 +499,10 @@ module tb_pds_agu;
     load.load    = '0;
     load.field_en = '0;
     load.data    = '0;
+    ctx_req      = '0;
+    ctx_rows     = 0;
+    restores     = 0;
+    restore_uses = 0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       model[k] = '{default: 0};
       model[k].length = 1;
@@ -380,9 +590,26 @@ module tb_pds_agu;
       end
     end
 
+    // SAVE AND RESTORE
+    for (int n = 0; n < 60; n++) begin
+      save_restore(n % 3, n % 4 == 3);
+    end
+
+    // a row outside the streams' rows reads as zero
+    begin
+      ctx_row_t other;
+      ctx_read(CTX_ROW_CORE, other);
+      if (other !== '0) begin
+        errors++;
+        $error("row %0d answered by the streams", CTX_ROW_CORE);
+      end
+    end
+
     $display("tb_pds_agu: %0d uses, %0d per-lane uses, %0d affine wraps, %0d group loads", uses, lane_uses,
              wraps, loads);
-    if (uses < 1000 || lane_uses < 50 || wraps < 20 || loads < 50) begin
+    $display("tb_pds_agu: %0d restores, %0d uses checked after them, %0d context rows read", restores,
+             restore_uses, ctx_rows);
+    if (uses < 1000 || lane_uses < 50 || wraps < 20 || loads < 50 || restores < 60 || restore_uses < 2000) begin
       errors++;
       $error("too few uses to judge the streams");
     end
