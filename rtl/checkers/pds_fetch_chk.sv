@@ -20,7 +20,8 @@ module pds_fetch_chk
   input logic [2:0]                             pair_macro,
   input logic                                   host_access,
   input logic [2:0]                             host_macro,
-  input logic [2:0]                             abuf_count
+  input logic [2:0]                             abuf_count,
+  input logic [8:0]                             lbuf_valid       // three lines of each loop level
 );
 
   // BUNDLE HANDSHAKE
@@ -84,6 +85,13 @@ module pds_fetch_chk
     |=> !run_i || redirect || valid || abuf_count != 3'd4
   ) else $error("align buffer full and no bundle can be formed");
 
+  // A kernel start, fresh or resumed from a saved image, finds no line of
+  // an earlier kernel in a loop buffer.
+  a_lbuf_empty_at_start: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    $rose(run_i) |-> lbuf_valid == '0
+  ) else $error("loop buffer holds lines at a kernel start");
+
   // HOST PORT
   a_ack_pulse: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -111,5 +119,6 @@ bind pds_fetch pds_fetch_chk u_pds_fetch_chk (
   .pair_macro  (pair_macro),
   .host_access (host_access),
   .host_macro  (host_macro_q),
-  .abuf_count  (abuf_count_q)
+  .abuf_count  (abuf_count_q),
+  .lbuf_valid  (lbuf_valid_q)
 );

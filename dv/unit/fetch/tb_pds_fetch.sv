@@ -328,6 +328,157 @@ module tb_pds_fetch;
     stop_fetch();
   endtask
 
+  // PATH THROUGH NESTED LOOPS
+  // Bundle indices in the order the loop-end rule visits them from a start
+  // bundle, each with the loop state in force before it.
+  typedef struct {
+    int unsigned                 index;
+    loop_state_t [NUM_LOOPS-1:0] loops;
+  } step_t;
+
+  step_t path [$];
+
+  function automatic int unsigned index_of(input int unsigned pc);
+    foreach (listing[i]) begin
+      if (listing[i].pc == pc) return i;
+    end
+    return listing.size();
+  endfunction
+
+  task automatic walk(input int unsigned first, input loop_state_t [NUM_LOOPS-1:0] start_loops);
+    loop_state_t [NUM_LOOPS-1:0] loops;
+    int unsigned i;
+    logic        back;
+    int unsigned target;
+    path.delete();
+    loops = start_loops;
+    i = first;
+    while (i < listing.size() && path.size() < 4000) begin
+      path.push_back('{i, loops});
+      back = 1'b0;
+      target = 0;
+      for (int k = 0; k < NUM_LOOPS; k++) begin
+        if (!back && loops[k].active && 32'(loops[k].last) == listing[i].pc) begin
+          if (loops[k].count > 1) begin
+            back = 1'b1;
+            target = 32'(loops[k].start);
+            loops[k].count--;
+          end else begin
+            loops[k].active = 1'b0;
+          end
+        end
+      end
+      i = back ? index_of(target) : i + 1;
+    end
+  endtask
+
+  // Runs a nested loop, both levels set up at its start, and stops fetch
+  // after a random number of bundles as a switch would. Half of the time a
+  // loop of another program in the other bank then runs over the same lines.
+  // Fetch resumes at the next bundle with the loop state the rule gives
+  // there. foreign tells whether the other program ran.
+  task automatic resume_in_loop(input logic bank, output logic foreign);
+    loop_state_t [NUM_LOOPS-1:0] loops;
+    bundle_t     saved_listing [$];
+    int unsigned first [2];
+    int unsigned last [2];
+    int unsigned level [2];
+    int unsigned stop_at;
+    int unsigned taken;
+    step_t       resume;
+    step_t       saved_path [$];
+
+    build_program(pick(0, 6000), 60, pick(0, 1) == 0 ? 8 : 0);
+    load_program(bank);
+
+    // outer body, inner body inside it, on two different levels
+    first[1] = pick(2, 10);
+    last[1]  = first[1] + pick(3, 25);
+    first[0] = pick(first[1], last[1]);
+    last[0]  = pick(first[0], last[1]);
+    level[0] = pick(0, 2);
+    level[1] = (level[0] + pick(1, 2)) % 3;
+    loops = '0;
+    for (int n = 0; n < 2; n++) begin
+      loops[level[n]].active = 1'b1;
+      loops[level[n]].start  = pc_t'(listing[first[n]].pc);
+      loops[level[n]].last   = pc_t'(listing[last[n]].pc);
+      loops[level[n]].count  = 32'(pick(2, n == 0 ? 5 : 4));
+    end
+    walk(first[1], loops);
+
+    // RUN AND STOP
+    expected.delete();
+    foreach (path[i]) expected.push_back(listing[path[i].index]);
+    stop_at       = pick(1, path.size() - 2);
+    ready_percent = pick(40, 100);
+    seen_first    = 1'b0;
+    slot     <= bank;
+    run      <= 1'b1;
+    checking <= 1'b1;
+    redirect_to(listing[first[1]].pc, loops);
+    while (path.size() - expected.size() < stop_at) @(posedge clk);
+    ready_percent = 0;
+    repeat (2) @(posedge clk);
+    taken = path.size() - expected.size();
+    stop_fetch();
+    resume = path[taken];
+    saved_path = path;
+    saved_listing = listing;
+
+    // FOREIGN LINES
+    // A loop of another program in the other bank starting in the same line
+    // as the level being resumed, so its loop buffer points at that line.
+    foreign = 1'b0;
+    begin
+      int unsigned start_line;
+      int unsigned other_first;
+      int unsigned resume_level;
+      resume_level = resume.loops[level[0]].active ? level[0] : level[1];
+      start_line   = 32'(resume.loops[resume_level].start) / 8;
+      build_program(listing[0].pc, 60, 0);
+      other_first = listing.size();
+      foreach (listing[i]) begin
+        if (listing[i].pc / 8 == start_line && other_first == listing.size() && i + 3 < listing.size()) begin
+          other_first = i;
+        end
+      end
+      if (other_first < listing.size() && pick(0, 1) == 0) begin
+        loop_state_t [NUM_LOOPS-1:0] other;
+        load_program(!bank);
+        other = '0;
+        other[resume_level].active = 1'b1;
+        other[resume_level].start  = pc_t'(listing[other_first].pc);
+        other[resume_level].last   = pc_t'(listing[other_first + 3].pc);
+        other[resume_level].count  = 32'd3;
+        walk(other_first, other);
+        expected.delete();
+        for (int i = 0; i < 12; i++) expected.push_back(listing[path[i].index]);
+        ready_percent = 100;
+        slot     <= !bank;
+        run      <= 1'b1;
+        checking <= 1'b1;
+        redirect_to(listing[other_first].pc, other);
+        wait_for_list("foreign loop");
+        stop_fetch();
+        foreign = 1'b1;
+      end
+    end
+
+    // RESUME
+    listing = saved_listing;
+    path = saved_path;
+    expected.delete();
+    for (int i = taken; i < path.size(); i++) expected.push_back(listing[path[i].index]);
+    ready_percent = pick(40, 100);
+    slot     <= bank;
+    run      <= 1'b1;
+    checking <= 1'b1;
+    redirect_to(listing[resume.index].pc, resume.loops);
+    wait_for_list("resume in a loop");
+    stop_fetch();
+  endtask
+
   int unsigned seed;
   int unsigned stalls;
   int unsigned loop_stalls_small;
@@ -335,6 +486,8 @@ module tb_pds_fetch;
   int unsigned straddles;
   int unsigned phases;
   int unsigned redirect_checks;
+  int unsigned resumes;
+  int unsigned foreign_resumes;
 
   initial begin
     seed = 1;
@@ -506,6 +659,17 @@ module tb_pds_fetch;
     join
     phases++;
 
+    // RESUME INSIDE A LOOP BODY
+    resumes         = 0;
+    foreign_resumes = 0;
+    for (int trial = 0; trial < 30; trial++) begin
+      logic foreign;
+      resume_in_loop(trial[0], foreign);
+      resumes++;
+      foreign_resumes += foreign;
+    end
+    phases++;
+
     // HOST TRAFFIC ON THE OTHER BANK WHILE FETCHING
     build_program(pick(0, 6000), 300, 0);
     load_program(1'b1);
@@ -549,6 +713,12 @@ module tb_pds_fetch;
 
     $display("tb_pds_fetch seed=%0d: %0d phases, %0d bundles checked, %0d redirect latencies, loop stalls %0d (inside buffer) %0d (larger body)",
              seed, phases, delivered, redirect_checks, loop_stalls_small, loop_stalls_large);
+    $display("tb_pds_fetch seed=%0d: %0d resumes inside a loop body, %0d after a foreign loop over the same lines",
+             seed, resumes, foreign_resumes);
+    if (foreign_resumes < 5) begin
+      errors++;
+      $error("only %0d resumes after a foreign loop", foreign_resumes);
+    end
 
     if (delivered < 1500) begin
       errors++;
