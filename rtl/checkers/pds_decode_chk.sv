@@ -47,7 +47,11 @@ module pds_decode_chk
   input logic [3:0]                bp_en,
   input pc_t [3:0]                 bp_pc,
   input logic                      resume,
-  input logic                      step
+  input logic                      step,
+  input logic                      preempt_req,
+  input logic                      preempted,
+  input logic                      ctx_core_rd,
+  input logic                      ctx_answer
 );
 
   localparam int unsigned SCHED_OPS = 4;
@@ -92,6 +96,27 @@ module pds_decode_chk
     @(posedge clk_i) disable iff (!rst_ni)
     done |-> !running
   ) else $error("done pulsed while the kernel still runs");
+
+  // SWITCH
+  a_no_issue_preempt: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    preempt_req |-> !issue
+  ) else $error("bundle issued while a switch is requested");
+
+  a_preempted_pulse: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    preempted |=> !preempted
+  ) else $error("preempted held longer than one cycle");
+
+  a_preempted_idle: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    preempted |-> !running && !halted && !done && !fault && drain == '0
+  ) else $error("preempted while the kernel runs or ops are outstanding");
+
+  a_ctx_answer_timed: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ctx_answer |-> $past(ctx_core_rd, 2)
+  ) else $error("context row data driven outside a read of the core row");
 
   // SCHEDULER CREDITS
   // The scheduler has not yet received the op in RR, so its own free
@@ -355,5 +380,9 @@ bind pds_decode pds_decode_chk u_pds_decode_chk (
   .bp_en       (run.bp_en),
   .bp_pc       (run.bp_pc),
   .resume      (resume),
-  .step        (step)
+  .step        (step),
+  .preempt_req (run.preempt_req),
+  .preempted   (run.preempted),
+  .ctx_core_rd (ctx_req_i.rd && ctx_req_i.row == CTX_ROW_CORE),
+  .ctx_answer  (ctx_rdata_o != '0)
 );

@@ -284,6 +284,8 @@ module pds_decode
   logic step_q;
   logic bp_skip_q;
   logic halted;
+  logic preempt_q;         // issue stopped for a switch, draining
+  logic switching;
 
   logic consider;
   logic on_path;
@@ -327,15 +329,21 @@ module pds_decode
 
   assign commit_hold = commit_sent_q || (commit_wait_q && !commit_applied_i);
 
-  assign consider  = running_q && de_valid_q && !redirect_q && !hold_q && !stopped_q && !done_q
-                  && !commit_hold;
+  // A switch stops issue like a halt request and wins over a breakpoint or
+  // fault found in the same cycle. Path corrections and the skip of a
+  // count-zero loop still go ahead while it drains, so the PC it leaves is
+  // the next bundle the kernel really issues.
+  assign switching = run.preempt_req || preempt_q;
+  assign consider  = running_q && de_valid_q && !redirect_q && !hold_q && (!stopped_q || preempt_q)
+                  && !done_q && !commit_hold;
   assign on_path   = de_pc_q == expected_pc_q;
   assign mismatch  = consider && !on_path;
   assign skip      = consider && on_path && skip_q;
-  assign bp_stop   = consider && on_path && !skip_q && bp_match && !bp_skip_q;
-  assign fault     = consider && on_path && !skip_q && !bp_stop && !run.halt_req && dec_illegal;
-  assign issue     = consider && on_path && !skip_q && !bp_stop && !run.halt_req && !dec_illegal
-                  && !interlock;
+  assign bp_stop   = consider && on_path && !skip_q && bp_match && !bp_skip_q && !switching;
+  assign fault     = consider && on_path && !skip_q && !bp_stop && !run.halt_req && !switching
+                  && dec_illegal;
+  assign issue     = consider && on_path && !skip_q && !bp_stop && !run.halt_req && !switching
+                  && !dec_illegal && !interlock;
   assign de_leave   = issue || mismatch || skip;
   assign hold_issue = issue && dec_hold_next;
 
@@ -385,6 +393,8 @@ module pds_decode
   // ---------------------------------------------------------------------------
   pc_t redirect_pc_q;
   logic start;
+  logic ctx_loop_wr;
+  loop_state_t [NUM_LOOPS-1:0] ctx_loop_data;
 
   assign start = !running_q && run.start;
 
@@ -403,9 +413,15 @@ module pds_decode
       if (start) begin
         expected_pc_q <= run.start_pc;
         skip_q        <= 1'b0;
-        loop_q        <= '0;
+        if (!run.start_resume) begin
+          loop_q <= '0;
+        end
         redirect_q    <= 1'b1;
         redirect_pc_q <= run.start_pc;
+      end else if (ctx_loop_wr) begin
+        loop_q <= ctx_loop_data;
+      end else if (ctx_req_i.clear) begin
+        loop_q <= '0;
       end else if (resolve_q) begin
         expected_pc_q <= resolved_next_pc;
         skip_q        <= resolved_skip;
@@ -584,9 +600,20 @@ module pds_decode
   fault_e fault_cause_q;
   pc_t    fault_pc_q;
   logic   slot_q;
+  logic   stop_kept_q;     // stopped by a breakpoint or a step, which a switch leaves alone
+  logic   preempt_take;
+  logic   preempt_end;
+  logic   preempted_q;
 
   assign drained = drain_q == '0 && !resolve_q && sched_free_q == CREDIT_W'(SCHED_OPS);
-  assign halted  = running_q && stopped_q && !done_q && drained;
+  assign halted  = running_q && stopped_q && !done_q && !preempt_q && drained;
+
+  // A kernel whose done has issued ends as done, so a request seen in or
+  // after the cycle that resolves the done is not taken. A host halt that
+  // has not yet been reported gives way to the switch.
+  assign preempt_take = running_q && run.preempt_req && !preempt_q && !done_q
+                     && !(resolve_q && sissue.done) && !faulted_q && !stop_kept_q && !halted;
+  assign preempt_end  = preempt_q && drained && !skip_q && !commit_hold;
   assign resume  = halted && !faulted_q && run.resume;
   assign step    = halted && !faulted_q && run.step && !run.resume;
 
@@ -595,6 +622,9 @@ module pds_decode
       running_q     <= 1'b0;
       slot_q        <= 1'b0;
       stopped_q     <= 1'b0;
+      stop_kept_q   <= 1'b0;
+      preempt_q     <= 1'b0;
+      preempted_q   <= 1'b0;
       faulted_q     <= 1'b0;
       done_q        <= 1'b0;
       step_q        <= 1'b0;
@@ -609,6 +639,7 @@ module pds_decode
       done_pulse_q  <= 1'b0;
       fault_pulse_q <= 1'b0;
       bp_hit_q      <= 1'b0;
+      preempted_q   <= 1'b0;
 
       // DRAIN
       if (issue && dec_drain_lat > drain_q) begin
@@ -618,10 +649,12 @@ module pds_decode
       end
 
       if (start) begin
-        running_q <= 1'b1;
-        slot_q    <= run.start_slot;
-        stopped_q <= 1'b0;
-        faulted_q <= 1'b0;
+        running_q   <= 1'b1;
+        slot_q      <= run.start_slot;
+        stopped_q   <= 1'b0;
+        stop_kept_q <= 1'b0;
+        preempt_q   <= 1'b0;
+        faulted_q   <= 1'b0;
         done_q    <= 1'b0;
         step_q    <= 1'b0;
         bp_skip_q <= 1'b0;
@@ -639,8 +672,9 @@ module pds_decode
 
         // STOPS BEFORE ISSUE
         if (bp_stop) begin
-          stopped_q <= 1'b1;
-          bp_hit_q  <= 1'b1;
+          stopped_q   <= 1'b1;
+          stop_kept_q <= 1'b1;
+          bp_hit_q    <= 1'b1;
         end
         if (fault) begin
           stopped_q     <= 1'b1;
@@ -658,26 +692,42 @@ module pds_decode
         if (issue) begin
           bp_skip_q <= 1'b0;
           if (step_q) begin
-            stopped_q <= 1'b1;
-            step_q    <= 1'b0;
+            stopped_q   <= 1'b1;
+            stop_kept_q <= 1'b1;
+            step_q      <= 1'b0;
           end
         end
 
         // HOST CONTROL WHILE HALTED
         if (resume) begin
-          stopped_q <= 1'b0;
-          bp_skip_q <= 1'b1;
+          stopped_q   <= 1'b0;
+          stop_kept_q <= 1'b0;
+          bp_skip_q   <= 1'b1;
         end
         if (step) begin
-          stopped_q <= 1'b0;
-          step_q    <= 1'b1;
-          bp_skip_q <= 1'b1;
+          stopped_q   <= 1'b0;
+          stop_kept_q <= 1'b0;
+          step_q      <= 1'b1;
+          bp_skip_q   <= 1'b1;
         end
         if (halted && run.abort) begin
-          running_q <= 1'b0;
-          stopped_q <= 1'b0;
-          faulted_q <= 1'b0;
-          step_q    <= 1'b0;
+          running_q   <= 1'b0;
+          stopped_q   <= 1'b0;
+          stop_kept_q <= 1'b0;
+          faulted_q   <= 1'b0;
+          step_q      <= 1'b0;
+        end
+
+        // SWITCH
+        if (preempt_take) begin
+          preempt_q <= 1'b1;
+        end
+        if (preempt_end) begin
+          running_q   <= 1'b0;
+          stopped_q   <= 1'b0;
+          preempt_q   <= 1'b0;
+          step_q      <= 1'b0;
+          preempted_q <= 1'b1;
         end
       end
     end
@@ -695,17 +745,54 @@ module pds_decode
   assign run.fault_cause = fault_cause_q;
   assign run.fault_pc    = fault_pc_q;
   assign run.bp_hit      = bp_hit_q;
-  assign run.preempted   = 1'b0;
-
-  logic unused_switch;
-
-  assign unused_switch = run.preempt_req ^ run.start_resume;
+  assign run.preempted   = preempted_q;
   assign run.loop_state  = loop_q;
 
+  // ---------------------------------------------------------------------------
   // CONTEXT PORT
-  logic unused_ctx;
+  // ---------------------------------------------------------------------------
+  // Each loop level takes 128 bits of the core row, from bit 128l+288:
+  //   31:0   count
+  //   44:32  start
+  //   60:48  last
+  //   64     active
+  // Other bits of the level read as zero.
+  localparam int unsigned LOOP_COUNT_LSB  = 0;
+  localparam int unsigned LOOP_START_LSB  = 32;
+  localparam int unsigned LOOP_LAST_LSB   = 48;
+  localparam int unsigned LOOP_ACTIVE_BIT = 64;
 
-  assign unused_ctx   = ^ctx_req_i;
-  assign ctx_rdata_o = '0;
+  logic     ctx_rd_q;
+  ctx_row_t ctx_rdata_q;
+  ctx_row_t ctx_loop_row;
+
+  assign ctx_loop_wr = ctx_req_i.wr && ctx_req_i.row == CTX_ROW_CORE;
+
+  always_comb begin
+    ctx_loop_row = '0;
+    for (int l = 0; l < NUM_LOOPS; l++) begin
+      ctx_loop_row[CTX_CORE_LOOP_LSB + CTX_CORE_LOOP_W*l + LOOP_COUNT_LSB +: XLEN] = loop_q[l].count;
+      ctx_loop_row[CTX_CORE_LOOP_LSB + CTX_CORE_LOOP_W*l + LOOP_START_LSB +: PC_W] = loop_q[l].start;
+      ctx_loop_row[CTX_CORE_LOOP_LSB + CTX_CORE_LOOP_W*l + LOOP_LAST_LSB +: PC_W]  = loop_q[l].last;
+      ctx_loop_row[CTX_CORE_LOOP_LSB + CTX_CORE_LOOP_W*l + LOOP_ACTIVE_BIT]        = loop_q[l].active;
+
+      ctx_loop_data[l].count  = ctx_req_i.data[CTX_CORE_LOOP_LSB + CTX_CORE_LOOP_W*l + LOOP_COUNT_LSB +: XLEN];
+      ctx_loop_data[l].start  = ctx_req_i.data[CTX_CORE_LOOP_LSB + CTX_CORE_LOOP_W*l + LOOP_START_LSB +: PC_W];
+      ctx_loop_data[l].last   = ctx_req_i.data[CTX_CORE_LOOP_LSB + CTX_CORE_LOOP_W*l + LOOP_LAST_LSB +: PC_W];
+      ctx_loop_data[l].active = ctx_req_i.data[CTX_CORE_LOOP_LSB + CTX_CORE_LOOP_W*l + LOOP_ACTIVE_BIT];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_rd_q    <= 1'b0;
+      ctx_rdata_q <= '0;
+    end else begin
+      ctx_rd_q    <= ctx_req_i.rd && ctx_req_i.row == CTX_ROW_CORE;
+      ctx_rdata_q <= ctx_rd_q ? ctx_loop_row : '0;
+    end
+  end
+
+  assign ctx_rdata_o = ctx_rdata_q;
 
 endmodule
