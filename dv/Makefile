@@ -141,6 +141,25 @@ fetch-sim:
 	done
 .PHONY: fetch fetch-sim
 
+# FETCH AND DECODE: PREEMPTION AND RESUME
+FRONT_SEEDS := 1 2 3 4
+FRONT_LIST  := dv/unit/fetch/front_files.f
+
+$(ROOT)/$(BUILD)/front/tb: $(call list_sources,$(FRONT_LIST)) $(ROOT)/$(FRONT_LIST)
+	@mkdir -p $(ROOT)/$(BUILD)
+	cd $(ROOT) && verilator $(VL_FLAGS) --top-module tb_pds_front -f $(FRONT_LIST) \
+	  --Mdir $(BUILD)/front -o tb > $(BUILD)/front.build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/front.build.log; exit 1; }
+
+front: $(ROOT)/$(BUILD)/front/tb
+	@cd $(ROOT) && for seed in $(FRONT_SEEDS); do \
+	  log=$(BUILD)/front.seed$$seed.log; \
+	  $(BUILD)/front/tb +seed=$$seed > $$log 2>&1 && grep -q '^PASS$$' $$log \
+	    || { echo "FAIL $$log"; tail -n 20 $$log; exit 1; }; \
+	  grep '^tb_pds_front' $$log; \
+	done
+.PHONY: front
+
 # CSR WALK UNDER THE SECOND SIMULATOR
 CSR_LIST  := dv/unit/csr/files.f
 CSR_SEEDS := 1 2
