@@ -158,7 +158,13 @@ front: $(ROOT)/$(BUILD)/front/tb
 	    || { echo "FAIL $$log"; tail -n 20 $$log; exit 1; }; \
 	  grep '^tb_pds_front' $$log; \
 	done
-.PHONY: front
+
+front-sim:
+	@mkdir -p $(ROOT)/$(BUILD)
+	@cd $(ROOT) && for seed in 1 2; do \
+	  $(call sim_run,$(FRONT_LIST),tb_pds_front,$$seed,,$(BUILD)/front_sim.seed$$seed) || exit 1; \
+	done
+.PHONY: front front-sim
 
 # CSR WALK UNDER THE SECOND SIMULATOR
 CSR_LIST  := dv/unit/csr/files.f
