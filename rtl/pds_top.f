@@ -41,6 +41,7 @@ rtl/jacc/pds_jacc_pkg.sv
 rtl/csr/pds_csr_pkg.sv
 rtl/fetch/pds_fetch.sv
 rtl/decode/pds_decode_bundle.sv
+rtl/decode/pds_decode_hold.sv
 rtl/decode/pds_decode.sv
 rtl/scalar/pds_scalar_alu.sv
 rtl/scalar/pds_scalar_mul.sv

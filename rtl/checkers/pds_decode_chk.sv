@@ -350,7 +350,7 @@ bind pds_decode pds_decode_chk u_pds_decode_chk (
                   vissue_fma.op.port_c, vissue_fma.op.port_b, vissue_fma.op.port_a,
                   vissue_ls.op.port_c, vissue_ls.op.port_b, vissue_ls.op.port_a}),
   .vrd_en       (vrf_rd.en),
-  .sched_free   (sched_free_q),
+  .sched_free   (sched_free),
   .sched_rr     (vissue_ls.op.valid && ((vissue_ls.op.op >= LS_VLDST && vissue_ls.op.op <= LS_VLDC)
                                      || vissue_ls.op.op == LS_VGATHER_CSR
                                      || vissue_ls.op.op == LS_VSCATTER_CSR)),

@@ -36,7 +36,6 @@ module pds_decode
   localparam int unsigned NUM_BP    = 4;
   localparam int unsigned SCHED_OPS = 4;
   localparam int unsigned CREDIT_W  = $clog2(SCHED_OPS + 1);
-  localparam int unsigned RESV_W    = MAX_LAT + 1;
 
   // ---------------------------------------------------------------------------
   // DE REGISTER
@@ -48,6 +47,7 @@ module pds_decode
   pc_t                                    de_pc_q;
   logic                                   de_leave;
   logic                                   hold_issue;
+  logic                                   issue;
   logic                                   redirect_q;
   logic                                   running_q;
 
@@ -159,98 +159,54 @@ module pds_decode
   // ---------------------------------------------------------------------------
   // INTERLOCKS
   // ---------------------------------------------------------------------------
-  // Unit status only covers ops received up to the previous cycle, so ops
-  // issued in the last two cycles are tracked here as well.
-  logic [1:0]          recent_gather_q;
-  ridx_t [1:0]         recent_gather_vd_q;
-  logic [1:0]          recent_dma_go_q;
-  logic [1:0][1:0]     recent_dma_chan_q;
-  logic [1:0]          recent_cfg_stream_q;
-  logic [1:0][1:0]     recent_stream_q;
-  logic [RESV_W-1:0]   resv_q [NUM_WPORTS];
-  logic [CREDIT_W-1:0] sched_free_q;    // entries not claimed by an issued op
+  logic [CREDIT_W-1:0] sched_free;
+  logic                gather_hit;
+  logic                sched_hold;
+  logic                vsync_hold;
+  logic                port_hold;
+  logic                interlock;
 
-  logic gather_hit;
-  logic sched_hold;
-  logic vsync_hold;
-  logic dma_hold;
-  logic stream_hold;
-  logic port_hold;
-  logic csr_hold;
-  logic jacc_hold;
-  logic interlock;
-
-  // CSR AND JACC STATE OF THE LAST ISSUE
-  // Queue status is registered, and pops are made at issue, so it already
-  // counts every pop but a late csr.pop, after which nothing issues for a
-  // cycle. A walk mode write lands in the cycle after its issue, so pops and
-  // readouts wait out that cycle. JACC status lags one op, the one issued
-  // last cycle, which is counted here.
-  logic       recent_csr_cfg_q;
-  logic       recent_jacc_rd_q;
-  logic [1:0] recent_jacc_part_q;
-  logic       recent_jacc_swap_q;
-  logic       jacc_release;
-  logic [1:0] jacc_blocks;
-  logic       jacc_can_close;
-
-  always_comb begin
-    gather_hit = 1'b0;
-    for (int i = 0; i < SCHED_OPS; i++) begin
-      if (lsu_status.gather_busy[i] && dec_vreg_use[lsu_status.gather_vd[i]]) begin
-        gather_hit = 1'b1;
-      end
-    end
-    for (int i = 0; i < 2; i++) begin
-      if (recent_gather_q[i] && dec_vreg_use[recent_gather_vd_q[i]]) begin
-        gather_hit = 1'b1;
-      end
-    end
-
-    sched_hold = dec_sched_op && sched_free_q == '0;
-    vsync_hold = dec_vsync && sched_free_q != CREDIT_W'(SCHED_OPS);
-
-    dma_hold = dec_dma_wait && dma_busy_i[dec_dma_chan];
-
-    // An rdcfg of a circular stream also waits for the set-up engine, which
-    // reduces a written pointer below B only when it finishes.
-    stream_hold = (dec_stream_use && agu_busy_i[dec_stream])
-               || (dec_rdcfg_stream && agu_busy_i[dec_cfg_stream_idx]);
-    for (int i = 0; i < 2; i++) begin
-      if (dec_dma_wait && recent_dma_go_q[i] && recent_dma_chan_q[i] == dec_dma_chan) begin
-        dma_hold = 1'b1;
-      end
-      if (dec_stream_use && recent_cfg_stream_q[i] && recent_stream_q[i] == dec_stream) begin
-        stream_hold = 1'b1;
-      end
-      if (dec_rdcfg_stream && recent_cfg_stream_q[i] && recent_stream_q[i] == dec_cfg_stream_idx) begin
-        stream_hold = 1'b1;
-      end
-    end
-
-    // A write that would land on a port-cycle already taken after a stall
-    port_hold = 1'b0;
-    for (int p = 0; p < NUM_WPORTS; p++) begin
-      if (dec_wport_en[p] && resv_q[p][dec_wport_lat[p]]) begin
-        port_hold = 1'b1;
-      end
-    end
-
-    csr_hold = ((dec_csr_pop & ~csr_ready_i) != '0)
-            || ((dec_csr_pop != '0 || dec_jacc_rd) && recent_csr_cfg_q);
-
-    // A jacc.rd waits for a block while one can still close, and otherwise
-    // goes at once and reads out as no block.
-    jacc_release   = recent_jacc_rd_q && jacc_status.ro_full && recent_jacc_part_q == jacc_status.ro_last;
-    jacc_blocks    = jacc_status.blocks - 2'(jacc_release);
-    jacc_can_close = jacc_status.closing || recent_jacc_swap_q || jacc_rows_i
-                  || (jacc_status.open_walk && walk_running_i);
-    jacc_hold      = (dec_jacc_rd && jacc_blocks == '0 && jacc_can_close)
-                  || (dec_jacc_feed && jacc_status.row_hold);
-
-    interlock = gather_hit || sched_hold || vsync_hold || dma_hold || stream_hold
-             || port_hold || csr_hold || jacc_hold || lsu_status.age_hold;
-  end
+  pds_decode_hold #(
+    .SCHED_OPS (SCHED_OPS)
+  ) u_hold (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .issue_i          (issue),
+    .vreg_use_i       (dec_vreg_use),
+    .sched_op_i       (dec_sched_op),
+    .gather_i         (dec_gather),
+    .gather_vd_i      (dec_ls.vd),
+    .vsync_i          (dec_vsync),
+    .dma_wait_i       (dec_dma_wait),
+    .dma_go_i         (dec_dma_go),
+    .dma_chan_i       (dec_dma_chan),
+    .stream_use_i     (dec_stream_use),
+    .stream_i         (dec_stream),
+    .cfg_stream_i     (dec_cfg_stream),
+    .rdcfg_stream_i   (dec_rdcfg_stream),
+    .cfg_stream_idx_i (dec_cfg_stream_idx),
+    .csr_pop_i        (dec_csr_pop),
+    .csr_cfg_i        (dec_csr_cfg),
+    .jacc_rd_i        (dec_jacc_rd),
+    .jacc_part_i      (dec_jacc_part),
+    .jacc_feed_i      (dec_jacc_feed),
+    .jacc_swap_i      (dec_jacc_swap),
+    .wport_en_i       (dec_wport_en),
+    .wport_lat_i      (dec_wport_lat),
+    .lsu_status       (lsu_status),
+    .jacc_status      (jacc_status),
+    .dma_busy_i       (dma_busy_i),
+    .agu_busy_i       (agu_busy_i),
+    .csr_ready_i      (csr_ready_i),
+    .walk_running_i   (walk_running_i),
+    .jacc_rows_i      (jacc_rows_i),
+    .sched_free_o     (sched_free),
+    .gather_hit_o     (gather_hit),
+    .sched_hold_o     (sched_hold),
+    .vsync_hold_o     (vsync_hold),
+    .port_hold_o      (port_hold),
+    .interlock_o      (interlock)
+  );
 
   // ---------------------------------------------------------------------------
   // LOOP STATE
@@ -294,7 +250,6 @@ module pds_decode
   logic bp_match;
   logic bp_stop;
   logic fault;
-  logic issue;
 
   always_comb begin
     bp_match = 1'b0;
@@ -450,48 +405,6 @@ module pds_decode
   assign bundle.redirect_pc = redirect_pc_q;
   assign bundle.loop_state  = loop_q;
 
-  // ---------------------------------------------------------------------------
-  // WRITE-PORT RESERVATIONS, SCHEDULER CREDITS AND RECENT OPS
-  // ---------------------------------------------------------------------------
-  // A scheduler op takes its entry when it issues and gives it back on the
-  // retire strobe, so the count covers ops still in RR as well.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int p = 0; p < NUM_WPORTS; p++) begin
-        resv_q[p] <= '0;
-      end
-      recent_gather_q     <= '0;
-      sched_free_q        <= CREDIT_W'(SCHED_OPS);
-      recent_dma_go_q     <= '0;
-      recent_cfg_stream_q <= '0;
-      recent_csr_cfg_q    <= 1'b0;
-      recent_jacc_rd_q    <= 1'b0;
-      recent_jacc_swap_q  <= 1'b0;
-    end else begin
-      recent_csr_cfg_q    <= issue && dec_csr_cfg;
-      recent_jacc_rd_q    <= issue && dec_jacc_rd;
-      recent_jacc_swap_q  <= issue && dec_jacc_swap;
-      for (int p = 0; p < NUM_WPORTS; p++) begin
-        resv_q[p] <= resv_q[p] >> 1;
-        if (issue && dec_wport_en[p]) begin
-          resv_q[p][dec_wport_lat[p] - 1'b1] <= 1'b1;
-        end
-      end
-      recent_gather_q     <= {recent_gather_q[0], issue && dec_gather};
-      sched_free_q        <= sched_free_q + CREDIT_W'(lsu_status.sched_retire)
-                                          - CREDIT_W'(issue && dec_sched_op);
-      recent_dma_go_q     <= {recent_dma_go_q[0], issue && dec_dma_go};
-      recent_cfg_stream_q <= {recent_cfg_stream_q[0], issue && dec_cfg_stream};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    recent_gather_vd_q <= {recent_gather_vd_q[0], dec_ls.vd};
-    recent_dma_chan_q  <= {recent_dma_chan_q[0], dec_dma_chan};
-    recent_stream_q    <= {recent_stream_q[0], dec_cfg_stream_idx};
-    recent_jacc_part_q <= dec_jacc_part;
-  end
-
   // CSR POPS
   logic csr_pop_late_q;
 
@@ -605,7 +518,7 @@ module pds_decode
   logic   preempt_end;
   logic   preempted_q;
 
-  assign drained = drain_q == '0 && !resolve_q && sched_free_q == CREDIT_W'(SCHED_OPS);
+  assign drained = drain_q == '0 && !resolve_q && sched_free == CREDIT_W'(SCHED_OPS);
   assign halted  = running_q && stopped_q && !done_q && !preempt_q && drained;
 
   // A kernel whose done has issued ends as done, so a request seen in or

@@ -14,6 +14,7 @@ rtl/common/pds_ram_prog.sv
 rtl/common/pds_loop_end.sv
 rtl/fetch/pds_fetch.sv
 rtl/decode/pds_decode_bundle.sv
+rtl/decode/pds_decode_hold.sv
 rtl/decode/pds_decode.sv
 rtl/checkers/pds_fetch_chk.sv
 rtl/checkers/pds_decode_chk.sv
