@@ -9,8 +9,16 @@ module pds_csr_chk
   input logic                   clk_i,
   input logic                   rst_ni,
   input logic                   clear,     // mode write
-  input logic                   flush,     // mode write or resume
+  input logic                   flush,     // mode write, resume or restore
   input logic                   jacc,
+
+  // CONTEXT
+  input logic                   ctx_load,  // restore of the walk state
+  input logic                   ctx_error, // sticky error bit of the walk
+  input ctx_req_t               ctx_req,
+  input ctx_row_t               ctx_rdata,
+  input logic                   hold,
+  input logic                   quiet,
 
   // MEMORY PORT
   input logic                   mem_req,
@@ -84,16 +92,21 @@ module pds_csr_chk
   ) else $error("%0d reads outstanding, limit %0d", outstanding, OUTSTANDING);
 
   // JACC ROWS
-  // A mode write may withdraw a row that JACC has not taken.
+  // A mode write or a held walk may withdraw a row that JACC has not taken.
   pds_hs_chk #(
     .WIDTH (JROW_W + 1)
   ) u_jrow_hs_chk (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .valid_i (jrow_valid),
-    .ready_i (jrow_ready || flush),
+    .ready_i (jrow_ready || flush || hold),
     .data_i  ({jrow_row, jrow_block_end})
   );
+
+  a_held_no_row: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    hold |-> !jrow_valid
+  ) else $error("JACC row offered while the walk is held");
 
   a_jrow_only_jacc: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -123,6 +136,8 @@ module pds_csr_chk
   logic [2:0]            pop_q;
   logic [2:0]            ready_q;
   logic                  clear_q;
+  logic                  jump_q;     // positions may jump: mode write, reset or restore
+  logic                  ctx_load_q;
   logic                  jrow_fire_q;
   logic                  jacc_q;
 
@@ -131,6 +146,8 @@ module pds_csr_chk
     pop_q       <= {row_pop, val_pop, idx_pop};
     ready_q     <= {row_ready, val_ready, idx_ready};
     clear_q     <= clear || !rst_ni;
+    jump_q      <= clear || ctx_load || !rst_ni;
+    ctx_load_q  <= ctx_load;
     jrow_fire_q <= jrow_valid && jrow_ready;
     jacc_q      <= jacc;
   end
@@ -138,12 +155,12 @@ module pds_csr_chk
   for (genvar q = 0; q < 3; q++) begin : g_pos
     a_pos_step: assert property (
       @(posedge clk_i) disable iff (!rst_ni)
-      !clear_q && !(jacc_q && q == 1) |-> pos[q] == pos_q[q] + POS_W'(pop_q[q] && !chunk_empty[q])
+      !jump_q && !(jacc_q && q == 1) |-> pos[q] == pos_q[q] + POS_W'(pop_q[q] && !chunk_empty[q])
     ) else $error("queue %0d position %0d after %0d", q, pos[q], pos_q[q]);
 
     a_pos_granted: assert property (
       @(posedge clk_i) disable iff (!rst_ni)
-      !clear_q && !(jacc_q && q == 1) && pos[q] != pos_q[q] |-> pop_q[q] && ready_q[q]
+      !jump_q && !(jacc_q && q == 1) && pos[q] != pos_q[q] |-> pop_q[q] && ready_q[q]
     ) else $error("queue %0d position moved without a pop at ready", q);
 
     a_pos_cleared: assert property (
@@ -154,7 +171,7 @@ module pds_csr_chk
 
   a_jacc_pos_step: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !clear_q && jacc_q |-> pos[1] == pos_q[1] + POS_W'(jrow_fire_q)
+    !jump_q && jacc_q |-> pos[1] == pos_q[1] + POS_W'(jrow_fire_q)
   ) else $error("JACC row count does not follow the rows sent");
 
   a_block_gate: assert property (
@@ -164,7 +181,8 @@ module pds_csr_chk
 
   // EACH NONZERO ONCE, IN ROW ORDER
   // Only the last chunk of a walk may be short, so the lanes handed out by a
-  // queue equal 32 times its position until then.
+  // queue equal 32 times its position until then. A restore starts the count
+  // again from the restored positions.
   logic [1:0] short_seen_q;
   logic       popped_q [3];
   logic [31:0] lanes_out_q [2];
@@ -183,6 +201,11 @@ module pds_csr_chk
       short_seen_q <= '0;
       popped_q     <= '{default: 1'b0};
       lanes_out_q  <= '{default: '0};
+    end else if (ctx_load_q) begin
+      short_seen_q   <= '0;
+      popped_q       <= '{default: 1'b0};
+      lanes_out_q[0] <= 32 * 32'(pos[0]);
+      lanes_out_q[1] <= 32 * 32'(pos[1]);
     end else begin
       popped_q[0] <= idx_pop;
       popped_q[1] <= val_pop;
@@ -204,12 +227,12 @@ module pds_csr_chk
 
   a_idx_lanes: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !clear && !jacc && !short_seen_q[0] |-> lanes_out_q[0] == 32 * 32'(pos[0]) || popped_q[0]
+    !clear && !ctx_load_q && !jacc && !short_seen_q[0] |-> lanes_out_q[0] == 32 * 32'(pos[0]) || popped_q[0]
   ) else $error("index queue handed out %0d lanes at position %0d", lanes_out_q[0], pos[0]);
 
   a_val_lanes: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !clear && !jacc && !short_seen_q[1] |-> lanes_out_q[1] == 32 * 32'(pos[1]) || popped_q[1]
+    !clear && !ctx_load_q && !jacc && !short_seen_q[1] |-> lanes_out_q[1] == 32 * 32'(pos[1]) || popped_q[1]
   ) else $error("value queue handed out %0d lanes at position %0d", lanes_out_q[1], pos[1]);
 
   a_idx_short_last: assert property (
@@ -259,7 +282,7 @@ module pds_csr_chk
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear) begin
+    if (!rst_ni || clear || ctx_load) begin
       last_row_q <= 17'h10000;
     end else if (popped_q[2] && !chunk_empty[2]) begin
       last_row_q <= prev_row;
@@ -281,7 +304,7 @@ module pds_csr_chk
 
   always_ff @(posedge clk_i) begin
     for (int q = 0; q < 3; q++) begin
-      if (!rst_ni || flush || ready_now[q] || !running || jacc) begin
+      if (!rst_ni || flush || hold || ready_now[q] || !running || jacc) begin
         wait_q[q] <= '0;
       end else if (!(mem_req && !mem_gnt) && wait_q[q] != '1) begin
         wait_q[q] <= wait_q[q] + 16'd1;
@@ -302,6 +325,8 @@ module pds_csr_chk
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
       error_seen_q <= 1'b0;
+    end else if (ctx_load_q) begin
+      error_seen_q <= ctx_error;
     end else if (irq_error) begin
       error_seen_q <= 1'b1;
     end
@@ -311,6 +336,39 @@ module pds_csr_chk
     @(posedge clk_i) disable iff (!rst_ni)
     irq_error |-> !error_seen_q && (|error)
   ) else $error("CSR error interrupt repeated or without an error");
+
+  // CONTEXT PORT
+  // Row data only two cycles after a read of the row, and quiet only while
+  // held with the memory port empty.
+  logic [1:0] ctx_rd_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_rd_q <= '0;
+    end else begin
+      ctx_rd_q <= {ctx_rd_q[0], ctx_req.rd && ctx_req.row == CTX_ROW_CSR};
+    end
+  end
+
+  a_ctx_rdata_zero: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !ctx_rd_q[1] |-> ctx_rdata == '0
+  ) else $error("CSR context data outside a read of its row");
+
+  a_ctx_one_request: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({ctx_req.rd, ctx_req.wr, ctx_req.clear})
+  ) else $error("context read, write and clear in one cycle");
+
+  a_quiet_held: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    quiet |-> hold && !mem_req && outstanding == 0 && !jrow_valid
+  ) else $error("CSR walk quiet while not held or with a read in flight");
+
+  a_quiet_no_read: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    quiet && $past(quiet) |-> !mem_rvalid
+  ) else $error("read response while the walk is quiet");
 
   a_running_known: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -327,6 +385,12 @@ bind pds_csr pds_csr_chk #(
   .clear          (clear),
   .flush          (flush),
   .jacc           (jacc),
+  .ctx_load       (ctx_load),
+  .ctx_error      (u_regs.error_q),
+  .ctx_req        (ctx_req_i),
+  .ctx_rdata      (ctx_rdata_o),
+  .hold           (hold_i),
+  .quiet          (quiet_o),
   .mem_req        (mem.req),
   .mem_gnt        (mem.gnt),
   .mem_we         (mem.we),

@@ -43,10 +43,11 @@ module pds_csr
   output logic                running_o,
   output logic                jacc_rows_o,   // a JACC-mode walk has rows left to send
   output logic                irq_error_o,
-  input  ctx_req_t     ctx_req_i,
-  output ctx_row_t     ctx_rdata_o,
-  input  logic         hold_i,        // switch pending: no new memory read or JACC row
-  output logic         quiet_o        // held, and no read or row in flight
+  // CONTEXT
+  input  ctx_req_t            ctx_req_i,
+  output ctx_row_t            ctx_rdata_o,
+  input  logic                hold_i,        // switch pending: no new memory read or JACC row
+  output logic                quiet_o        // held, and no read or row in flight
 );
 
   localparam int unsigned CLIENTS = 5;
@@ -70,6 +71,15 @@ module pds_csr
   logic [2:0]            done;
   logic [2:0]            error;
   logic [2:0][POS_W-1:0] pos;
+  logic                  regs_busy;
+
+  // CONTEXT REQUESTS (registered)
+  logic                  ctx_load;
+  logic                  ctx_clear;
+  walk_ctx_t             walk_ctx;
+  walk_ctx_t             walk_ctx_load;
+  cursor_ctx_t [2:0]     cursor_ctx;
+  cursor_ctx_t [2:0]     cursor_ctx_load;
 
   pds_csr_regs u_regs (
     .clk_i       (clk_i),
@@ -77,6 +87,11 @@ module pds_csr
     .cfg         (cfg),
     .load        (load),
     .resume_i    (resume_i),
+    .ctx_clear_i (ctx_clear),
+    .ctx_load_i  (ctx_load),
+    .ctx_i       (walk_ctx_load),
+    .ctx_o       (walk_ctx),
+    .busy_o      (regs_busy),
     .clear_o     (clear),
     .flush_o     (flush),
     .go_o        (go),
@@ -100,6 +115,7 @@ module pds_csr
   logic [CLIENTS-1:0]              accept;
   logic [CLIENTS-1:0]              resp_valid;
   logic [MEM_W-1:0]                resp_data;
+  logic                            mem_idle;
 
   pds_csr_mem #(
     .CLIENTS     (CLIENTS),
@@ -108,6 +124,8 @@ module pds_csr
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .flush_i      (flush),
+    .hold_i       (hold_i),
+    .idle_o       (mem_idle),
     .req_i        (req),
     .addr_i       (addr),
     .accept_o     (accept),
@@ -120,6 +138,7 @@ module pds_csr
   chunk_t                idx_chunk;
   chunk_t                val_chunk;
   chunk_t                row_chunk;
+  logic                  value_jrow_valid;
   logic [2:0]            chunk_empty;
   logic [POS_W-1:0]      blocks;
   logic [1:0]            row_req;
@@ -142,6 +161,9 @@ module pds_csr
     .rst_ni           (rst_ni),
     .clear_i          (clear),
     .flush_i          (flush),
+    .ctx_load_i       (ctx_load),
+    .ctx_i            (cursor_ctx_load[QUEUE_INDEX]),
+    .ctx_o            (cursor_ctx[QUEUE_INDEX]),
     .go_i             (go),
     .jacc_i           (jacc),
     .rp_base_i        (rp_base),
@@ -179,6 +201,9 @@ module pds_csr
     .rst_ni           (rst_ni),
     .clear_i          (clear),
     .flush_i          (flush),
+    .ctx_load_i       (ctx_load),
+    .ctx_i            (cursor_ctx_load[QUEUE_VALUE]),
+    .ctx_o            (cursor_ctx[QUEUE_VALUE]),
     .go_i             (go),
     .jacc_i           (jacc),
     .rp_base_i        (rp_base),
@@ -199,8 +224,8 @@ module pds_csr
     .chunk_o          (val_chunk),
     .chunk_empty_o    (chunk_empty[QUEUE_VALUE]),
     .pos_o            (pos[QUEUE_VALUE]),
-    .jrow_valid_o     (jrow.valid),
-    .jrow_ready_i     (jrow.ready),
+    .jrow_valid_o     (value_jrow_valid),
+    .jrow_ready_i     (jrow.ready && !hold_i),
     .jrow_row_o       (jrow.row),
     .jrow_block_end_o (jrow.block_end),
     .blocks_o         (blocks),
@@ -216,6 +241,9 @@ module pds_csr
     .rst_ni           (rst_ni),
     .clear_i          (clear),
     .flush_i          (flush),
+    .ctx_load_i       (ctx_load),
+    .ctx_i            (cursor_ctx_load[QUEUE_ROW]),
+    .ctx_o            (cursor_ctx[QUEUE_ROW]),
     .go_i             (go),
     .jacc_i           (jacc),
     .rp_base_i        (rp_base),
@@ -243,6 +271,10 @@ module pds_csr
     .blocks_o         (row_blocks),
     .blocks_i         (blocks)
   );
+
+  // A held walk withdraws its JACC row, as a mode write would, so the switch
+  // never waits on a JACC whose row input is held for the readout register.
+  assign jrow.valid = value_jrow_valid && !hold_i;
 
   assign req[CL_ROW]  = row_req[0];
   assign addr[CL_ROW] = row_addr[0];
@@ -284,13 +316,58 @@ module pds_csr
                     row_jrow_valid, row_jrow_row, row_jrow_end, row_blocks};
 
   // CONTEXT PORT
-  logic unused_ctx;
+  // Row CTX_ROW_CSR holds the walk descriptor and state in its low bits and
+  // the three cursors from CTX_CURSOR_LSB on. Requests are registered, so a
+  // read answers from the flop two cycles after rd, and a write loads the
+  // next cycle.
+  logic     ctx_row_hit;
+  logic     ctx_rd_q;
+  ctx_row_t ctx_image;
+  ctx_row_t ctx_rdata_q;
 
-  assign unused_ctx   = ^ctx_req_i;
-  assign ctx_rdata_o = '0;
-  logic unused_hold;
+  assign ctx_row_hit = (ctx_req_i.row == CTX_ROW_CSR);
 
-  assign unused_hold = hold_i;
-  assign quiet_o     = 1'b1;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_rd_q  <= 1'b0;
+      ctx_load  <= 1'b0;
+      ctx_clear <= 1'b0;
+    end else begin
+      ctx_rd_q  <= ctx_req_i.rd && ctx_row_hit;
+      ctx_load  <= ctx_req_i.wr && ctx_row_hit;
+      ctx_clear <= ctx_req_i.clear;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctx_req_i.wr && ctx_row_hit) begin
+      walk_ctx_load <= ctx_req_i.data[CTX_WALK_LSB +: $bits(walk_ctx_t)];
+      for (int q = 0; q < 3; q++) begin
+        cursor_ctx_load[q] <= ctx_req_i.data[CTX_CURSOR_LSB + CTX_CURSOR_STEP * q +: $bits(cursor_ctx_t)];
+      end
+    end
+  end
+
+  always_comb begin
+    ctx_image = '0;
+    ctx_image[CTX_WALK_LSB +: $bits(walk_ctx_t)] = walk_ctx;
+    for (int q = 0; q < 3; q++) begin
+      ctx_image[CTX_CURSOR_LSB + CTX_CURSOR_STEP * q +: $bits(cursor_ctx_t)] = cursor_ctx[q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !ctx_rd_q) begin
+      ctx_rdata_q <= '0;
+    end else begin
+      ctx_rdata_q <= ctx_image;
+    end
+  end
+
+  assign ctx_rdata_o = ctx_rdata_q;
+
+  // Reads in flight return and are kept, because the positions only move on
+  // pops and rows sent.
+  assign quiet_o = hold_i && mem_idle && !regs_busy;
 
 endmodule

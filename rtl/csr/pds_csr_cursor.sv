@@ -10,7 +10,12 @@ module pds_csr_cursor
   input  logic                clk_i,
   input  logic                rst_ni,
   input  logic                clear_i,       // mode write, architectural state back to the start
-  input  logic                flush_i,       // mode write or resume, prefetched state dropped
+  input  logic                flush_i,       // mode write, resume or restore, prefetched state dropped
+
+  // CONTEXT
+  input  logic                ctx_load_i,    // architectural state from ctx_i, with a flush
+  input  cursor_ctx_t         ctx_i,
+  output cursor_ctx_t         ctx_o,
 
   // WALK
   input  logic                go_i,
@@ -444,6 +449,9 @@ module pds_csr_cursor
     if (!rst_ni || clear_i) begin
       pos_q    <= '0;
       blocks_q <= '0;
+    end else if (ctx_load_i) begin
+      pos_q    <= ctx_i.pos;
+      blocks_q <= ctx_i.blocks;
     end else begin
       if (q_pop || (jrow_fire && KIND == QUEUE_VALUE)) begin
         pos_q <= pos_q + POS_W'(1);
@@ -458,6 +466,10 @@ module pds_csr_cursor
     if (!rst_ni || clear_i) begin
       fresh_q      <= 1'b1;
       base_known_q <= 1'b0;
+    end else if (ctx_load_i) begin
+      fresh_q      <= ctx_i.fresh;
+      base_known_q <= ctx_i.base_known;
+      base_q       <= ctx_i.base;
     end else begin
       if (go_i) begin
         fresh_q <= 1'b0;
@@ -470,12 +482,31 @@ module pds_csr_cursor
   end
 
   always_ff @(posedge clk_i) begin
-    if (go_i && fresh_q) begin
+    if (ctx_load_i) begin
+      row_q <= ctx_i.row;
+    end else if (go_i && fresh_q) begin
       row_q <= first_i;
     end else if (q_pop) begin
       row_q <= q_head.next_row;
     end else if (jrow_fire) begin
       row_q <= block_end ? head.row + ROWN_W'(1) : head.row;
+    end
+  end
+
+  // CONTEXT IMAGE
+  // Row and base hold no value before the first go and the first row_ptr
+  // read, so they are saved as zeros until then.
+  always_comb begin
+    ctx_o            = '0;
+    ctx_o.pos        = pos_q;
+    ctx_o.blocks     = blocks_q;
+    ctx_o.fresh      = fresh_q;
+    ctx_o.base_known = base_known_q;
+    if (!fresh_q) begin
+      ctx_o.row = row_q;
+    end
+    if (base_known_q) begin
+      ctx_o.base = base_q;
     end
   end
 

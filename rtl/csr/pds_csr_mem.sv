@@ -9,6 +9,8 @@ module pds_csr_mem
   input  logic                              clk_i,
   input  logic                              rst_ni,
   input  logic                              flush_i,   // responses to earlier requests are dropped
+  input  logic                              hold_i,    // accept no new request
+  output logic                              idle_o,    // no request waiting and no read in flight
 
   // READERS
   input  logic [CLIENTS-1:0]                req_i,
@@ -73,7 +75,7 @@ module pds_csr_mem
     end
   end
 
-  assign load = pick_valid && !flush_i && (!out_valid_q || mem.gnt)
+  assign load = pick_valid && !flush_i && !hold_i && (!out_valid_q || mem.gnt)
                 && (route_count_q != FILL_W'(OUTSTANDING));
 
   always_comb begin
@@ -157,5 +159,7 @@ module pds_csr_mem
   end
 
   assign resp_data_o = mem.rdata;
+
+  assign idle_o = !out_valid_q && (route_count_q == '0);
 
 endmodule

@@ -78,5 +78,40 @@ package pds_csr_pkg;
     logic [ROWN_W-1:0]      next_row;
   } chunk_t;
 
+  // ---------------------------------------------------------------------------
+  // CONTEXT IMAGE (row CTX_ROW_CSR)
+  // ---------------------------------------------------------------------------
+  // Descriptor and walk state in bits 176:0, the index, value and row-number
+  // cursors at bits 256, 384 and 512 (67 bits each).
+  typedef struct packed {
+    logic              error;
+    logic              jacc;
+    logic              active;
+    logic [ROWN_W-1:0] walk_end;
+    logic [ROWN_W-1:0] walk_first;
+    vmaddr_t           walk_val_base;
+    vmaddr_t           walk_col_base;
+    vmaddr_t           walk_rp_base;
+    logic [ROWN_W-1:0] end_row;
+    logic [ROWN_W-1:0] first_row;
+    vmaddr_t           val_base;
+    vmaddr_t           col_base;
+    vmaddr_t           rp_base;
+    logic [1:0]        mode;
+  } walk_ctx_t;
+
+  typedef struct packed {
+    logic              fresh;        // no walk has run since the mode write
+    logic              base_known;
+    logic [NZ_W-1:0]   base;         // row_ptr[FIRST]
+    logic [POS_W-1:0]  blocks;       // JACC block ends sent (value cursor)
+    logic [ROWN_W-1:0] row;          // row where the next entry starts
+    logic [POS_W-1:0]  pos;
+  } cursor_ctx_t;
+
+  localparam int unsigned CTX_WALK_LSB    = 0;
+  localparam int unsigned CTX_CURSOR_LSB  = 256;
+  localparam int unsigned CTX_CURSOR_STEP = 128;
+
 endpackage
 // verilator lint_on UNUSEDPARAM

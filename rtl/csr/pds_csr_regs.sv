@@ -10,9 +10,16 @@ module pds_csr_regs
   pds_cfg_load_if.target        load,           // shadow page, fields 0 to 5
   input  logic                  resume_i,       // refetch every queue from its position
 
+  // CONTEXT
+  input  logic                  ctx_clear_i,    // fresh start, group back to its reset value
+  input  logic                  ctx_load_i,     // restore the walk from ctx_i
+  input  walk_ctx_t             ctx_i,
+  output walk_ctx_t             ctx_o,
+  output logic                  busy_o,         // a start or restore is still on its way to the cursors
+
   // WALK CONTROL
-  output logic                  clear_o,        // mode write, positions back to 0
-  output logic                  flush_o,        // mode write or resume, empty the queues
+  output logic                  clear_o,        // mode write or context clear, positions back to 0
+  output logic                  flush_o,        // mode write, resume or context load, empty the queues
   output logic                  go_o,           // start the cursors two cycles after the mode write
   output logic                  jacc_o,         // the walk is in JACC mode
   output vmaddr_t               rp_base_o,
@@ -43,6 +50,7 @@ module pds_csr_regs
   logic              jacc_q;
   logic              error_q;
   logic              start_q;
+  logic              restore_q;
   logic              go_q;
   vmaddr_t           walk_rp_base_q;
   vmaddr_t           walk_col_base_q;
@@ -99,13 +107,20 @@ module pds_csr_regs
 
   // WRITES
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_clear_i) begin
       mode_q     <= CSR_MODE_OFF;
       rp_base_q  <= '0;
       col_base_q <= '0;
       val_base_q <= '0;
       first_q    <= '0;
       end_q      <= '0;
+    end else if (ctx_load_i) begin
+      mode_q     <= ctx_i.mode;
+      rp_base_q  <= ctx_i.rp_base;
+      col_base_q <= ctx_i.col_base;
+      val_base_q <= ctx_i.val_base;
+      first_q    <= ctx_i.first_row;
+      end_q      <= ctx_i.end_row;
     end else begin
       if (mode_wr) begin
         mode_q <= field_value[F_MODE][1:0];
@@ -122,7 +137,13 @@ module pds_csr_regs
   // The running walk keeps the descriptor it started with, so a later write
   // to fields 1 to 5 prepares the next walk only.
   always_ff @(posedge clk_i) begin
-    if (start_walk) begin
+    if (ctx_load_i) begin
+      walk_rp_base_q  <= ctx_i.walk_rp_base;
+      walk_col_base_q <= ctx_i.walk_col_base;
+      walk_val_base_q <= ctx_i.walk_val_base;
+      walk_first_q    <= ctx_i.walk_first;
+      walk_end_q      <= ctx_i.walk_end;
+    end else if (start_walk) begin
       walk_rp_base_q  <= {next_rp_base[VM_ADDR_W-1:2], 2'b00};
       walk_col_base_q <= {next_col_base[VM_ADDR_W-1:1], 1'b0};
       walk_first_q    <= next_first;
@@ -135,9 +156,9 @@ module pds_csr_regs
     end
   end
 
-  // LIMITS (the cycle after the mode write)
+  // LIMITS (the cycle after the mode write or the restore)
   always_ff @(posedge clk_i) begin
-    if (start_q) begin
+    if (start_q || restore_q) begin
       limits_q.entries    <= ENT_W'(VM_END >> 2) - ENT_W'(walk_rp_base_q[VM_ADDR_W-1:2]);
       limits_q.col_nz     <= VM_ADDR_W'(VM_END >> 1) - VM_ADDR_W'(walk_col_base_q[VM_ADDR_W-1:1]);
       limits_q.val_nz     <= VM_ADDR_W'(VM_END >> 1) - VM_ADDR_W'(walk_val_base_q[VM_ADDR_W-1:1]);
@@ -146,18 +167,26 @@ module pds_csr_regs
   end
 
   // WALK CONTROL
+  // A restored walk starts its cursors the way a resume does, once its limits
+  // are known again.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-      jacc_q   <= 1'b0;
-      error_q  <= 1'b0;
-      start_q  <= 1'b0;
-      go_q     <= 1'b0;
+    if (!rst_ni || ctx_clear_i) begin
+      active_q  <= 1'b0;
+      jacc_q    <= 1'b0;
+      error_q   <= 1'b0;
+      start_q   <= 1'b0;
+      restore_q <= 1'b0;
+      go_q      <= 1'b0;
     end else begin
-      start_q <= start_walk;
-      go_q    <= start_q || (resume_i && active_q && !mode_wr);
+      start_q   <= start_walk;
+      restore_q <= ctx_load_i;
+      go_q      <= start_q || (restore_q && active_q) || (resume_i && active_q && !mode_wr);
 
-      if (mode_wr) begin
+      if (ctx_load_i) begin
+        active_q <= ctx_i.active;
+        jacc_q   <= ctx_i.jacc;
+        error_q  <= ctx_i.error;
+      end else if (mode_wr) begin
         active_q <= start_walk;
         jacc_q   <= (field_value[F_MODE][1:0] == CSR_MODE_JACC);
         error_q  <= 1'b0;
@@ -167,8 +196,8 @@ module pds_csr_regs
     end
   end
 
-  assign clear_o    = mode_wr;
-  assign flush_o    = mode_wr || resume_i;
+  assign clear_o    = mode_wr || ctx_clear_i;
+  assign flush_o    = mode_wr || resume_i || ctx_clear_i || ctx_load_i;
   assign go_o       = go_q;
   assign jacc_o     = jacc_q;
   assign rp_base_o  = walk_rp_base_q;
@@ -204,6 +233,31 @@ module pds_csr_regs
       endcase
     end
   end
+
+  // CONTEXT IMAGE
+  // The walk copy is only defined once a walk has started, so it is saved as
+  // zeros otherwise.
+  always_comb begin
+    ctx_o            = '0;
+    ctx_o.mode       = mode_q;
+    ctx_o.rp_base    = rp_base_q;
+    ctx_o.col_base   = col_base_q;
+    ctx_o.val_base   = val_base_q;
+    ctx_o.first_row  = first_q;
+    ctx_o.end_row    = end_q;
+    ctx_o.active     = active_q;
+    ctx_o.jacc       = jacc_q;
+    ctx_o.error      = error_q;
+    if (active_q) begin
+      ctx_o.walk_rp_base  = walk_rp_base_q;
+      ctx_o.walk_col_base = walk_col_base_q;
+      ctx_o.walk_val_base = walk_val_base_q;
+      ctx_o.walk_first    = walk_first_q;
+      ctx_o.walk_end      = walk_end_q;
+    end
+  end
+
+  assign busy_o = start_q || restore_q || go_q;
 
   logic unused;
   assign unused = ^{cfg.wr_tag, field_value};

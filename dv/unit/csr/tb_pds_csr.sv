@@ -8,6 +8,7 @@ module tb_pds_csr;
   localparam int unsigned WALK_LIMIT   = 200_000;   // cycles one walk may take
   localparam int unsigned RANDOM_WALKS = 120;
   localparam int unsigned JACC_WALKS   = 24;
+  localparam int unsigned CONTEXT_WALKS = 16;     // of each mode
 
   logic clk;
   logic rst_n;
@@ -31,6 +32,10 @@ module tb_pds_csr;
   logic                   running;
   logic                   irq_error;
   logic                   resume;
+  ctx_req_t               ctx_req;
+  ctx_row_t               ctx_rdata;
+  logic                   hold;
+  logic                   quiet;
 
   pds_csr u_dut (
     .clk_i            (clk),
@@ -60,10 +65,10 @@ module tb_pds_csr;
     .running_o        (running),
     .jacc_rows_o      (),
     .irq_error_o      (irq_error),
-    .ctx_req_i   ('0),
-    .ctx_rdata_o (),
-    .hold_i      (1'b0),
-    .quiet_o     ()
+    .ctx_req_i        (ctx_req),
+    .ctx_rdata_o      (ctx_rdata),
+    .hold_i           (hold),
+    .quiet_o          (quiet)
   );
 
   assign load.load     = '0;
@@ -839,6 +844,204 @@ module tb_pds_csr;
     spmv_walk("walk after reset", 50 + below(100), 0);
   endtask
 
+  // CONTEXT SWITCHES
+  // A walk is held, saved over the context port, then the unit is cleared or
+  // runs another walk, and the saved row is written back. The resumed queues
+  // are checked against the uninterrupted reference, positions included.
+  int unsigned switches_done;
+  int unsigned switch_clears;
+  int unsigned switch_disturbs;
+
+  task automatic ctx_read(ctx_ridx_t row, output ctx_row_t data);
+    @(negedge clk);
+    ctx_req     = '0;
+    ctx_req.rd  = 1'b1;
+    ctx_req.row = row;
+    @(negedge clk);
+    ctx_req = '0;
+    if (ctx_rdata !== '0) begin
+      errors++;
+      $error("context data one cycle after the read");
+    end
+    @(negedge clk);
+    data = ctx_rdata;
+    @(negedge clk);
+    if (ctx_rdata !== '0) begin
+      errors++;
+      $error("context data three cycles after the read");
+    end
+  endtask
+
+  task automatic ctx_write(ctx_ridx_t row, ctx_row_t data);
+    @(negedge clk);
+    ctx_req      = '0;
+    ctx_req.wr   = 1'b1;
+    ctx_req.row  = row;
+    ctx_req.data = data;
+    @(negedge clk);
+    ctx_req = '0;
+  endtask
+
+  task automatic ctx_clear();
+    @(negedge clk);
+    ctx_req       = '0;
+    ctx_req.clear = 1'b1;
+    @(negedge clk);
+    ctx_req = '0;
+  endtask
+
+  task automatic wait_quiet(string name);
+    longint start;
+    start = cycle;
+    while (!quiet && cycle - start < 2000) begin
+      @(negedge clk);
+    end
+    if (!quiet) begin
+      errors++;
+      $error("%s: walk not quiet 2000 cycles after the hold", name);
+    end
+  endtask
+
+  task automatic check_field(string name, logic [4:0] field, logic [31:0] expected);
+    logic [31:0] value;
+    cfg_read(field, value);
+    if (value !== expected) begin
+      errors++;
+      $error("%s: field %0d reads %h, expected %h", name, field, value, expected);
+    end
+  endtask
+
+  // A walk on a random descriptor, started without a reference while the
+  // saved one is away. Its error interrupt is not counted.
+  task automatic other_walk();
+    int unsigned saved_irq;
+    saved_irq = irq_count;
+    hold = 1'b0;
+    cfg_write(CSR_F_RP_BASE, 32'(aligned(below(VM_SIZE), 4)));
+    cfg_write(CSR_F_COL_BASE, 32'(below(VM_SIZE)));
+    cfg_write(CSR_F_VAL_BASE, 32'(below(VM_SIZE)));
+    cfg_write(CSR_F_FIRST, 32'(below(100)));
+    cfg_write(CSR_F_END, 32'(below(300)));
+    cfg_write(CSR_F_MODE, chance(50) ? 32'(CSR_MODE_SPMV) : 32'(CSR_MODE_JACC));
+    repeat (10 + below(200)) @(negedge clk);
+    hold = 1'b1;
+    wait_quiet("other walk");
+    irq_count = saved_irq;
+  endtask
+
+  task automatic switch_walk(string name);
+    ctx_row_t    image;
+    ctx_row_t    other;
+    walk_ctx_t   saved_walk;
+    cursor_ctx_t saved_cursor [3];
+    longint      reads_before;
+    int unsigned expected_pos [3];
+    int unsigned saved_resumes;
+
+    saved_resumes = resumes_left;
+    resumes_left  = 0;
+    checking = 1'b0;
+    repeat (2) @(negedge clk);
+    hold = 1'b1;
+    wait_quiet(name);
+
+    // no read while held
+    reads_before = reads;
+    repeat (below(20)) @(negedge clk);
+    if (reads != reads_before) begin
+      errors++;
+      $error("%s: %0d reads granted while held and quiet", name, reads - reads_before);
+    end
+
+    ctx_read(CTX_ROW_CSR, image);
+    ctx_read(ctx_ridx_t'(chance(50) ? CTX_ROW_CSR - 1 : CTX_ROW_CSR + 1), other);
+    if (other !== '0) begin
+      errors++;
+      $error("%s: the CSR walk answers a read of another row", name);
+    end
+    if (image[CTX_ROW_W-1:CTX_CURSOR_LSB + 3 * CTX_CURSOR_STEP] !== '0) begin
+      errors++;
+      $error("%s: bits above the cursors are not zero", name);
+    end
+
+    // positions and descriptor as the testbench has seen them
+    saved_walk = walk_ctx_t'(image[CTX_WALK_LSB +: $bits(walk_ctx_t)]);
+    for (int q = 0; q < 3; q++) begin
+      saved_cursor[q] = cursor_ctx_t'(image[CTX_CURSOR_LSB + CTX_CURSOR_STEP * q +: $bits(cursor_ctx_t)]);
+    end
+    expected_pos[0] = walk.jacc ? 0 : exp_pos[0];
+    expected_pos[1] = walk.jacc ? jrows_taken : exp_pos[1];
+    expected_pos[2] = exp_pos[2];
+    for (int q = 0; q < 3; q++) begin
+      if (saved_cursor[q].pos !== POS_W'(expected_pos[q])) begin
+        errors++;
+        $error("%s: saved position %0d of queue %0d, taken %0d", name, saved_cursor[q].pos, q, expected_pos[q]);
+      end
+    end
+    if (walk.jacc && saved_cursor[1].blocks !== POS_W'(jblocks_taken)) begin
+      errors++;
+      $error("%s: saved %0d block ends, taken %0d", name, saved_cursor[1].blocks, jblocks_taken);
+    end
+    if (saved_walk.mode !== (walk.jacc ? CSR_MODE_JACC : CSR_MODE_SPMV) || !saved_walk.active
+        || saved_walk.jacc !== walk.jacc || saved_walk.rp_base !== vmaddr_t'(walk.rp_base)
+        || saved_walk.first_row !== ROWN_W'(walk.first) || saved_walk.end_row !== ROWN_W'(walk.end_row)) begin
+      errors++;
+      $error("%s: saved walk state %p", name, saved_walk);
+    end
+
+    // the other kernel
+    ctx_clear();
+    if (chance(50)) begin
+      check_field(name, CSR_F_MODE, '0);
+      check_field(name, CSR_F_RP_BASE, '0);
+      check_field(name, CSR_F_END, '0);
+      check_field(name, CSR_F_STATUS, '0);
+      check_field(name, CSR_F_POS_VAL, '0);
+      check_field(name, CSR_F_POS_ROW, '0);
+      switch_clears++;
+    end else begin
+      other_walk();
+      if (chance(50)) begin
+        ctx_clear();
+      end
+      switch_disturbs++;
+    end
+
+    ctx_write(CTX_ROW_CSR, image);
+    repeat (4) @(negedge clk);
+    check_field(name, CSR_F_MODE, walk.jacc ? 32'(CSR_MODE_JACC) : 32'(CSR_MODE_SPMV));
+    check_field(name, CSR_F_RP_BASE, 32'(walk.rp_base));
+    check_field(name, CSR_F_COL_BASE, 32'(walk.col_base));
+    check_field(name, CSR_F_VAL_BASE, 32'(walk.val_base));
+    check_field(name, CSR_F_FIRST, 32'(walk.first));
+    check_field(name, CSR_F_END, 32'(walk.end_row));
+    for (int q = 0; q < 3; q++) begin
+      check_field(name, 5'(CSR_F_POS_IDX + q), 32'(expected_pos[q]));
+    end
+    repeat (below(30)) @(negedge clk);
+    hold = 1'b0;
+    resumes_left = saved_resumes;
+    checking = 1'b1;
+    switches_done++;
+  endtask
+
+  task automatic context_walk(bit jacc, int unsigned style);
+    random_walk(jacc, 20 + below(200), style);
+    if (chance(20)) begin
+      inject_fault();
+    end
+    random_paces();
+    start_walk();
+    for (int i = 0; i < 1 + int'(below(3)); i++) begin
+      repeat (below(i == 0 ? 40 : 400)) @(negedge clk);
+      switch_walk(jacc ? "JACC walk with a switch" : "SpMV walk with a switch");
+    end
+    finish_walk(jacc ? "JACC walk with a switch" : "SpMV walk with a switch");
+    walks_done++;
+    jacc_walks += jacc;
+    error_walks += ref_error;
+  endtask
+
   // RATE FIGURES
   // Always-granting memory with a fixed read latency (three cycles unless
   // +rate_latency=N) and queues popped whenever they hold an entry.
@@ -896,6 +1099,11 @@ module tb_pds_csr;
     errors         = 0;
     reads          = 0;
     resume         = 1'b0;
+    ctx_req        = '0;
+    hold           = 1'b0;
+    switches_done  = 0;
+    switch_clears  = 0;
+    switch_disturbs = 0;
     resumes_left   = 0;
     resumes_done   = 0;
     walks_done     = 0;
@@ -942,6 +1150,9 @@ module tb_pds_csr;
       restart_walk(i % 2 == 1);
       reset_in_walk();
     end
+    for (int i = 0; i < 2 * int'(CONTEXT_WALKS); i++) begin
+      context_walk(i % 2 == 1, below(5));
+    end
     for (int i = 0; i < int'(RANDOM_WALKS); i++) begin
       spmv_walk("random walk", 1 + below(250), below(5));
       if (i % 10 == 0) begin
@@ -951,7 +1162,10 @@ module tb_pds_csr;
 
     $display("tb_pds_csr: %0d walks (%0d JACC, %0d with error, %0d run-ahead, %0d resumes), %0d chunks and %0d lanes checked, %0d reads",
              walks_done, jacc_walks, error_walks, ahead_runs, resumes_done, chunks_checked, lanes_checked, reads);
-    if (walks_done < 100 || error_walks < 20 || jacc_walks < 20 || chunks_checked < 5000 || resumes_done < 20) begin
+    $display("tb_pds_csr: %0d context switches (%0d onto a cleared walk, %0d after another walk)",
+             switches_done, switch_clears, switch_disturbs);
+    if (walks_done < 100 || error_walks < 20 || jacc_walks < 20 || chunks_checked < 5000 || resumes_done < 20
+        || switches_done < 2 * CONTEXT_WALKS || switch_clears < 4 || switch_disturbs < 4) begin
       errors++;
       $error("traffic too thin to judge the CSR walk");
     end
