@@ -15,7 +15,10 @@ module pds_csr_chk
   // CONTEXT
   input logic                   ctx_load,  // restore of the walk state
   input logic                   ctx_error, // sticky error bit of the walk
-  input ctx_req_t               ctx_req,
+  input logic                   ctx_rd,
+  input logic                   ctx_wr,
+  input logic                   ctx_clear,
+  input ctx_ridx_t              ctx_row,
   input ctx_row_t               ctx_rdata,
   input logic                   hold,
   input logic                   quiet,
@@ -92,16 +95,22 @@ module pds_csr_chk
   ) else $error("%0d reads outstanding, limit %0d", outstanding, OUTSTANDING);
 
   // JACC ROWS
-  // A mode write or a held walk may withdraw a row that JACC has not taken.
-  pds_hs_chk #(
-    .WIDTH (JROW_W + 1)
-  ) u_jrow_hs_chk (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (jrow_valid),
-    .ready_i (jrow_ready || flush || hold),
-    .data_i  ({jrow_row, jrow_block_end})
-  );
+  // A mode write may withdraw a row that JACC has not taken, and so may a hold,
+  // which drops valid in its own first cycle.
+  a_jrow_held: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    jrow_valid && !jrow_ready && !flush |=> jrow_valid || hold
+  ) else $error("JACC row withdrawn with no mode write or hold");
+
+  a_jrow_stable: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    jrow_valid && !jrow_ready && !flush |=> !jrow_valid || $stable({jrow_row, jrow_block_end})
+  ) else $error("JACC row changed while waiting");
+
+  a_jrow_known: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown(jrow_valid)
+  ) else $error("JACC row valid is X after reset");
 
   a_held_no_row: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -346,7 +355,7 @@ module pds_csr_chk
     if (!rst_ni) begin
       ctx_rd_q <= '0;
     end else begin
-      ctx_rd_q <= {ctx_rd_q[0], ctx_req.rd && ctx_req.row == CTX_ROW_CSR};
+      ctx_rd_q <= {ctx_rd_q[0], ctx_rd && ctx_row == CTX_ROW_CSR};
     end
   end
 
@@ -357,7 +366,7 @@ module pds_csr_chk
 
   a_ctx_one_request: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    $onehot0({ctx_req.rd, ctx_req.wr, ctx_req.clear})
+    $onehot0({ctx_rd, ctx_wr, ctx_clear})
   ) else $error("context read, write and clear in one cycle");
 
   a_quiet_held: assert property (
@@ -387,7 +396,10 @@ bind pds_csr pds_csr_chk #(
   .jacc           (jacc),
   .ctx_load       (ctx_load),
   .ctx_error      (u_regs.error_q),
-  .ctx_req        (ctx_req_i),
+  .ctx_rd         (ctx_req_i.rd),
+  .ctx_wr         (ctx_req_i.wr),
+  .ctx_clear      (ctx_req_i.clear),
+  .ctx_row        (ctx_req_i.row),
   .ctx_rdata      (ctx_rdata_o),
   .hold           (hold_i),
   .quiet          (quiet_o),

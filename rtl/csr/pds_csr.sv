@@ -89,6 +89,7 @@ module pds_csr
     .resume_i    (resume_i),
     .ctx_clear_i (ctx_clear),
     .ctx_load_i  (ctx_load),
+    .hold_i      (hold_i),
     .ctx_i       (walk_ctx_load),
     .ctx_o       (walk_ctx),
     .busy_o      (regs_busy),

@@ -13,6 +13,7 @@ module pds_csr_regs
   // CONTEXT
   input  logic                  ctx_clear_i,    // fresh start, group back to its reset value
   input  logic                  ctx_load_i,     // restore the walk from ctx_i
+  input  logic                  hold_i,         // switch pending, error state frozen
   input  walk_ctx_t             ctx_i,
   output walk_ctx_t             ctx_o,
   output logic                  busy_o,         // a start or restore is still on its way to the cursors
@@ -190,7 +191,7 @@ module pds_csr_regs
         active_q <= start_walk;
         jacc_q   <= (field_value[F_MODE][1:0] == CSR_MODE_JACC);
         error_q  <= 1'b0;
-      end else if (active_q && error_i) begin
+      end else if (active_q && error_i && !hold_i) begin
         error_q <= 1'b1;
       end
     end
@@ -212,7 +213,11 @@ module pds_csr_regs
   // bundle after it already reads a running walk.
   assign ended       = active_q && walk_done_i;
   assign running_o   = active_q && !walk_done_i;
-  assign irq_error_o = active_q && error_i && !error_q && !mode_wr;
+  // A held walk may still find an error in row_ptr words it has already read.
+  // The error is neither recorded nor signalled until the hold ends, because
+  // the saved image must not miss an error whose interrupt was raised. A
+  // restored walk finds it again from its positions.
+  assign irq_error_o = active_q && error_i && !error_q && !mode_wr && !hold_i;
 
   // READS
   always_comb begin

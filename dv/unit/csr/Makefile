@@ -16,7 +16,7 @@ test: build
 	@for seed in $(SEEDS); do \
 	  log=$(BUILD)/run.seed$$seed.log; \
 	  $(BUILD)/obj/V$(TOP) +seed=$$seed +verilator+rand+reset+2 +verilator+error+limit+100 > $$log 2>&1 \
-	    && grep -q '^PASS$$' $$log || { echo "FAIL $$log"; tail -n 30 $$log; exit 1; }; \
+	    && grep -q '^PASS$$' $$log && ! grep -q '%Error' $$log || { echo "FAIL $$log"; grep -m 10 '%Error' $$log; tail -n 30 $$log; exit 1; }; \
 	  grep '^tb_pds_csr' $$log; \
 	done
 
