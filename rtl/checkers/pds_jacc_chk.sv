@@ -1,5 +1,6 @@
 // Checker for pds_jacc, bound into the Jacobian accumulator.
 module pds_jacc_chk
+  import pds_pkg::*;
   import pds_jacc_pkg::*;
 (
   input logic             clk_i,
@@ -22,21 +23,32 @@ module pds_jacc_chk
   input logic             closing,
   input logic             res_valid,
   input logic [ROWS_W-1:0] open_rows,
-  input acc_t [ACCS-1:0]   readout
+  input acc_t [ACCS-1:0]   readout,
+  input acc_t [1:0][ACCS-1:0] banks,
+
+  // CONTEXT PORT
+  input logic              idle,
+  input logic              ctx_rd,
+  input logic              ctx_wr,
+  input logic              ctx_clear,
+  input ctx_ridx_t         ctx_row,
+  input ctx_row_t          ctx_rdata
 );
 
   localparam int unsigned RD_DEPTH = 5;   // request to result
 
   // ROW STREAM
-  pds_hs_chk #(
-    .WIDTH (ROW_W + 1)
-  ) u_rows_hs (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (rows_valid),
-    .ready_i (rows_ready),
-    .data_i  ({rows_block_end, rows_row})
-  );
+  // The walk may withdraw a row it has offered (a mode write or a switch), so
+  // only the row itself is held while it is offered.
+  a_row_stable: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    rows_valid && !rows_ready |=> !rows_valid || $stable({rows_block_end, rows_row})
+  ) else $error("pds_jacc: offered row changed before it was taken");
+
+  a_row_valid_known: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown(rows_valid)
+  ) else $error("pds_jacc: row valid is X after reset");
 
   // ALU-SLOT OPS
   a_one_op: assert property (
@@ -104,6 +116,56 @@ module pds_jacc_chk
     ro_full && since_copy_q == 2'(SETTLE) |-> carry_left == '0
   ) else $error("pds_jacc: readout carries left three cycles after the copy");
 
+  // CONTEXT PORT
+  // Idle promises plain sums, the engine reads only an idle JACC, and row data
+  // appears only two cycles after a read of a JACC row.
+  logic            ctx_hit;
+  logic [1:0]      ctx_rd_q;
+  logic [ACCS-1:0] carry_bank0;
+  logic [ACCS-1:0] carry_bank1;
+
+  assign ctx_hit = (ctx_row >= CTX_ROW_JACC) && (ctx_row < CTX_ROW_JACC + ctx_ridx_t'(CTX_ROWS));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_rd_q <= '0;
+    end else begin
+      ctx_rd_q <= {ctx_rd_q[0], ctx_rd && ctx_hit};
+    end
+  end
+
+  always_comb begin
+    for (int acc = 0; acc < ACCS; acc++) begin
+      carry_bank0[acc] = banks[0][acc].carry != '0;
+      carry_bank1[acc] = banks[1][acc].carry != '0;
+    end
+  end
+
+  a_idle_plain_sums: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    idle |-> carry_bank0 == '0 && carry_bank1 == '0 && carry_left == '0
+  ) else $error("pds_jacc: idle with deferred carries left");
+
+  a_idle_no_row: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    idle |-> !add && !res_valid && !rows_valid
+  ) else $error("pds_jacc: idle while a row or readout is moving");
+
+  a_ctx_read_idle: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ctx_rd && ctx_hit |-> idle
+  ) else $error("pds_jacc: context read of a JACC that is not idle");
+
+  a_ctx_rdata_zero: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !ctx_rd_q[1] |-> ctx_rdata == '0
+  ) else $error("pds_jacc: context data outside a read of a JACC row");
+
+  a_ctx_one_request: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({ctx_rd, ctx_wr, ctx_clear})
+  ) else $error("pds_jacc: context read, write and clear in one cycle");
+
   // RESULT TIMING
   logic [RD_DEPTH-1:0] rd_shadow_q;
 
@@ -143,5 +205,12 @@ bind pds_jacc pds_jacc_chk u_pds_jacc_chk (
   .closing        (status.closing),
   .res_valid      (op.res_valid),
   .open_rows      (open_rows_q),
-  .readout        (readout)
+  .readout        (readout),
+  .banks          (banks),
+  .idle           (idle_o),
+  .ctx_rd         (ctx_req_i.rd),
+  .ctx_wr         (ctx_req_i.wr),
+  .ctx_clear      (ctx_req_i.clear),
+  .ctx_row        (ctx_req_i.row),
+  .ctx_rdata      (ctx_rdata_o)
 );

@@ -10,9 +10,9 @@ module pds_jacc
   pds_jacc_status_if.jacc    status,
   pds_cfg_if.target          cfg,
   pds_cfg_load_if.target     load,      // shadow page of group 8
-  input  ctx_req_t     ctx_req_i,
-  output ctx_row_t     ctx_rdata_o,
-  output logic         idle_o         // no row in the pipeline and the banks hold plain sums
+  input  ctx_req_t           ctx_req_i,
+  output ctx_row_t           ctx_rdata_o,
+  output logic               idle_o     // no row or op in the pipeline and the banks hold plain sums
 );
 
   localparam int unsigned OP_DEPTH  = 4;
@@ -26,6 +26,46 @@ module pds_jacc
     logic             swap;
     logic [ROW_W-1:0] row;
   } alu_entry_t;
+
+  // CONTEXT REQUESTS (registered, applied the next cycle)
+  localparam int unsigned CTX_ROW_OFF_W = $clog2(CTX_ROWS);
+  localparam int unsigned CTX_CTL_ROW   = CTX_CTL_LSB / CTX_ROW_W;
+  localparam int unsigned CTX_CTL_BIT   = CTX_CTL_LSB % CTX_ROW_W;
+
+  logic                     ctx_hit;
+  logic                     ctx_rd_q;
+  logic                     ctx_wr_q;
+  logic                     ctx_clear;
+  logic [CTX_ROW_OFF_W-1:0] ctx_row_q;
+  ctx_row_t                 ctx_data_q;
+  logic                     ctl_load;
+  jacc_ctx_t                ctl_in;
+
+  assign ctx_hit = (ctx_req_i.row >= CTX_ROW_JACC) && (ctx_req_i.row < CTX_ROW_JACC + ctx_ridx_t'(CTX_ROWS));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_rd_q  <= 1'b0;
+      ctx_wr_q  <= 1'b0;
+      ctx_clear <= 1'b0;
+    end else begin
+      ctx_rd_q  <= ctx_req_i.rd && ctx_hit;
+      ctx_wr_q  <= ctx_req_i.wr && ctx_hit;
+      ctx_clear <= ctx_req_i.clear;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((ctx_req_i.rd || ctx_req_i.wr) && ctx_hit) begin
+      ctx_row_q <= CTX_ROW_OFF_W'(ctx_req_i.row - CTX_ROW_JACC);
+    end
+    if (ctx_req_i.wr && ctx_hit) begin
+      ctx_data_q <= ctx_req_i.data;
+    end
+  end
+
+  assign ctl_load = ctx_wr_q && (ctx_row_q == CTX_ROW_OFF_W'(CTX_CTL_ROW));
+  assign ctl_in   = ctx_data_q[CTX_CTL_BIT +: $bits(jacc_ctx_t)];
 
   // ---------------------------------------------------------------------------
   // CONFIGURATION GROUP 8
@@ -55,10 +95,14 @@ module pds_jacc
 
   // A status event in the cycle of a status write is kept, so no event is lost.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_clear) begin
       shape_q    <= SHAPE_FULL;
       no_block_q <= 1'b0;
       overflow_q <= 1'b0;
+    end else if (ctl_load) begin
+      shape_q    <= ctl_in.shape;
+      no_block_q <= ctl_in.no_block;
+      overflow_q <= ctl_in.overflow;
     end else begin
       if (shape_write) begin
         shape_q <= shape_value[SHAPE_W-1:0];
@@ -175,10 +219,14 @@ module pds_jacc
   assign overflow_event = accept && entry_row && (open_rows_q == ROWS_W'(MAX_ROWS));
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_clear) begin
       open_bank_q <= 1'b0;
       open_rows_q <= '0;
       open_walk_q <= 1'b0;
+    end else if (ctl_load) begin
+      open_bank_q <= ctl_in.open_bank;
+      open_rows_q <= ctl_in.open_rows;
+      open_walk_q <= ctl_in.open_walk;
     end else if (accept) begin
       if (entry_end) begin
         open_bank_q <= !open_bank_q;
@@ -258,9 +306,8 @@ module pds_jacc
   // ---------------------------------------------------------------------------
   // BANKS AND READOUT REGISTER
   // ---------------------------------------------------------------------------
-  // The context image is held in g_acc[k].u_acc (bank_q, readout_q), the registers below and
-  // those of the open bank. With no row in flight every deferred carry is zero within three
-  // cycles, so a drained JACC holds plain 97-bit sums.
+  // With no row in flight every deferred carry is zero within three cycles, so a drained
+  // JACC holds plain 97-bit sums.
   logic                 add;
   logic                 release_ro;
   logic                 copy;
@@ -270,6 +317,17 @@ module pds_jacc
   logic                 ro_nan_q;
   logic [ENTRIES-1:0]   bank_nonfinite_q [2];
   acc_t [ACCS-1:0]      readout;
+  acc_t [1:0][ACCS-1:0] banks;
+  logic [CTX_IMAGE_W-1:0] ctx_wr_en;
+  logic [CTX_IMAGE_W-1:0] ctx_wr_image;
+
+  // A restored row lands on every slot bit of its rows.
+  always_comb begin
+    for (int row = 0; row < CTX_ROWS; row++) begin
+      ctx_wr_en[CTX_ROW_W*row +: CTX_ROW_W]    = {CTX_ROW_W{ctx_wr_q && ctx_row_q == CTX_ROW_OFF_W'(row)}};
+      ctx_wr_image[CTX_ROW_W*row +: CTX_ROW_W] = ctx_data_q;
+    end
+  end
 
   assign add        = align_q.valid && !hold;
   assign release_ro = op.rd_valid && ro_full_q && (op.part == last_part(ro_shape_q));
@@ -285,16 +343,29 @@ module pds_jacc
       .negate_i    (negate[acc]),
       .copy_i      (copy),
       .copy_bank_i (copy_bank_q),
+      .clear_i     (ctx_clear),
+      .wr_en_i     ({ctx_wr_en[ACC_W*(2*ACCS+acc) +: ACC_W],
+                     ctx_wr_en[ACC_W*(ACCS+acc) +: ACC_W],
+                     ctx_wr_en[ACC_W*acc +: ACC_W]}),
+      .wr_data_i   ({ctx_wr_image[ACC_W*(2*ACCS+acc) +: ACC_W],
+                     ctx_wr_image[ACC_W*(ACCS+acc) +: ACC_W],
+                     ctx_wr_image[ACC_W*acc +: ACC_W]}),
+      .bank_o      ({banks[1][acc], banks[0][acc]}),
       .readout_o   (readout[acc])
     );
   end
 
   // Blocks close and are copied in the same order, so the bank to copy next alternates.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_clear) begin
       closed_q         <= '0;
       copy_bank_q      <= 1'b0;
       bank_nonfinite_q <= '{default: '0};
+    end else if (ctl_load) begin
+      closed_q            <= ctl_in.closed;
+      copy_bank_q         <= ctl_in.copy_bank;
+      bank_nonfinite_q[0] <= ctl_in.nonfinite0;
+      bank_nonfinite_q[1] <= ctl_in.nonfinite1;
     end else begin
       for (int bank = 0; bank < 2; bank++) begin
         if (copy && copy_bank_q == 1'(bank)) begin
@@ -313,10 +384,14 @@ module pds_jacc
 
   // The layout and the entries that can mark the block follow the shape at the copy.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || ctx_clear) begin
       ro_full_q  <= 1'b0;
       ro_shape_q <= SHAPE_FULL;
       ro_nan_q   <= 1'b0;
+    end else if (ctl_load) begin
+      ro_full_q  <= ctl_in.ro_full;
+      ro_shape_q <= ctl_in.ro_shape;
+      ro_nan_q   <= ctl_in.ro_nan;
     end else if (copy) begin
       ro_full_q  <= 1'b1;
       ro_shape_q <= shape_of(shape_q);
@@ -329,6 +404,8 @@ module pds_jacc
   // ---------------------------------------------------------------------------
   // READOUT
   // ---------------------------------------------------------------------------
+  logic rd_busy;
+
   pds_jacc_rd u_rd (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -348,7 +425,8 @@ module pds_jacc
     .res_lane_en_o  (op.res_lane_en),
     .res_flags_o    (op.res_flags),
     .res_tag_o      (op.res_tag),
-    .res_no_block_o (no_block_event)
+    .res_no_block_o (no_block_event),
+    .busy_o         (rd_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -362,11 +440,70 @@ module pds_jacc
   assign status.open_walk = open_walk_q;
   assign status.row_hold  = (alu_count >= OP_CNT_W'(OP_HOLD));
 
+  // ---------------------------------------------------------------------------
   // CONTEXT PORT
-  logic unused_ctx;
+  // ---------------------------------------------------------------------------
+  // Carries settle three cycles after the last add or copy, as in pds_jacc_acc.
+  localparam int unsigned SETTLE = SEGS - 1;
 
-  assign unused_ctx   = ^ctx_req_i;
-  assign ctx_rdata_o = '0;
-  assign idle_o      = 1'b1;
+  logic [1:0] settle_q;
+  jacc_ctx_t  ctl_now;
+  logic [CTX_IMAGE_W-1:0] ctx_image;
+  ctx_row_t   ctx_rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || ctx_clear) begin
+      settle_q <= 2'(SETTLE);
+    end else if (add || copy) begin
+      settle_q <= '0;
+    end else if (settle_q != 2'(SETTLE)) begin
+      settle_q <= settle_q + 2'd1;
+    end
+  end
+
+  assign idle_o = !alu_valid && !rows.valid && !op.row_valid && !op.swap_valid && !op.rd_valid
+                  && !in_q.valid && !mul_q.valid && !align_q.valid && !rd_busy
+                  && (settle_q == 2'(SETTLE));
+
+  always_comb begin
+    ctl_now            = '0;
+    ctl_now.open_bank  = open_bank_q;
+    ctl_now.open_walk  = open_walk_q;
+    ctl_now.open_rows  = open_rows_q;
+    ctl_now.closed     = closed_q;
+    ctl_now.copy_bank  = copy_bank_q;
+    ctl_now.nonfinite0 = bank_nonfinite_q[0];
+    ctl_now.nonfinite1 = bank_nonfinite_q[1];
+    ctl_now.ro_full    = ro_full_q;
+    ctl_now.ro_shape   = ro_shape_q;
+    ctl_now.ro_nan     = ro_nan_q;
+    ctl_now.shape      = shape_q;
+    ctl_now.no_block   = no_block_q;
+    ctl_now.overflow   = overflow_q;
+  end
+
+  // The engine reads only after idle_o, so the carries are zero and only the sums are saved.
+  localparam int unsigned CTL_W  = $bits(jacc_ctx_t);
+  localparam int unsigned SUMS_W = CTX_SLOTS * ACC_W;
+
+  for (genvar acc = 0; acc < ACCS; acc++) begin : g_image
+    assign ctx_image[ACC_W*acc +: ACC_W]          = banks[0][acc].sum;
+    assign ctx_image[ACC_W*(ACCS+acc) +: ACC_W]   = banks[1][acc].sum;
+    assign ctx_image[ACC_W*(2*ACCS+acc) +: ACC_W] = readout[acc].sum;
+  end
+
+  assign ctx_image[CTX_CTL_LSB-1:SUMS_W]           = '0;
+  assign ctx_image[CTX_CTL_LSB +: CTL_W]           = ctl_now;
+  assign ctx_image[CTX_IMAGE_W-1:CTX_CTL_LSB+CTL_W] = '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !ctx_rd_q) begin
+      ctx_rdata_q <= '0;
+    end else begin
+      ctx_rdata_q <= ctx_image[CTX_ROW_W*ctx_row_q +: CTX_ROW_W];
+    end
+  end
+
+  assign ctx_rdata_o = ctx_rdata_q;
 
 endmodule

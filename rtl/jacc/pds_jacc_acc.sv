@@ -10,6 +10,10 @@ module pds_jacc_acc
   input  logic             negate_i,
   input  logic             copy_i,      // move bank copy_bank_i to the readout slot and clear it
   input  logic             copy_bank_i,
+  input  logic             clear_i,     // fresh start, banks and readout slot to zero
+  input  logic [2:0][ACC_W-1:0] wr_en_i,   // restored bits of bank 0, bank 1 and the readout slot
+  input  logic [2:0][ACC_W-1:0] wr_data_i,
+  output acc_t [1:0]       bank_o,
   output acc_t             readout_o
 );
 
@@ -34,6 +38,19 @@ module pds_jacc_acc
     return next;
   endfunction
 
+  // A restore writes plain sums, a row at a time, so a slot that straddles two
+  // rows is written over two cycles. Its carries are zero then because the unit
+  // is drained or cleared before a restore.
+  function automatic acc_t restore(input acc_t value, input logic [ACC_W-1:0] en, input logic [ACC_W-1:0] data);
+    acc_t next;
+    next = value;
+    if (en != '0) begin
+      next.sum   = (value.sum & ~en) | (data & en);
+      next.carry = '0;
+    end
+    return next;
+  endfunction
+
   // BANKS
   acc_t bank_q [2];
 
@@ -45,22 +62,26 @@ module pds_jacc_acc
     assign addend = take ? addend_i : '0;
 
     always_ff @(posedge clk_i) begin
-      if (!rst_ni || (copy_i && copy_bank_i == 1'(bank))) begin
+      if (!rst_ni || clear_i || (copy_i && copy_bank_i == 1'(bank))) begin
         bank_q[bank] <= '0;
       end else begin
-        bank_q[bank] <= step(bank_q[bank], addend, take && negate_i);
+        bank_q[bank] <= restore(step(bank_q[bank], addend, take && negate_i), wr_en_i[bank], wr_data_i[bank]);
       end
     end
+
+    assign bank_o[bank] = bank_q[bank];
   end
 
   // READOUT SLOT
   acc_t readout_q;
 
   always_ff @(posedge clk_i) begin
-    if (copy_i) begin
+    if (clear_i) begin
+      readout_q <= '0;
+    end else if (copy_i) begin
       readout_q <= bank_q[copy_bank_i];
     end else begin
-      readout_q <= step(readout_q, '0, 1'b0);
+      readout_q <= restore(step(readout_q, '0, 1'b0), wr_en_i[2], wr_data_i[2]);
     end
   end
 

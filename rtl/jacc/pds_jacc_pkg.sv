@@ -118,5 +118,30 @@ package pds_jacc_pkg;
     endcase
   endfunction
 
+  // CONTEXT IMAGE (rows CTX_ROW_JACC to CTX_ROW_JACC + 15, as one 16384-bit image)
+  // Slot n holds the 97-bit sum at image bits 97n + 96 to 97n: bank 0 in
+  // slots 0 to 53, bank 1 in slots 54 to 107 and the readout register in slots
+  // 108 to 161. The control state follows at CTX_CTL_LSB.
+  localparam int unsigned CTX_ROWS    = 16;
+  localparam int unsigned CTX_IMAGE_W = CTX_ROWS * 1024;
+  localparam int unsigned CTX_SLOTS   = 3 * ACCS;
+  localparam int unsigned CTX_CTL_LSB = 15 * 1024 + 512;
+
+  typedef struct packed {
+    logic               overflow;     // group 8 status
+    logic               no_block;
+    logic [SHAPE_W-1:0] shape;        // group 8 shape field as written
+    logic               ro_nan;
+    logic [SHAPE_W-1:0] ro_shape;
+    logic               ro_full;
+    logic [ENTRIES-1:0] nonfinite1;   // entries seen infinite or NaN, per bank
+    logic [ENTRIES-1:0] nonfinite0;
+    logic               copy_bank;    // the bank that closed first
+    logic [1:0]         closed;
+    logic [ROWS_W-1:0]  open_rows;
+    logic               open_walk;
+    logic               open_bank;
+  } jacc_ctx_t;
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */

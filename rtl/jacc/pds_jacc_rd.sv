@@ -27,7 +27,8 @@ module pds_jacc_rd
   output pmask_t                res_lane_en_o,
   output fflags_t               res_flags_o,
   output tag_t                  res_tag_o,
-  output logic                  res_no_block_o
+  output logic                  res_no_block_o,
+  output logic                  busy_o           // a readout in the pipeline
 );
 
   localparam int unsigned SHAPES  = 3;
@@ -121,6 +122,13 @@ module pds_jacc_rd
       for (int stage = 1; stage < DEPTH; stage++) begin
         ctl_q[stage] <= ctl_q[stage-1];
       end
+    end
+  end
+
+  always_comb begin
+    busy_o = res_valid_o;
+    for (int stage = 0; stage < DEPTH; stage++) begin
+      busy_o = busy_o || ctl_q[stage].valid;
     end
   end
 

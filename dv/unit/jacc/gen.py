@@ -2,6 +2,7 @@
 """Writes the pds_jacc testbench program, CSR rows and expected readouts from an exact model."""
 
 import argparse
+import copy
 import functools
 import os
 import random
@@ -20,7 +21,8 @@ FP16_MIN_SUB = 0x0001
 
 # Program kinds, as in the testbench
 (K_ROW, K_SWAP, K_RD, K_SHAPE, K_STATUS_WR, K_STATUS_CHK, K_WALK, K_WAIT_WALK,
- K_RESET, K_CHECK_HOLD, K_MARK_START, K_MARK_END, K_CHECK_OPEN) = range(1, 14)
+ K_RESET, K_CHECK_HOLD, K_MARK_START, K_MARK_END, K_CHECK_OPEN, K_CTX) = range(1, 15)
+CTX_SAVE, CTX_CLEAR, CTX_RESTORE = range(3)
 K_END = 0xF
 
 PROG_FIELDS = [("kind", 4), ("gap", 8), ("part", 4), ("rmode", 4), ("elem", 16), ("group", 16),
@@ -224,6 +226,7 @@ class Program:
         self.expects = []
         self.groups = 0
         self.walk_rows = 0
+        self.images = {}
 
     def op(self, kind, **fields):
         fields["kind"] = kind
@@ -305,6 +308,24 @@ class Program:
     def reset(self):
         self.model.reset()
         self.op(K_RESET)
+
+    # A switch leaves the architectural state alone: a save keeps a copy of the model, a
+    # clear starts a fresh kernel and a restore brings the saved kernel back.
+    def ctx_save(self, image):
+        self.images[image] = copy.deepcopy(self.model)
+        self.op(K_CTX, part=CTX_SAVE, group=image)
+
+    def ctx_clear(self):
+        checks = self.model.rounding_checks
+        self.model = Model()
+        self.model.rounding_checks = checks
+        self.op(K_CTX, part=CTX_CLEAR)
+
+    def ctx_restore(self, image):
+        checks = self.model.rounding_checks
+        self.model = copy.deepcopy(self.images[image])
+        self.model.rounding_checks = checks
+        self.op(K_CTX, part=CTX_RESTORE, group=image)
 
     def check_open_walk(self):
         self.op(K_CHECK_OPEN, gap=8, data=int(self.model.open.walk))
@@ -500,6 +521,112 @@ def scenario_reset(p):
     p.reset()
 
 
+def other_kernel(p, image, rows_ok=True):
+    """Work of a second kernel between a save and a restore of the first. It reads only the
+    blocks it closes, and it may leave rows in its open bank and closed blocks unread, with
+    their shape and status, in its own saved image."""
+    rng = p.rng
+    if image in p.images:
+        p.ctx_restore(image)
+    while p.model.closed:
+        p.read_block()
+    if rng.random() < 0.5:
+        p.shape(rng.randrange(3))
+    if rows_ok:
+        p.block(random_rows(rng, rng.randrange(1, 6)))
+        p.read_block()
+        for _ in range(rng.randrange(0, 3)):
+            p.block(random_rows(rng, rng.randrange(0, 5)))
+        # rows of a third unread block would wait for the readout register
+        for entries in random_rows(rng, rng.randrange(0, 4)):
+            p.row(entries)
+    p.write_status(rng.randrange(4))
+    p.ctx_save(image)
+
+
+def switch(p, image, other, clear_first=True):
+    """Save kernel image, run the other kernel, and come back to the first one."""
+    rng = p.rng
+    p.ctx_save(image)
+    if clear_first or other not in p.images:
+        p.ctx_clear()
+    if other not in p.images and rng.random() < 0.5:
+        # a fresh kernel sees no block and a reset configuration group
+        p.check_status()
+        p.rd(rng.randrange(4))
+        p.check_status()
+    other_kernel(p, other)
+    if rng.random() < 0.5:
+        p.ctx_clear()
+    p.ctx_restore(image)
+
+
+def scenario_context(p, rounds):
+    """Switches mid-block, with the readout register full and partly read, with a walk in
+    flight and after non-finite rows and status events, each followed by more rows and every
+    readout of the restored kernel."""
+    rng = p.rng
+    for _ in range(rounds):
+        shape = rng.randrange(3)
+        p.shape(shape)
+        # mid-block, with a non-finite entry in the open block and in a closed one
+        p.block(random_rows(rng, rng.randrange(1, 6)))
+        rows = random_rows(rng, rng.randrange(1, 5))
+        if rng.random() < 0.4:
+            rows[0][rng.randrange(ENTRIES)] = random_fp16(rng, rng.choice(["inf", "nan"]))
+        for entries in rows:
+            p.row(entries)
+        switch(p, 0, 1, clear_first=rng.random() < 0.7)
+        for entries in random_rows(rng, rng.randrange(0, 4)):
+            p.row(entries)
+        p.swap()
+        p.read_block()
+        p.read_block()
+        p.check_status()
+
+        # the readout register full and partly read, with both banks closed or with rows in
+        # the open bank (rows of a fourth block would wait for the readout register)
+        closed = rng.choice([1, 2, 3])
+        for _ in range(closed):
+            p.block(random_rows(rng, rng.randrange(0, 7)))
+        last = LAST_PART[canonical(p.model.shape)]
+        parts = rng.sample(range(last), rng.randrange(0, last + 1)) if last else []
+        for part in parts:
+            p.rd(part)
+        if closed < 3:
+            for entries in random_rows(rng, rng.randrange(0, 3)):
+                p.row(entries)
+        switch(p, 0, 1, clear_first=rng.random() < 0.7)
+        for part in range(last + 1):
+            if part not in parts:
+                p.rd(part)
+        while p.model.closed:
+            p.read_block()
+        p.swap()
+        p.read_block()
+        p.check_status()
+
+        # a walk in flight, its rows held at the switch and sent after it
+        blocks = [random_rows(rng, rng.choice([MIN_BLOCK[shape], 3, 6, 10])) for _ in range(6)]
+        p.walk(blocks, gap_choice=lambda: rng.choice([0, 0, 1, 4]))
+        p.read_block()
+        p.ctx_save(0)
+        p.ctx_clear()
+        p.ctx_restore(0)
+        for _ in blocks[1:]:
+            p.read_block(gap=rng.choice([0, 0, 10]))
+        p.op(K_WAIT_WALK)
+
+        # status events and an empty readout register kept over a switch
+        p.rd(rng.randrange(4))
+        p.check_status()
+        switch(p, 0, 1)
+        p.check_status()
+        p.write_status(0)
+        p.check_status()
+    p.shape(0)
+
+
 def scenario_long(p):
     """A full 65536-row block of the largest products, then one row too many."""
     biggest = [FP16_MAX] * ENTRIES
@@ -563,6 +690,7 @@ def main():
         scenario_walks(p)
         scenario_order(p, 4)
         scenario_reset(p)
+        scenario_context(p, 4)
         scenario_random_alu(p, 30)
         p.check_status()
     elif args.suite == "long":

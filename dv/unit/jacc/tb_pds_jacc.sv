@@ -10,6 +10,8 @@ module tb_pds_jacc;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned WATCHDOG    = 2000;   // cycles without progress
   localparam int unsigned RESET_LEN   = 3;
+  localparam int unsigned IMAGES      = 4;
+  localparam int unsigned CTX_SETTLE  = 4;      // cycles from the last restored row to the next op
 
   typedef struct packed {
     logic [3:0]   kind;
@@ -56,6 +58,7 @@ module tb_pds_jacc;
   localparam logic [3:0] K_MARK_START = 4'd11;
   localparam logic [3:0] K_MARK_END   = 4'd12;
   localparam logic [3:0] K_CHECK_OPEN = 4'd13;
+  localparam logic [3:0] K_CTX        = 4'd14;   // part 0 save, 1 clear, 2 restore; group is the image
   localparam logic [3:0] K_END        = 4'hF;
 
   prog_t   prog_mem   [MAX_OPS];
@@ -79,6 +82,10 @@ module tb_pds_jacc;
   assign load.field_en = '0;
   assign load.data     = '0;
 
+  ctx_req_t ctx_req;
+  ctx_row_t ctx_rdata;
+  logic     idle;
+
   pds_jacc u_dut (
     .clk_i  (clk),
     .rst_ni (rst_n),
@@ -87,9 +94,9 @@ module tb_pds_jacc;
     .status (status),
     .cfg    (cfg),
     .load   (load),
-    .ctx_req_i   ('0),
-    .ctx_rdata_o (),
-    .idle_o      ()
+    .ctx_req_i   (ctx_req),
+    .ctx_rdata_o (ctx_rdata),
+    .idle_o      (idle)
   );
 
   initial clk = 1'b0;
@@ -126,6 +133,20 @@ module tb_pds_jacc;
   int unsigned rate_bound;
   logic        done;
   pending_t    pending [$];
+
+  // CONTEXT SWITCHES
+  // A save holds the CSR source, waits for an idle JACC and reads the sixteen
+  // rows into an image; a restore writes them back and releases the source.
+  logic        csr_held;
+  logic        ctx_active;
+  int unsigned ctx_step;
+  int unsigned ctx_slot;
+  logic [2:0]  ctx_rd_valid;
+  int unsigned ctx_rd_row [3];
+  ctx_row_t    images [IMAGES][CTX_ROWS];
+  int unsigned ctx_saves;
+  int unsigned ctx_clears;
+  int unsigned ctx_restores;
   logic [511:0] group_data  [MAX_GROUPS][4];
   logic         group_known [MAX_GROUPS][4];
 
@@ -156,6 +177,7 @@ module tb_pds_jacc;
     op.swap_valid <= 1'b0;
     op.rd_valid   <= 1'b0;
     cfg.wr_en     <= 1'b0;
+    ctx_req       <= '0;
   endtask
 
   task automatic check_result();
@@ -214,6 +236,18 @@ module tb_pds_jacc;
       check_result();
       last_progress = cycle;
     end
+
+    // context rows read three edges ago, and zeros otherwise
+    if (rst_n && !in_reset) begin
+      if (ctx_rd_valid[2]) begin
+        images[ctx_slot][ctx_rd_row[2]] = ctx_rdata;
+      end else if (ctx_rdata !== '0) begin
+        fail("JACC context data outside a read");
+      end
+    end
+    ctx_rd_valid  = {ctx_rd_valid[1:0], 1'b0};
+    ctx_rd_row[2] = ctx_rd_row[1];
+    ctx_rd_row[1] = ctx_rd_row[0];
 
     csr_taken = rst_n && rows.valid && rows.ready;
     if (rst_n && rows.valid && !rows.ready) begin
@@ -295,6 +329,59 @@ module tb_pds_jacc;
           K_WAIT_WALK: begin
             issue = (walk_left == 0);
           end
+          K_CTX: begin
+            ctx_slot = int'(cur.group) % IMAGES;
+            case (cur.part)
+              4'd0: begin
+                csr_held = 1'b1;
+                if (!ctx_active && pending.size() == 0 && !op.rd_valid && !op.row_valid && !op.swap_valid
+                    && !cfg.wr_en && !rows.valid && idle) begin
+                  ctx_active = 1'b1;
+                  ctx_step   = 0;
+                end
+                if (ctx_active) begin
+                  if (ctx_step < CTX_ROWS) begin
+                    ctx_req.rd    <= 1'b1;
+                    ctx_req.row   <= CTX_ROW_JACC + ctx_ridx_t'(ctx_step);
+                    ctx_rd_valid[0] = 1'b1;
+                    ctx_rd_row[0]   = ctx_step;
+                  end
+                  ctx_step++;
+                  if (ctx_step == CTX_ROWS + 3) begin
+                    if (images[ctx_slot][CTX_ROWS-1][CTX_ROW_W-1:CTX_ROW_W/2 + $bits(jacc_ctx_t)] !== '0) begin
+                      fail("JACC context bits above the control state are not zero");
+                    end
+                    ctx_active = 1'b0;
+                    ctx_saves++;
+                    issue = 1'b1;
+                  end
+                end
+              end
+              4'd1: begin
+                ctx_req.clear <= 1'b1;
+                ctx_clears++;
+                issue = 1'b1;
+              end
+              default: begin
+                if (!ctx_active) begin
+                  ctx_active = 1'b1;
+                  ctx_step   = 0;
+                end
+                if (ctx_step < CTX_ROWS) begin
+                  ctx_req.wr   <= 1'b1;
+                  ctx_req.row  <= CTX_ROW_JACC + ctx_ridx_t'(ctx_step);
+                  ctx_req.data <= images[ctx_slot][ctx_step];
+                end
+                ctx_step++;
+                if (ctx_step == CTX_ROWS + CTX_SETTLE) begin
+                  ctx_active = 1'b0;
+                  csr_held   = 1'b0;
+                  ctx_restores++;
+                  issue = 1'b1;
+                end
+              end
+            endcase
+          end
           K_RESET: begin
             if (pending.size() == 0 && !op.rd_valid && walk_left == 0) begin
               rst_n      <= 1'b0;
@@ -348,7 +435,7 @@ module tb_pds_jacc;
       last_progress = cycle;
       if (walk_left != 0) csr_gap_left = 32'(csr_mem[csr_next].gap);
     end
-    if (!rst_n || in_reset || walk_left == 0) begin
+    if (!rst_n || in_reset || walk_left == 0 || csr_held) begin
       rows.valid <= 1'b0;
     end else if (rows.valid && !csr_taken) begin
       rows.valid <= 1'b1;
@@ -391,6 +478,16 @@ module tb_pds_jacc;
     mark_rows = 0;
     open_checks = 0;
     done = 1'b0;
+    csr_held = 1'b0;
+    ctx_active = 1'b0;
+    ctx_step = 0;
+    ctx_slot = 0;
+    ctx_rd_valid = '0;
+    ctx_rd_row = '{default: 0};
+    ctx_saves = 0;
+    ctx_clears = 0;
+    ctx_restores = 0;
+    ctx_req = '0;
     for (int group = 0; group < MAX_GROUPS; group++) begin
       for (int part = 0; part < 4; part++) begin
         group_known[group][part] = 1'b0;
@@ -428,6 +525,7 @@ module tb_pds_jacc;
     repeat (8) @(posedge clk);
     $display("tb_pds_jacc %s: %0d records, %0d ALU rows, %0d CSR rows, %0d readouts (%0d no-block, %0d in order groups, %0d undefined skipped), row input held %0d cycles, %0d open-bank checks",
              dir, pc, rows_fed, csr_next, readouts, no_block_reads, group_reads, skipped, hold_total, open_checks);
+    $display("tb_pds_jacc %s: %0d context saves, %0d clears, %0d restores", dir, ctx_saves, ctx_clears, ctx_restores);
     if (errors == 0 && readouts != 0) begin
       $display("PASS");
     end else begin
