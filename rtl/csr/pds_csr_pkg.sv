@@ -80,33 +80,33 @@ package pds_csr_pkg;
 
   // ---------------------------------------------------------------------------
   // CONTEXT IMAGE (row CTX_ROW_CSR)
-  // ---------------------------------------------------------------------------
   // Descriptor and walk state in bits 176:0, the index, value and row-number
-  // cursors at bits 256, 384 and 512 (67 bits each).
+  // cursors at bits 256, 384 and 512 (67 bits each). Bit ranges below are
+  // those of the row, or of the cursor's field.
   typedef struct packed {
-    logic              error;
-    logic              jacc;
-    logic              active;
-    logic [ROWN_W-1:0] walk_end;
-    logic [ROWN_W-1:0] walk_first;
-    vmaddr_t           walk_val_base;
-    vmaddr_t           walk_col_base;
-    vmaddr_t           walk_rp_base;
-    logic [ROWN_W-1:0] end_row;
-    logic [ROWN_W-1:0] first_row;
-    vmaddr_t           val_base;
-    vmaddr_t           col_base;
-    vmaddr_t           rp_base;
-    logic [1:0]        mode;
+    logic              error;          // 176, sticky walk error
+    logic              jacc;           // 175
+    logic              active;         // 174, started and not stopped
+    logic [ROWN_W-1:0] walk_end;       // 173:158, the running walk's copy
+    logic [ROWN_W-1:0] walk_first;     // 157:142
+    vmaddr_t           walk_val_base;  // 141:124
+    vmaddr_t           walk_col_base;  // 123:106
+    vmaddr_t           walk_rp_base;   // 105:88
+    logic [ROWN_W-1:0] end_row;        // 87:72, fields 0 to 5 as written
+    logic [ROWN_W-1:0] first_row;      // 71:56
+    vmaddr_t           val_base;       // 55:38
+    vmaddr_t           col_base;       // 37:20
+    vmaddr_t           rp_base;        // 19:2
+    logic [1:0]        mode;           // 1:0
   } walk_ctx_t;
 
   typedef struct packed {
-    logic              fresh;        // no walk has run since the mode write
-    logic              base_known;
-    logic [NZ_W-1:0]   base;         // row_ptr[FIRST]
-    logic [POS_W-1:0]  blocks;       // JACC block ends sent (value cursor)
-    logic [ROWN_W-1:0] row;          // row where the next entry starts
-    logic [POS_W-1:0]  pos;
+    logic              fresh;          // 66, no walk has run since the mode write
+    logic              base_known;     // 65
+    logic [NZ_W-1:0]   base;           // 64:48, row_ptr[FIRST]
+    logic [POS_W-1:0]  blocks;         // 47:32, JACC block ends sent (value cursor)
+    logic [ROWN_W-1:0] row;            // 31:16, row where the next entry starts
+    logic [POS_W-1:0]  pos;            // 15:0
   } cursor_ctx_t;
 
   localparam int unsigned CTX_WALK_LSB    = 0;

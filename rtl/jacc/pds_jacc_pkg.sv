@@ -121,26 +121,27 @@ package pds_jacc_pkg;
   // CONTEXT IMAGE (rows CTX_ROW_JACC to CTX_ROW_JACC + 15, as one 16384-bit image)
   // Slot n holds the 97-bit sum at image bits 97n + 96 to 97n: bank 0 in
   // slots 0 to 53, bank 1 in slots 54 to 107 and the readout register in slots
-  // 108 to 161. The control state follows at CTX_CTL_LSB.
+  // 108 to 161. The control state follows at CTX_CTL_LSB, bits 561:512 of the
+  // last row, and every other bit is zero.
   localparam int unsigned CTX_ROWS    = 16;
   localparam int unsigned CTX_IMAGE_W = CTX_ROWS * 1024;
   localparam int unsigned CTX_SLOTS   = 3 * ACCS;
   localparam int unsigned CTX_CTL_LSB = 15 * 1024 + 512;
 
   typedef struct packed {
-    logic               overflow;     // group 8 status
-    logic               no_block;
-    logic [SHAPE_W-1:0] shape;        // group 8 shape field as written
-    logic               ro_nan;
-    logic [SHAPE_W-1:0] ro_shape;
-    logic               ro_full;
-    logic [ENTRIES-1:0] nonfinite1;   // entries seen infinite or NaN, per bank
-    logic [ENTRIES-1:0] nonfinite0;
-    logic               copy_bank;    // the bank that closed first
-    logic [1:0]         closed;
-    logic [ROWS_W-1:0]  open_rows;
-    logic               open_walk;
-    logic               open_bank;
+    logic               overflow;     // 561, group 8 status
+    logic               no_block;     // 560
+    logic [SHAPE_W-1:0] shape;        // 559:558, group 8 shape field as written
+    logic               ro_nan;       // 557
+    logic [SHAPE_W-1:0] ro_shape;     // 556:555
+    logic               ro_full;      // 554
+    logic [ENTRIES-1:0] nonfinite1;   // 553:544, entries seen infinite or NaN, per bank
+    logic [ENTRIES-1:0] nonfinite0;   // 543:534
+    logic               copy_bank;    // 533, the bank that closed first
+    logic [1:0]         closed;       // 532:531
+    logic [ROWS_W-1:0]  open_rows;    // 530:514
+    logic               open_walk;    // 513
+    logic               open_bank;    // 512
   } jacc_ctx_t;
 
 endpackage

@@ -313,7 +313,8 @@ class Program:
     # clear starts a fresh kernel and a restore brings the saved kernel back.
     def ctx_save(self, image):
         self.images[image] = copy.deepcopy(self.model)
-        self.op(K_CTX, part=CTX_SAVE, group=image)
+        control = self.model.shape | int(self.model.no_block) << 2 | int(self.model.overflow) << 3
+        self.op(K_CTX, part=CTX_SAVE, group=image, count=self.model.open.rows, data=control)
 
     def ctx_clear(self):
         checks = self.model.rounding_checks
@@ -559,6 +560,11 @@ def switch(p, image, other, clear_first=True):
     if rng.random() < 0.5:
         p.ctx_clear()
     p.ctx_restore(image)
+    if rng.random() < 0.5:
+        # saved again at once, so the restored control state is read back
+        p.ctx_save(image)
+        p.ctx_clear()
+        p.ctx_restore(image)
 
 
 def scenario_context(p, rounds):

@@ -348,8 +348,19 @@ module tb_pds_jacc;
                   end
                   ctx_step++;
                   if (ctx_step == CTX_ROWS + 3) begin
+                    jacc_ctx_t saved;
+                    saved = images[ctx_slot][CTX_ROWS-1][CTX_ROW_W/2 +: $bits(jacc_ctx_t)];
                     if (images[ctx_slot][CTX_ROWS-1][CTX_ROW_W-1:CTX_ROW_W/2 + $bits(jacc_ctx_t)] !== '0) begin
                       fail("JACC context bits above the control state are not zero");
+                    end
+                    // The architectural part of the control state, from the model. The model
+                    // takes a walk's rows all at once, so the open rows of a save with walk
+                    // rows still to send are not known to it.
+                    if ((walk_left == 0 && saved.open_rows !== ROWS_W'(cur.count)) || saved.shape !== cur.data[1:0]
+                        || saved.no_block !== cur.data[2] || saved.overflow !== cur.data[3]) begin
+                      fail($sformatf("saved open rows %0d shape %0d status %b%b, expected %0d, %0d, %b%b",
+                                     saved.open_rows, saved.shape, saved.overflow, saved.no_block,
+                                     cur.count, cur.data[1:0], cur.data[3], cur.data[2]));
                     end
                     ctx_active = 1'b0;
                     ctx_saves++;
