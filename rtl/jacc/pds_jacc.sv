@@ -506,4 +506,7 @@ module pds_jacc
 
   assign ctx_rdata_o = ctx_rdata_q;
 
+  logic unused_ctx_tail;
+  assign unused_ctx_tail = ^{ctx_wr_en[CTX_IMAGE_W-1:SUMS_W], ctx_wr_image[CTX_IMAGE_W-1:SUMS_W]};
+
 endmodule
