@@ -143,7 +143,7 @@ module pds_jacc_chk
 
   a_idle_plain_sums: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    idle |-> carry_bank0 == '0 && carry_bank1 == '0 && carry_left == '0
+    idle |-> carry_bank0 == '0 && carry_bank1 == '0 && (!ro_full || carry_left == '0)
   ) else $error("pds_jacc: idle with deferred carries left");
 
   a_idle_no_row: assert property (

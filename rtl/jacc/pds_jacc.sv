@@ -483,13 +483,15 @@ module pds_jacc
   end
 
   // The engine reads only after idle_o, so the carries are zero and only the sums are saved.
+  // The readout slots hold no value before the first copy, so an empty readout register
+  // is saved as zeros.
   localparam int unsigned CTL_W  = $bits(jacc_ctx_t);
   localparam int unsigned SUMS_W = CTX_SLOTS * ACC_W;
 
   for (genvar acc = 0; acc < ACCS; acc++) begin : g_image
     assign ctx_image[ACC_W*acc +: ACC_W]          = banks[0][acc].sum;
     assign ctx_image[ACC_W*(ACCS+acc) +: ACC_W]   = banks[1][acc].sum;
-    assign ctx_image[ACC_W*(2*ACCS+acc) +: ACC_W] = readout[acc].sum;
+    assign ctx_image[ACC_W*(2*ACCS+acc) +: ACC_W] = ro_full_q ? readout[acc].sum : '0;
   end
 
   assign ctx_image[CTX_CTL_LSB-1:SUMS_W]           = '0;

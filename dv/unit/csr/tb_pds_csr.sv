@@ -499,6 +499,7 @@ module tb_pds_csr;
                  jrow.block_end, ref_jrow[jrows_taken], ref_jend[jrows_taken]);
         end
         jblocks_taken += int'(jrow.block_end);
+        last_jend = jrow.block_end;
         jrows_taken++;
       end
     end
@@ -851,6 +852,8 @@ module tb_pds_csr;
   int unsigned switches_done;
   int unsigned switch_clears;
   int unsigned switch_disturbs;
+  int unsigned switch_mid_row;    // saved with the value queue inside a row or block
+  bit          last_jend;
 
   task automatic ctx_read(ctx_ridx_t row, output ctx_row_t data);
     @(negedge clk);
@@ -989,6 +992,11 @@ module tb_pds_csr;
       $error("%s: saved walk state %p", name, saved_walk);
     end
 
+    if (walk.jacc ? (jrows_taken != 0 && !last_jend)
+                  : (exp_pos[1] != 0 && exp_pos[1] <= ref_val.size() && !ref_val[exp_pos[1] - 1].mask[LANES-1])) begin
+      switch_mid_row++;
+    end
+
     // the other kernel
     ctx_clear();
     if (chance(50)) begin
@@ -1104,6 +1112,8 @@ module tb_pds_csr;
     switches_done  = 0;
     switch_clears  = 0;
     switch_disturbs = 0;
+    switch_mid_row  = 0;
+    last_jend       = 1'b0;
     resumes_left   = 0;
     resumes_done   = 0;
     walks_done     = 0;
@@ -1162,10 +1172,11 @@ module tb_pds_csr;
 
     $display("tb_pds_csr: %0d walks (%0d JACC, %0d with error, %0d run-ahead, %0d resumes), %0d chunks and %0d lanes checked, %0d reads",
              walks_done, jacc_walks, error_walks, ahead_runs, resumes_done, chunks_checked, lanes_checked, reads);
-    $display("tb_pds_csr: %0d context switches (%0d onto a cleared walk, %0d after another walk)",
-             switches_done, switch_clears, switch_disturbs);
+    $display("tb_pds_csr: %0d context switches (%0d onto a cleared walk, %0d after another walk, %0d inside a row)",
+             switches_done, switch_clears, switch_disturbs, switch_mid_row);
     if (walks_done < 100 || error_walks < 20 || jacc_walks < 20 || chunks_checked < 5000 || resumes_done < 20
-        || switches_done < 2 * CONTEXT_WALKS || switch_clears < 4 || switch_disturbs < 4) begin
+        || switches_done < 2 * CONTEXT_WALKS || switch_clears < 4 || switch_disturbs < 4
+        || switch_mid_row < 4) begin
       errors++;
       $error("traffic too thin to judge the CSR walk");
     end
