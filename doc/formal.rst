@@ -43,7 +43,9 @@ Proofs
        not yet granted, stay within the bound. One chosen read goes out with
        its own address, and its response reaches its own reader only, or no
        reader when a flush came after it. No response appears without a read
-       data valid.
+       data valid. No reader is accepted while the walk is held for a switch,
+       and the idle signal that the walk's quiet is built from is raised only
+       with no read waiting, granted or unanswered.
      - prove, abc pdr (unbounded)
      - five readers, two reads in flight
    * - ``csr_cursor`` row, index and value tasks
@@ -119,7 +121,8 @@ Every proof in the table passed. A planted fault in a copy of the FIFO (the
 read index never advanced) failed ``a_in_order`` at step 4, and a progress
 bound of 11 cycles failed for the row-number queue, which handed out its
 first chunk 12 cycles after go. These runs were made by hand and are
-not part of the target. The arbiter also passed with four reads in flight,
+not part of the target. So was a copy of the arbiter that accepted readers
+during a hold, which failed ``a_no_accept_hd``. The arbiter also passed with four reads in flight,
 in a run of about three minutes that the target leaves out.
 
 Simulation counterparts

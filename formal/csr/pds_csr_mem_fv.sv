@@ -8,6 +8,7 @@ module pds_csr_mem_fv
 ) (
   input  logic                            clk_i,
   input  logic                            flush_i,
+  input  logic                            hold_i,
   input  logic [CLIENTS-1:0]              req_i,
   input  logic [CLIENTS-1:0][WADDR_W-1:0] addr_i,
   input  logic                            gnt_i,
@@ -29,6 +30,7 @@ module pds_csr_mem_fv
   logic [CLIENTS-1:0] accept;
   logic [CLIENTS-1:0] resp_valid;
   logic [MEM_W-1:0]   resp_data;
+  logic               idle;
 
   assign mem.gnt    = gnt_i;
   assign mem.rvalid = rvalid_i;
@@ -41,6 +43,8 @@ module pds_csr_mem_fv
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
     .flush_i      (flush_i),
+    .hold_i       (hold_i),
+    .idle_o       (idle),
     .req_i        (req_i),
     .addr_i       (addr_i),
     .accept_o     (accept),
@@ -128,6 +132,9 @@ module pds_csr_mem_fv
   a_accept_one:   assert property (@(posedge clk_i) !rst_n || (accept & (accept - 1'b1)) == '0);
   a_accept_req:   assert property (@(posedge clk_i) !rst_n || (accept & ~req_i) == '0);
   a_no_accept_fl: assert property (@(posedge clk_i) !rst_n || !flush_i || accept == '0);
+  a_no_accept_hd: assert property (@(posedge clk_i) !rst_n || !hold_i || accept == '0);
+  a_idle_empty:   assert property (@(posedge clk_i)
+    !rst_n || !idle || (!mem.req && granted_q == '0 && waiting_q == '0));
   a_read_only:    assert property (@(posedge clk_i) !rst_n || !mem.req || !mem.we);
   a_outstanding:  assert property (@(posedge clk_i) granted_q <= 8'(OUTSTANDING));
   a_in_flight:    assert property (@(posedge clk_i) granted_q + waiting_q <= 8'(OUTSTANDING));
