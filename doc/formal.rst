@@ -122,8 +122,9 @@ read index never advanced) failed ``a_in_order`` at step 4, and a progress
 bound of 11 cycles failed for the row-number queue, which handed out its
 first chunk 12 cycles after go. These runs were made by hand and are
 not part of the target. A copy of the arbiter that accepted readers during a
-hold, run the same way, failed ``a_no_accept_hd``. The arbiter also passed with four reads in flight,
-in a run of about three minutes that the target leaves out.
+hold, run the same way, failed ``a_no_accept_hd``. The arbiter also passed
+with four reads in flight, in a run of about three minutes that the target
+leaves out.
 
 Simulation counterparts
 -----------------------
