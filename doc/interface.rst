@@ -1729,6 +1729,130 @@ A switch saves the 41 rows of the running slot and then restores the 41 rows
 of the other slot, or clears the state of a fresh start, so it moves 82 rows
 in all.
 
+Row packing
+~~~~~~~~~~~
+
+Bits not listed are written as zero. A field "as written" holds what the
+kernel or the page last wrote, so that a ``rdcfg`` after the resume reads it
+back.
+
+The INT16 accumulators take 25 entries of 40 bits a row. Entry ``j = 32a + l``
+is lane ``l`` of accumulator ``a`` and sits in row ``32 + j/25``, bits
+``40k+39:40k`` with ``k = j mod 25``, so no lane spans two rows.
+
+The JACC rows 16 to 31 are read as one 16384-bit image, image bit
+``1024*(row-16) + bit``. Accumulator ``n`` takes image bits ``97n+96:97n`` as
+a plain 97-bit two's complement sum with its LSB at 2^-48. Accumulators 0 to
+53 are bank 0, 54 to 107 bank 1 and 108 to 161 the readout register (zeros
+while it is empty). Inside each group of 54 the upper triangle of JtJ comes
+first, row by row (45 entries), then Jtr (9 entries). The control state is in
+row 31:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row 31 bits
+     - field
+   * - 512
+     - open bank
+   * - 513
+     - the open bank has taken rows from the CSR walk
+   * - 530:514
+     - rows in the open block
+   * - 532:531
+     - closed flags of banks 1 and 0
+   * - 533
+     - bank to copy next
+   * - 543:534, 553:544
+     - non-finite flags of banks 0 and 1 (J0 to J8, r)
+   * - 554, 556:555, 557
+     - readout register full, its shape, its NaN flag
+   * - 559:558
+     - block shape (group 8) as written
+   * - 560, 561
+     - sticky no-block and overflow status
+
+Each stream takes half a row (stream 0 the low half of row 35, stream 1 its
+high half, streams 2 and 3 likewise in row 36). Word ``w`` of a half is bits
+``32w+31:32w`` of that half.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - field
+   * - 0
+     - base
+   * - 1 to 6
+     - count and stride of dimensions 0, 1 and 2
+   * - 7, 8
+     - step L and pointer as written
+   * - 9
+     - B in bits 15:0, the current circular pointer in bits 31:16
+   * - 10
+     - current plane address in bits 17:0, circular 28, configured 29,
+       exhausted 30, set-up unfinished at the save 31
+   * - 11 to 13
+     - indices of dimensions 0 to 2
+   * - 14, 15
+     - next affine address and current run address, bits 17:0
+
+The CSR walk row 37 holds the group as written and the running walk's copy,
+then one 128-bit field per queue ``q`` (0 index, 1 value, 2 row number) at bit
+``256 + 128q``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row 37 bits
+     - field
+   * - 1:0
+     - mode
+   * - 19:2, 37:20, 55:38
+     - ``RP_BASE``, ``COL_BASE``, ``VAL_BASE`` as written
+   * - 71:56, 87:72
+     - ``FIRST``, ``END`` as written
+   * - 105:88 to 173:158
+     - the running walk's five fields in the same order and widths, zero
+       when no walk is active
+   * - 174, 175, 176
+     - walk active, JACC mode, sticky error
+   * - queue field +15:0
+     - entries handed out (for the value queue of a JACC-mode walk, rows
+       sent)
+   * - +31:16
+     - row where the next entry starts
+   * - +47:32
+     - JACC block ends sent (value queue only)
+   * - +64:48, +65
+     - ``row_ptr[FIRST]`` and whether it has been read
+   * - +66
+     - no walk has run since the mode write
+
+Row 38 holds the kernel's DMA staging descriptor and the ALU carry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row 38 bits
+     - field
+   * - 32f+31:32f, f = 0 to 6
+     - staging field ``f`` (AXI address, vector-memory address, row length,
+       rows, AXI pitch, vector-memory pitch, flags)
+   * - 527:512, 559:544
+     - 16-bit carry, first and second value
+   * - 607:576, 639:608
+     - 32-bit carry, first and second value
+   * - 643:640
+     - carry valid flags (16-bit first, 16-bit second, 32-bit first, 32-bit
+       second)
+
+Row 40, beside the predicate registers and the PC, holds loop level ``l`` at
+``b = 288 + 128l``: the count in bits ``b+31:b``, the start in ``b+44:b+32``,
+the last bundle in ``b+60:b+48`` and the active flag in bit ``b+64``. The
+rounding mode as written is in bits 674:672 and the FP status in bits 707:704
+(inexact, underflow, overflow, invalid from the low bit up).
+
 
 Errors
 ------
