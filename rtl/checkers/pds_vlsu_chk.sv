@@ -1,4 +1,4 @@
-// Checker for pds_vlsu: bank ownership, scheduler occupancy and order, and the bounded wait and aging of DMA and host.
+// Checker for pds_vlsu: bank ownership, scheduler occupancy and order, context rows, and the bounded wait and aging of DMA and host.
 module pds_vlsu_chk
   import pds_pkg::*;
 #(
@@ -13,6 +13,9 @@ module pds_vlsu_chk
   input logic                            dma_gnt,
   input logic                            host_req,
   input logic                            host_gnt,
+  input logic                            ctx_req,
+  input logic                            ctx_gnt,
+  input logic                            ctx_use,       // a context row on the banks
   input logic                            age_hold,
   input logic                            sched_hold,    // age_hold of a gather kept off the write port
   input logic [1:0]                      client_aged,
@@ -41,15 +44,46 @@ module pds_vlsu_chk
 );
 
   // BOUNDED WAIT
+  // Cycles in which the context engine has the banks, or takes them next
+  // cycle, are left out of the count: a kernel switch moves its rows
+  // first, and the switch budget holds that wait.
+  localparam int unsigned BOUND_W = $clog2(WAIT_BOUND + 2);
+
+  logic                    ctx_busy;
+  logic [1:0][BOUND_W-1:0] waited;
+
+  assign ctx_busy = ctx_use || ctx_req;
+
+  always_ff @(posedge clk_i) begin
+    for (int x = 0; x < 2; x++) begin
+      if (!rst_ni || !(x == 0 ? dma_req : host_req) || (x == 0 ? dma_gnt : host_gnt)) begin
+        waited[x] <= '0;
+      end else if (!ctx_busy && waited[x] <= BOUND_W'(WAIT_BOUND)) begin
+        waited[x] <= waited[x] + BOUND_W'(1);
+      end
+    end
+  end
+
   a_dma_wait_bound: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    dma_req |-> ##[0:WAIT_BOUND] dma_gnt
+    waited[0] <= BOUND_W'(WAIT_BOUND)
   ) else $error("DMA request waited more than %0d cycles", WAIT_BOUND);
 
   a_host_wait_bound: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    host_req |-> ##[0:WAIT_BOUND] host_gnt
+    waited[1] <= BOUND_W'(WAIT_BOUND)
   ) else $error("host request waited more than %0d cycles", WAIT_BOUND);
+
+  // CONTEXT ROWS
+  a_ctx_granted: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ctx_req |-> ctx_gnt
+  ) else $error("context row request not granted at once");
+
+  a_ctx_alone: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ctx_use |-> fixed_use == '0 && sched_use == '0 && client_grant == '0 && merge_use == '0
+  ) else $error("another access on the banks beside a context row");
 
   a_gnt_with_req: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -235,6 +269,9 @@ bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
   .dma_gnt          (dma_port.gnt),
   .host_req         (host_port.req),
   .host_gnt         (host_port.gnt),
+  .ctx_req          (ctx_port.req),
+  .ctx_gnt          (ctx_port.gnt),
+  .ctx_use          (ctx_use_q),
   .age_hold         (status.age_hold),
   .sched_hold       (sched_age_hold),
   .client_aged      (client_aged),

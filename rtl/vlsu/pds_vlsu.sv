@@ -326,11 +326,57 @@ module pds_vlsu
   logic unused_csr_port;
   assign unused_csr_port = ^{csr_port.we, csr_port.wdata, csr_port.wstrb};
 
+  // CONTEXT PORT
+  // A context row takes every column at one bank row and is granted at once.
+  // The request is registered and reaches the banks a cycle later, so a
+  // partial-column client write sees it coming, and its data leaves with
+  // rvalid straight from the banks two cycles after the grant.
+  logic                            ctx_use_q;
+  logic                            ctx_we_q;
+  logic [VM_ROW_W-1:0]             ctx_row_q;
+  logic [NCOLS-1:0][VM_COL_W-1:0]  ctx_wdata_q;
+  logic                            ctx_read_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_use_q  <= 1'b0;
+      ctx_we_q   <= 1'b0;
+      ctx_read_q <= 1'b0;
+    end else begin
+      ctx_use_q  <= ctx_port.req;
+      ctx_we_q   <= ctx_port.req && ctx_port.we;
+      ctx_read_q <= ctx_use_q && !ctx_we_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctx_port.req) begin
+      ctx_row_q <= ctx_port.addr[VM_ADDR_W-1 -: VM_ROW_W];
+    end
+    if (ctx_port.req && ctx_port.we) begin
+      ctx_wdata_q <= ctx_port.wdata;
+    end
+  end
+
+  assign ctx_port.gnt    = ctx_port.req;
+  assign ctx_port.rvalid = ctx_read_q;
+  assign ctx_port.rdata  = ram_rdata;
+
+  // Rows are written whole, so the strobes and the low address bits are not used.
+  logic unused_ctx;
+
+  assign unused_ctx = ^{ctx_port.wstrb, ctx_port.addr[VM_ADDR_W-VM_ROW_W-1:0]};
+
   // ARBITER
   pds_vlsu_arb #(
     .NCLIENTS (NCLIENTS),
     .WAIT_W   (WAIT_W)
   ) u_arb (
+    .ctx_use_i     (ctx_use_q),
+    .ctx_we_i      (ctx_we_q),
+    .ctx_row_i     (ctx_row_q),
+    .ctx_wdata_i   (ctx_wdata_q),
+    .ctx_next_i    (ctx_port.req),
     .fixed_use_i   (fixed_use),
     .fixed_we_i    (fixed_we),
     .fixed_row_i   (fixed_row),
@@ -384,13 +430,5 @@ module pds_vlsu
     trace.sched_store_row  = sched_row;
     trace.sched_store_data = sched_wdata;
   end
-
-  // CONTEXT PORT
-  logic unused_ctx;
-
-  assign unused_ctx     = ^{ctx_port.req, ctx_port.we, ctx_port.addr, ctx_port.wdata, ctx_port.wstrb};
-  assign ctx_port.gnt    = 1'b0;
-  assign ctx_port.rvalid = 1'b0;
-  assign ctx_port.rdata  = '0;
 
 endmodule

@@ -1,4 +1,4 @@
-// Per-column bank arbiter: fixed path, merge writes, aged clients, scheduler, CSR prefetch, then DMA and host.
+// Per-column bank arbiter: context rows, fixed path, merge writes, aged clients, scheduler, CSR prefetch, then DMA and host.
 module pds_vlsu_arb
   import pds_pkg::*;
 #(
@@ -6,6 +6,13 @@ module pds_vlsu_arb
   parameter int unsigned WAIT_W   = 7,
   parameter int unsigned NCOLS    = VM_BANKS * VM_COLS
 ) (
+  // context rows, every column at one bank row
+  input  logic                                          ctx_use_i,
+  input  logic                                          ctx_we_i,
+  input  logic [VM_ROW_W-1:0]                           ctx_row_i,
+  input  logic [NCOLS-1:0][VM_COL_W-1:0]                ctx_wdata_i,
+  input  logic                                          ctx_next_i,     // a context row uses the banks next cycle
+
   // fixed path
   input  logic [NCOLS-1:0]                              fixed_use_i,
   input  logic [NCOLS-1:0]                              fixed_we_i,
@@ -65,9 +72,11 @@ module pds_vlsu_arb
     end
 
     // A partial-column write reads now and writes next cycle, so it waits
-    // until the fixed path is known to leave the banks alone next cycle.
+    // until the fixed path and the context engine are known to leave the
+    // banks alone next cycle.
     for (int x = 0; x < NCLIENTS; x++) begin
-      ready[x] = want_i[x] && (need_i[x] & taken_fixed) == '0 && !(rmw_i[x] && fixed_next_i);
+      ready[x] = want_i[x] && !ctx_use_i && (need_i[x] & taken_fixed) == '0
+                 && !(rmw_i[x] && (fixed_next_i || ctx_next_i));
     end
   end
 
@@ -105,10 +114,10 @@ module pds_vlsu_arb
   logic [NCOLS-1:0] taken_csr_aged;
 
   assign client_aged    = |aged_i;
-  assign csr_grant_aged = csr_aged_i && !client_aged && csr_need_i != '0
+  assign csr_grant_aged = csr_aged_i && !client_aged && !ctx_use_i && csr_need_i != '0
                           && (csr_need_i & taken_fixed) == '0;
   assign taken_csr_aged = csr_grant_aged ? (taken_aged | csr_need_i) : taken_aged;
-  assign sched_block_o  = taken_fixed | (csr_grant_aged ? csr_need_i : '0) | {NCOLS{client_aged}};
+  assign sched_block_o  = taken_fixed | (csr_grant_aged ? csr_need_i : '0) | {NCOLS{client_aged || ctx_use_i}};
 
   // CSR PREFETCH
   logic [NCOLS-1:0] taken_sched;
@@ -116,7 +125,7 @@ module pds_vlsu_arb
 
   assign taken_sched = taken_csr_aged | sched_use_i;
   assign csr_grant_o = csr_grant_aged
-                       || (!csr_aged_i && csr_need_i != '0 && (csr_need_i & taken_sched) == '0);
+                       || (!csr_aged_i && !ctx_use_i && csr_need_i != '0 && (csr_need_i & taken_sched) == '0);
   assign taken_csr   = csr_grant_o ? (taken_sched | csr_need_i) : taken_sched;
 
   // CLIENTS IN ARRIVAL ORDER
@@ -197,6 +206,15 @@ module pds_vlsu_arb
         ram_we_o[k]    = client_we;
         ram_addr_o[k]  = client_row;
         ram_wdata_o[k] = client_wdata;
+      end
+
+      // The context engine runs only while the core is drained, so the fixed
+      // path is idle then and nothing else is granted.
+      if (ctx_use_i) begin
+        ram_ce_o[k]    = 1'b1;
+        ram_we_o[k]    = ctx_we_i;
+        ram_addr_o[k]  = ctx_row_i;
+        ram_wdata_o[k] = ctx_wdata_i[k];
       end
     end
   end

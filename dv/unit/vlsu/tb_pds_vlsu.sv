@@ -32,18 +32,11 @@ module tb_pds_vlsu;
   pds_vmport_if #(.DATA_W (256))  vm_csr ();
   pds_trace_if                    trace ();
 
-    // The context engine is not driven here.
   pds_vmport_if #(
     .DATA_W (pds_pkg::CTX_ROW_W)
   ) ctx_port ();
 
-  assign ctx_port.req   = 1'b0;
-  assign ctx_port.we    = 1'b0;
-  assign ctx_port.addr  = '0;
-  assign ctx_port.wdata = '0;
-  assign ctx_port.wstrb = '0;
-
-pds_vlsu u_dut (
+  pds_vlsu u_dut (
     .clk_i     (clk),
     .rst_ni    (rst_n),
     .issue     (issue),
@@ -1033,6 +1026,88 @@ pds_vlsu u_dut (
   endtask
 
   // Every byte of memory read back through the fixed path.
+  // CONTEXT ROWS
+  // The engine's rows go one a cycle with no gap, granted at once. Read data
+  // is expected from the model at the grant and checked when it returns, in
+  // grant order.
+  localparam int unsigned CTX_ROWS = 41;
+
+  ctx_row_t ctx_expected [$];
+  int unsigned ctx_reads_back;
+  int unsigned ctx_client_waits;     // cycles a DMA or host request waits beside a context row
+
+  always @(posedge clk) begin
+    if (rst_n && ctx_port.req && ((vm_dma.req && !vm_dma.gnt) || (vm_host.req && !vm_host.gnt))) begin
+      ctx_client_waits++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ctx_port.rvalid) begin
+      if (ctx_expected.size() == 0) begin
+        check(1'b0, "context read data with no read granted");
+      end else begin
+        ctx_row_t expected;
+        expected = ctx_expected.pop_front();
+        check(ctx_port.rdata == expected, $sformatf("context row read back wrong: %h", ctx_port.rdata ^ expected));
+        ctx_reads_back++;
+      end
+    end
+  end
+
+  task automatic ctx_burst(input int unsigned base, input logic we);
+    for (int unsigned r = 0; r < CTX_ROWS; r++) begin
+      ctx_row_t value;
+      int unsigned a;
+      a = base + CTX_ROW_BYTES * r;
+      for (int w = 0; w < CTX_ROW_W / 32; w++) value[32*w +: 32] = draw();
+      @(negedge clk);
+      ctx_port.req   = 1'b1;
+      ctx_port.we    = we;
+      ctx_port.addr  = vmaddr_t'(a);
+      ctx_port.wdata = value;
+      ctx_port.wstrb = '1;
+      #1;
+      check(ctx_port.gnt === 1'b1, "context row not granted in its cycle");
+      if (we) begin
+        for (int i = 0; i < CTX_ROW_BYTES; i++) model[a + i] = value[8*i +: 8];
+      end else begin
+        for (int i = 0; i < CTX_ROW_BYTES; i++) value[8*i +: 8] = model[a + i];
+        ctx_expected.push_back(value);
+      end
+    end
+    @(negedge clk);
+    ctx_port.req = 1'b0;
+  endtask
+
+  // Save and restore bursts of both areas, with DMA and host traffic below
+  // the areas waiting beside them.
+  task automatic test_ctx(input int unsigned rounds);
+    int unsigned reads;
+    reads = 0;
+    for (int unsigned n = 0; n < rounds; n++) begin
+      fork
+        begin
+          ctx_burst(n[0] ? CTX_AREA1_BASE : CTX_AREA0_BASE, 1'b1);
+          idle(below(3));
+          ctx_burst(n[0] ? CTX_AREA0_BASE : CTX_AREA1_BASE, 1'b0);
+          reads += CTX_ROWS;
+        end
+        dma_traffic(8, 16, 2);
+        repeat (8) begin
+          host_access(REGION_HOST + below(CTX_AREA0_BASE - REGION_HOST), below(2) == 0);
+          idle(1 + below(4));
+        end
+      join
+    end
+    idle(4);
+    check(ctx_expected.size() == 0 && ctx_reads_back == reads,
+          $sformatf("%0d context reads returned of %0d", ctx_reads_back, reads));
+    check(ctx_client_waits > 0, "no client waited beside a context row");
+    $display("  %0d context rows read back, %0d client cycles waiting beside context rows", ctx_reads_back,
+             ctx_client_waits);
+  endtask
+
   task automatic sweep();
     for (int unsigned a = 0; a < MEM_BYTES; a += 64) begin
       fixed_vload(a, '1, 5'(a[9:6]), 1'b0);
@@ -1060,6 +1135,13 @@ pds_vlsu u_dut (
     vm_host.addr = '0;
     vm_host.wdata = '0;
     vm_host.wstrb = '0;
+    ctx_port.req   = 1'b0;
+    ctx_port.we    = 1'b0;
+    ctx_port.addr  = '0;
+    ctx_port.wdata = '0;
+    ctx_port.wstrb = '0;
+    ctx_reads_back = 0;
+    ctx_client_waits = 0;
     for (int r = 0; r < NUM_SREGS; r++) sregs[r] = '0;
     for (int p = 0; p < NUM_PREGS; p++) pregs[p] = '1;
 
@@ -1110,6 +1192,8 @@ pds_vlsu u_dut (
              max_wait[0], max_wait[1], WAIT_BOUND, age_hold_cycles, partial_writes);
     check(age_hold_cycles > 0, "no client was aged under the strided loop");
     check(max_wait[0] <= WAIT_BOUND && max_wait[1] <= WAIT_BOUND, "client wait bound");
+    $display("context rows beside DMA and host");
+    test_ctx(6);
     $display("reset in mid-traffic");
     test_reset();
     test_sched(100);
