@@ -46,6 +46,8 @@ rtl/scalar/pds_scalar_alu.sv
 rtl/scalar/pds_scalar_mul.sv
 rtl/scalar/pds_scalar.sv
 rtl/ctrl/pds_ctrl_page.sv
+rtl/ctrl/pds_ctrl_switch.sv
+rtl/ctrl/pds_ctx.sv
 rtl/ctrl/pds_ctrl.sv
 rtl/vrf/pds_vrf.sv
 rtl/vfma/pds_vfma_lzc.sv

@@ -173,6 +173,14 @@ module pds_top
   logic              switch_hold;
   logic              csr_quiet;
   logic              jacc_idle;
+  logic              ctx_save;
+  logic              ctx_restore;
+  logic              ctx_clear;
+  logic              ctx_slot;
+  pc_t               ctx_save_pc;
+  logic              ctx_busy;
+  logic              ctx_done;
+  pc_t               ctx_restore_pc;
 
   assign ctx_rdata = ctx_rdata_vrf | ctx_rdata_scalar | ctx_rdata_decode | ctx_rdata_vfma
                    | ctx_rdata_valu | ctx_rdata_jacc | ctx_rdata_agu | ctx_rdata_csr
@@ -226,6 +234,17 @@ module pds_top
     .stream_live_i  (agu_if.running),
     .walk_live_i    (walk_running),
     .walk_error_i   (walk_error),
+    .issue_i        (trace.issue),
+    .csr_quiet_i    (csr_quiet),
+    .jacc_idle_i    (jacc_idle),
+    .switch_hold_o  (switch_hold),
+    .ctx_save_o     (ctx_save),
+    .ctx_restore_o  (ctx_restore),
+    .ctx_clear_o    (ctx_clear),
+    .ctx_slot_o     (ctx_slot),
+    .ctx_save_pc_o  (ctx_save_pc),
+    .ctx_done_i     (ctx_done),
+    .ctx_pc_i       (ctx_restore_pc),
     .irq_o          (irq_o)
   );
 
@@ -504,15 +523,24 @@ module pds_top
   );
 
   // CONTEXT ENGINE
-  logic unused_switch;
+  pds_ctx u_ctx (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .save_i       (ctx_save),
+    .restore_i    (ctx_restore),
+    .clear_i      (ctx_clear),
+    .slot_i       (ctx_slot),
+    .save_pc_i    (ctx_save_pc),
+    .busy_o       (ctx_busy),
+    .done_o       (ctx_done),
+    .restore_pc_o (ctx_restore_pc),
+    .ctx_req_o    (ctx_req),
+    .ctx_rdata_i  (ctx_rdata),
+    .vm           (vm_ctx.client)
+  );
 
-  assign unused_switch = ^{ctx_rdata, csr_quiet, jacc_idle, vm_ctx.gnt, vm_ctx.rvalid, vm_ctx.rdata};
-  assign ctx_req       = '0;
-  assign switch_hold   = 1'b0;
-  assign vm_ctx.req    = 1'b0;
-  assign vm_ctx.we     = 1'b0;
-  assign vm_ctx.addr   = '0;
-  assign vm_ctx.wdata  = '0;
-  assign vm_ctx.wstrb  = '0;
+  logic unused_ctx_busy;
+
+  assign unused_ctx_busy = ctx_busy;
 
 endmodule

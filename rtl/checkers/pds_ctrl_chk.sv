@@ -26,6 +26,15 @@ module pds_ctrl_chk
   input logic                   run_start,
   input logic                   run_start_slot,
   input logic                   run_abort,
+  input logic                   run_start_resume,
+  input logic                   preempt_req,
+  input logic                   preempted,
+  input logic                   switch_hold,
+  input logic                   ctx_save,
+  input logic                   ctx_restore,
+  input logic                   ctx_clear,
+  input logic                   ctx_slot,
+  input logic                   ctx_done,
   input logic                   progwr_req,
   input logic                   progwr_we,
   input logic                   progwr_bank,
@@ -171,6 +180,59 @@ module pds_ctrl_chk
     run_abort |-> core_halted
   ) else $error("abort while not halted");
 
+  // LAUNCH AND SWITCH
+  // Every start follows a restore or a clear of the slot it starts, done
+  // with no context command left open, and a save is of the running slot.
+  logic ctx_open;
+  logic loaded;
+  logic load_slot;
+  logic load_resume;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_open    <= 1'b0;
+      loaded      <= 1'b0;
+      load_slot   <= 1'b0;
+      load_resume <= 1'b0;
+    end else begin
+      if (ctx_save || ctx_restore || ctx_clear) begin
+        ctx_open <= 1'b1;
+      end else if (ctx_done) begin
+        ctx_open <= 1'b0;
+      end
+      if (ctx_restore || ctx_clear) begin
+        loaded      <= 1'b0;
+        load_slot   <= ctx_slot;
+        load_resume <= ctx_restore;
+      end else if (ctx_done && ctx_open) begin
+        loaded <= 1'b1;
+      end
+      if (run_start) begin
+        loaded <= 1'b0;
+      end
+    end
+  end
+
+  a_start_after_load: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    run_start |-> loaded && !ctx_open && run_start_slot == load_slot && run_start_resume == load_resume
+  ) else $error("start of slot %0d without a finished restore or clear of it", run_start_slot);
+
+  a_save_running_slot: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ctx_save |-> ctx_slot == active_slot && !core_halted
+  ) else $error("save of slot %0d while slot %0d was stopped", ctx_slot, active_slot);
+
+  a_commands_held: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (ctx_save || ctx_restore || ctx_clear || preempt_req) |-> switch_hold
+  ) else $error("context command or preemption request without the switch hold");
+
+  a_preempted_asked: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    preempted |-> preempt_req
+  ) else $error("core stopped for a switch nobody asked for");
+
   // COVER POINTS
   c_slverr_unmapped: cover property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -209,6 +271,15 @@ bind pds_ctrl pds_ctrl_chk u_pds_ctrl_chk (
   .run_start    (run.start),
   .run_start_slot (run.start_slot),
   .run_abort    (run.abort),
+  .run_start_resume (run.start_resume),
+  .preempt_req  (run.preempt_req),
+  .preempted    (run.preempted),
+  .switch_hold  (switch_hold_o),
+  .ctx_save     (ctx_save_o),
+  .ctx_restore  (ctx_restore_o),
+  .ctx_clear    (ctx_clear_o),
+  .ctx_slot     (ctx_slot_o),
+  .ctx_done     (ctx_done_i),
   .progwr_req   (progwr.req),
   .progwr_we    (progwr.we),
   .progwr_bank  (progwr.bank),

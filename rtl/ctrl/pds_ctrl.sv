@@ -42,6 +42,20 @@ module pds_ctrl
   input  logic [NUM_STREAMS-1:0] stream_live_i,
   input  logic                   walk_live_i,
   input  logic                   walk_error_i,
+  input  logic                   issue_i,           // a bundle issues
+  input  logic                   csr_quiet_i,
+  input  logic                   jacc_idle_i,
+  output logic                   switch_hold_o,
+
+  // CONTEXT ENGINE
+  output logic                   ctx_save_o,
+  output logic                   ctx_restore_o,
+  output logic                   ctx_clear_o,
+  output logic                   ctx_slot_o,
+  output pc_t                    ctx_save_pc_o,
+  input  logic                   ctx_done_i,
+  input  pc_t                    ctx_pc_i,
+
   output logic                   irq_o
 );
 
@@ -106,7 +120,9 @@ module pds_ctrl
   localparam int unsigned ERR_CAUSE_LSB   = 8;
   localparam logic [ERR_W-1:0] ERR_MASK   = 12'hF1F;
 
-  // NEXT BITS
+  // START, NEXT AND CTX_STATUS BITS
+  localparam int unsigned START_SLOT  = 0;
+  localparam int unsigned START_FRESH = 1;
   localparam int unsigned NEXT_SLOT   = 0;
   localparam int unsigned NEXT_QUEUED = 1;
 
@@ -130,13 +146,6 @@ module pds_ctrl
     ST_WRITE_RESP,
     ST_READ_RESP
   } state_e;
-
-  typedef enum logic [1:0] {
-    LAUNCH_IDLE,
-    LAUNCH_APPLY,
-    LAUNCH_START,
-    LAUNCH_WAIT
-  } launch_e;
 
   typedef enum logic [3:0] {
     STEP_DECIDE,
@@ -195,10 +204,8 @@ module pds_ctrl
 
   // CORE STATE
   // A kernel start that is being launched counts as running, so the slot's
-  // bank stays refused and START and NEXT see a busy core.
-  launch_e launch_q;
-  logic    launch_slot_q;
-  pc_t     launch_pc_q;
+  // bank stays refused and START and NEXT see a busy core. A preemption
+  // refuses both banks until the other kernel runs.
   logic    core_active;
   logic    core_busy;
   logic    busy_slot;
@@ -206,13 +213,20 @@ module pds_ctrl
   logic    halt_req_q;
   logic    faulted_q;
   logic    halted_prev_q;
-  logic    next_queued_q;
-  logic    next_slot_q;
+  logic    next_queued;
+  logic    next_slot;
+  logic    switch_busy;
+  logic    switch_slot;
+  logic    switching;
+  logic    switch_applying;
+  logic    switch_done;
+  logic    preempt_ok;
+  logic [NUM_KSLOTS-1:0] image_valid;
 
   assign core_active = run.running || run.halted;
-  assign core_busy   = core_active || (launch_q != LAUNCH_IDLE) || (run.done && next_queued_q);
-  assign busy_slot   = (launch_q != LAUNCH_IDLE) ? launch_slot_q : run.active_slot;
-  assign bank_busy   = core_busy && (addr_q[BANK_BIT] == busy_slot);
+  assign core_busy   = core_active || switch_busy || (run.done && next_queued);
+  assign busy_slot   = switch_busy ? switch_slot : run.active_slot;
+  assign bank_busy   = core_busy && (addr_q[BANK_BIT] == busy_slot || switching);
 
   // CONTROL REGISTERS
   pc_t  [NUM_KSLOTS-1:0]  entry_q;
@@ -242,9 +256,9 @@ module pds_ctrl
                                      run.halted, run.running};
       REG_ENTRY0:       reg_rdata = DATA_W'(entry_q[0]);
       REG_ENTRY1:       reg_rdata = DATA_W'(entry_q[1]);
-      REG_NEXT:         reg_rdata = DATA_W'({next_queued_q, next_slot_q});
+      REG_NEXT:         reg_rdata = DATA_W'({next_queued, next_slot});
       REG_PREEMPT:      reg_rdata = '0;
-      REG_CTX_STATUS:   reg_rdata = '0;
+      REG_CTX_STATUS:   reg_rdata = DATA_W'({switching, image_valid});
       REG_IRQ_STATUS:   reg_rdata = DATA_W'(irq_status_q);
       REG_IRQ_ENABLE:   reg_rdata = DATA_W'(irq_enable_q);
       REG_ERR_STATUS:   reg_rdata = DATA_W'(err_status_q);
@@ -335,6 +349,7 @@ module pds_ctrl
   logic [ERR_W-1:0] err_clear;
   logic             reg_write;
   logic             start_launch;
+  logic             preempt_write;
   logic             next_write;
   logic             resume_pulse;
   logic             step_pulse;
@@ -356,6 +371,7 @@ module pds_ctrl
     err_clear         = '0;
     reg_write         = 1'b0;
     start_launch      = 1'b0;
+    preempt_write     = 1'b0;
     next_write        = 1'b0;
     resume_pulse      = 1'b0;
     step_pulse        = 1'b0;
@@ -391,16 +407,16 @@ module pds_ctrl
               end
               finish = 1'b1;
             end else if (reg_offset == REG_PREEMPT && wstrb_q[0] && wdata_q[0]) begin
-              // Preemption is refused as on a core that cannot switch.
-              start_refused = 1'b1;
+              preempt_write = 1'b1;
+              start_refused = !preempt_ok;
               finish        = 1'b1;
-              finish_error  = 1'b1;
+              finish_error  = !preempt_ok;
             end else if (reg_offset == REG_DBG_CTRL && wstrb_q[0]) begin
               if (wdata_q[DBG_ABORT] && run.halted) begin
                 abort_pulse = 1'b1;
                 step_next   = STEP_WAIT_IDLE;
               end else begin
-                halt_set     = wdata_q[DBG_HALT] && run.running && !run.halted;
+                halt_set     = wdata_q[DBG_HALT] && run.running && !run.halted && !switch_busy;
                 step_pulse   = wdata_q[DBG_STEP] && run.halted && !faulted_q;
                 resume_pulse = wdata_q[DBG_RESUME] && !wdata_q[DBG_STEP] && run.halted && !faulted_q;
                 finish       = 1'b1;
@@ -678,89 +694,79 @@ module pds_ctrl
     end
   end
 
-  // KERNEL LAUNCH
-  // A start, from START or from NEXT when the running kernel ends, first
-  // applies the slot's armed page and then starts the core. It waits for a
-  // program write to the slot's bank that began before the kernel ended.
-  logic next_due;
+  // KERNEL LAUNCH AND SWITCH
   logic prog_busy;
 
-  assign next_due  = run.done && next_queued_q && (launch_q == LAUNCH_IDLE);
-  assign prog_busy = (state_q == ST_EXEC) && ((step_q == STEP_PROG_READ) || (step_q == STEP_PROG_WRITE))
-                  && (addr_q[BANK_BIT] == launch_slot_q);
+  assign prog_busy = (state_q == ST_EXEC) && ((step_q == STEP_PROG_READ) || (step_q == STEP_PROG_WRITE));
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      launch_q      <= LAUNCH_IDLE;
-      launch_slot_q <= 1'b0;
-      launch_pc_q   <= '0;
-      next_queued_q <= 1'b0;
-      next_slot_q   <= 1'b0;
-    end else begin
-      unique case (launch_q)
-        LAUNCH_IDLE: begin
-          if (next_due) begin
-            launch_q      <= LAUNCH_APPLY;
-            launch_slot_q <= next_slot_q;
-            launch_pc_q   <= entry_q[next_slot_q];
-          end else if (start_launch) begin
-            launch_q      <= LAUNCH_APPLY;
-            launch_slot_q <= wdata_q[0];
-            launch_pc_q   <= entry_q[wdata_q[0]];
-          end
-        end
-        LAUNCH_APPLY: begin
-          if (apply_done) begin
-            launch_q <= LAUNCH_START;
-          end
-        end
-        LAUNCH_START: begin
-          if (!prog_busy) begin
-            launch_q <= LAUNCH_WAIT;
-          end
-        end
-        LAUNCH_WAIT: begin
-          if (core_active) begin
-            launch_q <= LAUNCH_IDLE;
-          end
-        end
-        default: begin
-          launch_q <= LAUNCH_IDLE;
-        end
-      endcase
+  logic switch_apply_req;
+  logic switch_apply_slot;
 
-      if (next_write) begin
-        next_queued_q <= wdata_q[NEXT_QUEUED];
-        next_slot_q   <= wdata_q[NEXT_SLOT];
-      end else if (next_due || abort_pulse) begin
-        next_queued_q <= 1'b0;
-        next_slot_q   <= 1'b0;
-      end
-    end
-  end
+  pds_ctrl_switch u_switch (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (start_launch),
+    .start_slot_i   (wdata_q[START_SLOT]),
+    .start_fresh_i  (wdata_q[START_FRESH]),
+    .preempt_i      (preempt_write),
+    .preempt_ok_o   (preempt_ok),
+    .next_write_i   (next_write),
+    .next_queued_i  (wdata_q[NEXT_QUEUED]),
+    .next_slot_i    (wdata_q[NEXT_SLOT]),
+    .abort_i        (abort_pulse),
+    .halt_pending_i (halt_req_q),
+    .entry_i        (entry_q),
+    .prog_busy_i    (prog_busy),
+    .prog_bank_i    (addr_q[BANK_BIT]),
+    .running_i      (run.running),
+    .halted_i       (run.halted),
+    .active_slot_i  (run.active_slot),
+    .pc_i           (run.pc),
+    .done_i         (run.done),
+    .fault_i        (run.fault),
+    .preempted_i    (run.preempted),
+    .issue_i        (issue_i),
+    .preempt_req_o  (run.preempt_req),
+    .start_o        (run.start),
+    .start_slot_o   (run.start_slot),
+    .start_pc_o     (run.start_pc),
+    .start_resume_o (run.start_resume),
+    .csr_quiet_i    (csr_quiet_i),
+    .jacc_idle_i    (jacc_idle_i),
+    .switch_hold_o  (switch_hold_o),
+    .ctx_save_o     (ctx_save_o),
+    .ctx_restore_o  (ctx_restore_o),
+    .ctx_clear_o    (ctx_clear_o),
+    .ctx_slot_o     (ctx_slot_o),
+    .ctx_save_pc_o  (ctx_save_pc_o),
+    .ctx_done_i     (ctx_done_i),
+    .ctx_pc_i       (ctx_pc_i),
+    .apply_req_o    (switch_apply_req),
+    .apply_slot_o   (switch_apply_slot),
+    .apply_done_i   (apply_done),
+    .busy_o         (switch_busy),
+    .busy_slot_o    (switch_slot),
+    .applying_o     (switch_applying),
+    .switching_o    (switching),
+    .image_valid_o  (image_valid),
+    .next_queued_o  (next_queued),
+    .next_slot_o    (next_slot),
+    .switch_done_o  (switch_done)
+  );
 
-  assign run.start      = (launch_q == LAUNCH_START) && !prog_busy;
-  assign run.start_slot = launch_slot_q;
-  assign run.start_pc   = launch_pc_q;
   assign run.halt_req   = halt_req_q;
   assign run.resume     = resume_pulse;
   assign run.step       = step_pulse;
   assign run.abort      = abort_pulse;
-  assign run.preempt_req  = 1'b0;
-  assign run.start_resume = 1'b0;
-
-  logic unused_preempted;
-
-  assign unused_preempted = run.preempted;
   assign run.bp_en      = bp_en_q;
   assign run.bp_pc      = bp_pc_q;
 
   // PAGE STORAGE AND APPLY
   // The kernel's commit and a launch never overlap: issue is held after a
-  // commit until its page is applied, and a launch needs the kernel ended.
-  assign apply_req        = commit_i || (launch_q == LAUNCH_IDLE && (next_due || start_launch));
-  assign apply_slot       = commit_i ? run.active_slot : (next_due ? next_slot_q : wdata_q[0]);
-  assign commit_applied_o = apply_done && (launch_q != LAUNCH_APPLY);
+  // commit until its page is applied, and a launch needs the kernel stopped.
+  assign apply_req        = commit_i || switch_apply_req;
+  assign apply_slot       = commit_i ? run.active_slot : switch_apply_slot;
+  assign commit_applied_o = apply_done && !switch_applying;
 
   pds_ctrl_page u_page (
     .clk_i                (clk_i),
@@ -826,7 +832,7 @@ module pds_ctrl
   assign irq_event[IRQ_DMA_ERROR]   = |dma_irq.error;
   assign irq_event[IRQ_DMA_REFUSED] = |dma_irq.refused;
   assign irq_event[IRQ_WALK_ERROR]  = walk_error_i;
-  assign irq_event[IRQ_SWITCH_DONE] = 1'b0;   // raised by a preemption, which is refused
+  assign irq_event[IRQ_SWITCH_DONE] = switch_done;
 
   always_comb begin
     err_event                 = '0;

@@ -7,7 +7,10 @@ rtl/common/pds_dbg_if.sv
 rtl/common/pds_irq_if.sv
 rtl/common/pds_cfg_load_if.sv
 rtl/ctrl/pds_ctrl_page.sv
+rtl/ctrl/pds_ctrl_switch.sv
 rtl/ctrl/pds_ctrl.sv
+rtl/ctrl/pds_ctx.sv
 rtl/checkers/pds_hs_chk.sv
 rtl/checkers/pds_ctrl_chk.sv
+rtl/checkers/pds_ctx_chk.sv
 dv/unit/ctrl/tb_pds_ctrl.sv

@@ -1,4 +1,4 @@
-// AXI4-Lite testbench for pds_ctrl with stand-ins for the core, fetch, vector memory, DMA and debug ports.
+// AXI4-Lite testbench for pds_ctrl and the context engine with stand-ins for the core, units, fetch, vector memory, DMA and debug ports.
 module tb_pds_ctrl #(
   parameter int unsigned RANDOM_OPS = 600,
   parameter int unsigned WATCHDOG   = 200000
@@ -87,6 +87,23 @@ module tb_pds_ctrl #(
   logic       walk_live;
   logic       walk_error;
 
+  // CONTEXT ENGINE SIDE
+  logic       core_issue;
+  logic       csr_quiet;
+  logic       jacc_idle;
+  logic       switch_hold;
+  logic       ctx_save;
+  logic       ctx_restore;
+  logic       ctx_clear;
+  logic       ctx_slot;
+  pc_t        ctx_save_pc;
+  logic       ctx_busy;
+  logic       ctx_done;
+  pc_t        ctx_restore_pc;
+  ctx_req_t   ctx_req;
+  ctx_row_t   ctx_rdata;
+  pds_vmport_if #(.DATA_W(CTX_ROW_W)) vm_ctx ();
+
   pds_ctrl u_dut (
     .clk_i          (clk),
     .rst_ni         (rst_n),
@@ -124,7 +141,34 @@ module tb_pds_ctrl #(
     .stream_live_i  (stream_live),
     .walk_live_i    (walk_live),
     .walk_error_i   (walk_error),
+    .issue_i        (core_issue),
+    .csr_quiet_i    (csr_quiet),
+    .jacc_idle_i    (jacc_idle),
+    .switch_hold_o  (switch_hold),
+    .ctx_save_o     (ctx_save),
+    .ctx_restore_o  (ctx_restore),
+    .ctx_clear_o    (ctx_clear),
+    .ctx_slot_o     (ctx_slot),
+    .ctx_save_pc_o  (ctx_save_pc),
+    .ctx_done_i     (ctx_done),
+    .ctx_pc_i       (ctx_restore_pc),
     .irq_o          (irq)
+  );
+
+  pds_ctx u_ctx (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .save_i       (ctx_save),
+    .restore_i    (ctx_restore),
+    .clear_i      (ctx_clear),
+    .slot_i       (ctx_slot),
+    .save_pc_i    (ctx_save_pc),
+    .busy_o       (ctx_busy),
+    .done_o       (ctx_done),
+    .restore_pc_o (ctx_restore_pc),
+    .ctx_req_o    (ctx_req),
+    .ctx_rdata_i  (ctx_rdata),
+    .vm           (vm_ctx)
   );
 
   // RANDOM SOURCE
@@ -140,6 +184,11 @@ module tb_pds_ctrl #(
   function automatic int unsigned pick(input int unsigned range);
     return draw() % range;
   endfunction
+
+  // CYCLE STAMPS
+  longint load_cycle;
+  longint start_cycle;
+  longint cycle_count;
 
   // RESULTS
   int unsigned passed;
@@ -175,6 +224,12 @@ module tb_pds_ctrl #(
   pc_t         last_start_pc;
   int          halt_delay;
   int          step_delay;
+  int          stop_delay;
+  int          issue_wait;
+  int          stop_cycles;       // preempt_req to preempted
+  logic        pc_advance;        // the PC moves on with every bundle
+  logic        last_start_resume;
+  int unsigned preempted_count;
 
   logic  done_request;
   logic  fault_request;
@@ -182,9 +237,14 @@ module tb_pds_ctrl #(
   pc_t   fault_request_pc;
 
   always @(posedge clk) begin
-    run.done  <= 1'b0;
-    run.fault <= 1'b0;
+    run.done      <= 1'b0;
+    run.fault     <= 1'b0;
+    run.preempted <= 1'b0;
+    core_issue    <= 1'b0;
     if (!rst_n) begin
+      stop_delay      <= -1;
+      issue_wait      <= -1;
+      preempted_count <= 0;
       run.running     <= 1'b0;
       run.halted      <= 1'b0;
       run.active_slot <= 1'b0;
@@ -212,12 +272,38 @@ module tb_pds_ctrl #(
         if (run.running || run.halted) begin
           $error("start pulse while the core stand-in is busy");
         end
-        run.running     <= 1'b1;
-        run.active_slot <= run.start_slot;
-        run.pc          <= run.start_pc;
-        last_start_slot <= run.start_slot;
-        last_start_pc   <= run.start_pc;
-        start_count     <= start_count + 1;
+        run.running       <= 1'b1;
+        run.active_slot   <= run.start_slot;
+        run.pc            <= run.start_pc;
+        last_start_slot   <= run.start_slot;
+        last_start_pc     <= run.start_pc;
+        last_start_resume <= run.start_resume;
+        start_count       <= start_count + 1;
+        issue_wait        <= 5;
+      end
+
+      // A bundle a cycle from the sixth cycle after the start, until a stop.
+      if (issue_wait > 0) begin
+        issue_wait <= issue_wait - 1;
+      end else if (issue_wait == 0 && run.running && !run.halted && !done_request && stop_delay < 0
+                   && !run.preempt_req) begin
+        core_issue <= 1'b1;
+        if (pc_advance) run.pc <= run.pc + 1;
+      end
+
+      if (run.preempt_req && run.running && !run.halted && stop_delay < 0 && !done_request) begin
+        stop_delay <= stop_cycles - 1;
+      end else if (stop_delay > 0) begin
+        stop_delay <= stop_delay - 1;
+      end else if (stop_delay == 0) begin
+        run.preempted   <= 1'b1;
+        run.running     <= 1'b0;
+        stop_delay      <= -1;
+        issue_wait      <= -1;
+        preempted_count <= preempted_count + 1;
+      end
+      if (done_request) begin
+        stop_delay <= -1;
       end
 
       if (run.halt_req && run.running && !run.halted && halt_delay < 0) begin
@@ -259,7 +345,10 @@ module tb_pds_ctrl #(
 
   initial begin
     run.bp_hit          = 1'b0;
-    run.preempted       = 1'b0;
+    stop_cycles         = 2;
+    pc_advance          = 1'b0;
+    csr_quiet           = 1'b1;
+    jacc_idle           = 1'b1;
     commit              = 1'b0;
     stream_live         = '0;
     walk_live           = 1'b0;
@@ -411,6 +500,103 @@ module tb_pds_ctrl #(
           dma_last_write_data    <= dma_regs.wdata;
           dma_write_count        <= dma_write_count + 1;
         end
+      end
+    end
+  end
+
+  // UNIT STAND-IN
+  // One store holds every row of the image, read back two cycles after rd.
+  // Bus requests are only allowed while the core stand-in is stopped.
+  ctx_row_t    unit_rows [CTX_IMAGE_ROWS];
+  ctx_row_t    unit_stage1;
+  ctx_row_t    unit_stage2;
+  int unsigned clear_count;
+  longint      clear_cycle;
+  longint      unit_wr_cycle;
+  int unsigned unit_rd_count;
+  int unsigned unit_wr_count;
+
+  assign ctx_rdata = unit_stage2;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unit_stage1   <= '0;
+      unit_stage2   <= '0;
+      clear_count   <= 0;
+      unit_rd_count <= 0;
+      unit_wr_count <= 0;
+    end else begin
+      unit_stage1 <= (ctx_req.rd && int'(ctx_req.row) < CTX_IMAGE_ROWS) ? unit_rows[ctx_req.row] : '0;
+      unit_stage2 <= unit_stage1;
+      if (ctx_req.rd || ctx_req.wr || ctx_req.clear) begin
+        check(!run.running && !run.halted, "context bus request while the core stand-in runs");
+      end
+      if (ctx_req.rd) unit_rd_count <= unit_rd_count + 1;
+      if (ctx_req.wr) begin
+        unit_rows[ctx_req.row] <= ctx_req.data;
+        unit_wr_count          <= unit_wr_count + 1;
+        unit_wr_cycle          = cycle_count;
+      end
+      if (ctx_req.clear) begin
+        clear_count <= clear_count + 1;
+        clear_cycle = cycle_count;
+      end
+    end
+  end
+
+  function automatic ctx_row_t random_row();
+    ctx_row_t value;
+    for (int w = 0; w < CTX_ROW_W / 32; w++) value[32*w +: 32] = draw();
+    return value;
+  endfunction
+
+  task automatic fill_unit_rows();
+    for (int r = 0; r < CTX_IMAGE_ROWS; r++) unit_rows[r] = random_row();
+  endtask
+
+  // CONTEXT AREA STAND-IN
+  // The arbiter's context port: granted at once, read data two cycles later.
+  ctx_row_t ctx_mem [NUM_KSLOTS][CTX_IMAGE_ROWS];
+  logic     ctx_mem_read_q;
+  ctx_row_t ctx_mem_data_q;
+
+  assign vm_ctx.gnt = vm_ctx.req;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_mem_read_q <= 1'b0;
+      vm_ctx.rvalid  <= 1'b0;
+    end else begin
+      ctx_mem_read_q <= vm_ctx.req && !vm_ctx.we;
+      vm_ctx.rvalid  <= ctx_mem_read_q;
+      vm_ctx.rdata   <= ctx_mem_data_q;
+      if (vm_ctx.req) begin
+        int unsigned slot;
+        int unsigned row;
+        slot = (vm_ctx.addr >= CTX_AREA1_BASE) ? 1 : 0;
+        row  = (int'(vm_ctx.addr) - (slot == 1 ? int'(CTX_AREA1_BASE) : int'(CTX_AREA0_BASE))) / CTX_ROW_BYTES;
+        check(vm_ctx.addr >= CTX_AREA0_BASE && vm_ctx.addr[6:0] == '0 && row < CTX_IMAGE_ROWS,
+              $sformatf("context port address %h", vm_ctx.addr));
+        if (vm_ctx.we) begin
+          ctx_mem[slot][row] = vm_ctx.wdata;
+        end else begin
+          ctx_mem_data_q <= ctx_mem[slot][row];
+        end
+      end
+    end
+  end
+
+  // ISSUE CAPTURE
+  longint first_issue_cycle;
+  logic   first_issue_pending;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (run.start) begin
+        first_issue_pending = 1'b1;
+      end else if (core_issue && first_issue_pending) begin
+        first_issue_cycle   = cycle_count;
+        first_issue_pending = 1'b0;
       end
     end
   end
@@ -1086,9 +1272,6 @@ module tb_pds_ctrl #(
   int unsigned  load_count [PAGE_GROUPS];
   logic [10:0]  load_en    [PAGE_GROUPS];
   logic [31:0]  load_data  [PAGE_GROUPS][MAX_FIELDS];
-  longint       load_cycle;
-  longint       start_cycle;
-  longint       cycle_count;
   int unsigned  applied_count;
 
   always @(posedge clk) begin
@@ -1462,6 +1645,243 @@ module tb_pds_ctrl #(
     expected_irq = '0;
   endtask
 
+  // KERNEL SWITCH
+  // The core stand-in stops two cycles after preempt_req and issues its
+  // first bundle six cycles after a start, and the CSR walk and JACC are
+  // idle at once, so the switch time below is the sequencing alone.
+  localparam longint SWITCH_LIMIT = 256;
+
+  longint preempt_cycle;
+  pc_t    stopped_pc;
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready && awaddr == A_PREEMPT) preempt_cycle = cycle_count;
+    if (rst_n && run.preempted) stopped_pc = run.pc;
+  end
+
+  function automatic ctx_row_t with_pc(input ctx_row_t row, input int index, input pc_t pc);
+    ctx_row_t value;
+    value = row;
+    if (index == int'(CTX_ROW_CORE)) value[CTX_CORE_PC_LSB +: 32] = 32'(pc);
+    return value;
+  endfunction
+
+  task automatic wait_switch(input string what);
+    int count;
+    count = 0;
+    while (!(first_issue_pending === 1'b0 && first_issue_cycle > preempt_cycle) && count < 2000) begin
+      @(negedge clk);
+      count++;
+    end
+    check(count < 2000, $sformatf("%s: no bundle of the other kernel", what));
+  endtask
+
+  task automatic check_image(input int slot, input ctx_row_t image [CTX_IMAGE_ROWS], input pc_t pc,
+                             input string what);
+    int bad;
+    bad = 0;
+    for (int r = 0; r < CTX_IMAGE_ROWS; r++) begin
+      if (ctx_mem[slot][r] !== with_pc(image[r], r, pc)) bad++;
+    end
+    check(bad == 0, $sformatf("%s: %0d rows of the area of slot %0d differ from the saved state", what, bad, slot));
+  endtask
+
+  task automatic check_restored(input ctx_row_t image [CTX_IMAGE_ROWS], input pc_t pc, input string what);
+    int bad;
+    bad = 0;
+    for (int r = 0; r < CTX_IMAGE_ROWS; r++) begin
+      if (unit_rows[r] !== with_pc(image[r], r, pc)) bad++;
+    end
+    check(bad == 0, $sformatf("%s: %0d unit rows differ from the image", what, bad));
+  endtask
+
+  task automatic preempt_and_wait(input string what, output longint cycles);
+    write_expect(A_PREEMPT, 32'h1, 4'hF, OKAY, what);
+    wait_switch(what);
+    cycles = first_issue_cycle - preempt_cycle;
+    check(cycles <= SWITCH_LIMIT, $sformatf("%s: %0d cycles from PREEMPT to the first bundle", what, cycles));
+    expected_irq[8] = 1'b1;
+  endtask
+
+  task automatic test_switch();
+    ctx_row_t    image0 [CTX_IMAGE_ROWS];
+    ctx_row_t    image1 [CTX_IMAGE_ROWS];
+    pc_t         pc0;
+    pc_t         pc1;
+    int unsigned clears;
+    int unsigned starts;
+    int unsigned unit_reads;
+    int unsigned stops;
+    longint      cycles;
+
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+    write_ok(A_ENTRY0, 32'h0000_0300);
+    write_ok(A_ENTRY1, 32'h0000_0400);
+    pc_advance = 1'b1;
+
+    // A fresh START clears the units before the page and the start.
+    page_ctrl_write(0, 32'h2, "withdraw page 0");
+    page_ctrl_write(1, 32'h2, "withdraw page 1");
+    page_field_write(0, 0, 0, 32'h2, 4'hF, "rounding mode of slot 0");
+    page_ctrl_write(0, 32'h1, "arm page 0");
+    clear_load_capture();
+    clears = clear_count;
+    starts = start_count;
+    write_expect(A_START, 32'h2, 4'hF, OKAY, "START slot 0 fresh");
+    check(clear_count == clears + 1 && start_count == starts + 1 && last_start_pc === 13'h0300
+          && last_start_resume === 1'b0, "fresh START: one clear, a start at the entry PC, no resume");
+    check(clear_cycle < load_cycle && load_cycle < start_cycle, "fresh START: clear, page, start in that order");
+    expect_apply(0, 1'b0, "apply at the fresh START");
+    read_expect(A_CTX_STATUS, 32'h0, OKAY, "CTX_STATUS after a fresh START");
+
+    // First switch: slot 0 saved, slot 1 starts fresh with its page, NEXT
+    // naming slot 1 clears.
+    fill_unit_rows();
+    for (int r = 0; r < CTX_IMAGE_ROWS; r++) image0[r] = unit_rows[r];
+    page_field_write(1, 4, 1, 32'h0000_2400, 4'hF, "stream 3 base of slot 1");
+    page_ctrl_write(1, 32'h1, "arm page 1");
+    write_expect(A_NEXT, 32'h3, 4'hF, OKAY, "NEXT slot 1 before the switch");
+    repeat (pick(20)) @(negedge clk);
+    clears     = clear_count;
+    starts     = start_count;
+    stops      = preempted_count;
+    unit_reads = unit_rd_count;
+    clear_load_capture();
+    fork
+      preempt_and_wait("PREEMPT of slot 0", cycles);
+      begin
+        wait (preempt_cycle > start_cycle);
+        repeat (12) @(negedge clk);
+        read_expect(A_CTX_STATUS, 32'h4, OKAY, "CTX_STATUS while switching");
+        write_expect(A_START, 32'h0, 4'hF, SLVERR, "START during a switch");
+        write_expect(A_NEXT, 32'h3, 4'hF, SLVERR, "NEXT naming the incoming slot during a switch");
+        write_expect(A_BANK1 + 20'h20, 32'h1234, 4'hF, SLVERR, "bank 1 during a switch");
+        read_expect(A_ERR_STATUS, 32'((1 << ERR_START_BUSY) | (1 << ERR_BANK)), OKAY,
+                    "ERR_STATUS after the refusals during a switch");
+        write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+        expected_irq[IRQ_REFUSED] = 1'b1;
+      end
+    join
+    pc0 = stopped_pc;
+    $display("  switch with no drain, fresh start: %0d cycles from the PREEMPT write to the first bundle", cycles);
+    check(preempted_count == stops + 1 && unit_rd_count == unit_reads + CTX_IMAGE_ROWS,
+          "first switch: one stop and one save of every row");
+    check(clear_count == clears + 1 && start_count == starts + 1 && last_start_slot === 1'b1
+          && last_start_pc === 13'h0400 && last_start_resume === 1'b0,
+          $sformatf("first switch: fresh start of slot 1, pc %h resume %b", last_start_pc, last_start_resume));
+    check(clear_cycle < load_cycle && load_cycle < start_cycle, $sformatf("first switch: clear %0d, page %0d, start %0d in that order", clear_cycle, load_cycle, start_cycle));
+    expect_apply(1, 1'b0, "apply at the first switch");
+    check_image(0, image0, pc0, "first switch");
+    read_expect(A_CTX_STATUS, 32'h1, OKAY, "CTX_STATUS after the first switch");
+    read_expect(A_NEXT, 32'h0, OKAY, "NEXT after the switch to the queued slot");
+    check_irq_state("switch done raises bit 8");
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+
+    // Second switch: slot 1 saved, slot 0 resumes its image and PC.
+    fill_unit_rows();
+    for (int r = 0; r < CTX_IMAGE_ROWS; r++) image1[r] = unit_rows[r];
+    repeat (pick(20)) @(negedge clk);
+    clears = clear_count;
+    starts = start_count;
+    preempt_and_wait("PREEMPT of slot 1", cycles);
+    pc1 = stopped_pc;
+    $display("  switch with no drain, resume: %0d cycles from the PREEMPT write to the first bundle", cycles);
+    check(clear_count == clears && start_count == starts + 1 && last_start_slot === 1'b0
+          && last_start_pc === pc0 && last_start_resume === 1'b1,
+          $sformatf("second switch: resume of slot 0 at %h (pc %h, resume %b)", pc0, last_start_pc,
+                    last_start_resume));
+    check(unit_wr_cycle < start_cycle - 3, "second switch: last restored row at least four cycles before the start");
+    check_image(1, image1, pc1, "second switch");
+    check_restored(image0, pc0, "second switch");
+    read_expect(A_CTX_STATUS, 32'h2, OKAY, "CTX_STATUS after the second switch");
+    check_irq_state("second switch raises bit 8");
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+
+    // Refused while halted and while idle
+    write_ok(A_DBG_CTRL, 32'h1);
+    wait_halted(20, "halt before PREEMPT");
+    expected_irq[IRQ_HALTED] = 1'b1;
+    write_expect(A_PREEMPT, 32'h1, 4'hF, SLVERR, "PREEMPT while halted");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_START_BUSY), OKAY, "ERR_STATUS after PREEMPT while halted");
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    write_ok(A_DBG_CTRL, 32'h2);
+    core_done();
+    expected_irq[IRQ_DONE] = 1'b1;
+    write_expect(A_PREEMPT, 32'h1, 4'hF, SLVERR, "PREEMPT while idle");
+    write_expect(A_PREEMPT, 32'h0, 4'hF, OKAY, "PREEMPT with bit 0 clear");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_START_BUSY), OKAY, "ERR_STATUS after PREEMPT while idle");
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+
+    // START of a slot with an image resumes it without a save.
+    unit_reads = unit_rd_count;
+    clears     = clear_count;
+    write_expect(A_START, 32'h1, 4'hF, OKAY, "START slot 1 with its image");
+    check(unit_rd_count == unit_reads && clear_count == clears && last_start_slot === 1'b1
+          && last_start_pc === pc1 && last_start_resume === 1'b1, "START of a saved slot resumes it");
+    check_restored(image1, pc1, "START of a saved slot");
+    read_expect(A_CTX_STATUS, 32'h0, OKAY, "CTX_STATUS after the resume");
+
+    // A switch to a fresh slot 0, then NEXT at done resumes slot 1.
+    fill_unit_rows();
+    for (int r = 0; r < CTX_IMAGE_ROWS; r++) image1[r] = unit_rows[r];
+    preempt_and_wait("PREEMPT of slot 1 again", cycles);
+    pc1 = stopped_pc;
+    check(last_start_slot === 1'b0 && last_start_pc === 13'h0300 && last_start_resume === 1'b0,
+          "third switch: slot 0 starts fresh");
+    write_expect(A_NEXT, 32'h3, 4'hF, OKAY, "NEXT slot 1 with its image");
+    starts = start_count;
+    core_done();
+    expected_irq[IRQ_DONE] = 1'b1;
+    for (int i = 0; i < 200 && start_count == starts; i++) @(negedge clk);
+    check(last_start_slot === 1'b1 && last_start_pc === pc1 && last_start_resume === 1'b1,
+          "NEXT at done resumes the saved slot");
+    check_restored(image1, pc1, "NEXT at done");
+    read_expect(A_CTX_STATUS, 32'h0, OKAY, "CTX_STATUS after the NEXT resume");
+    check_irq_state("switch bit after the NEXT resume");
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+
+    // START with the fresh bit drops a saved image.
+    preempt_and_wait("PREEMPT of slot 1, a fourth time", cycles);
+    core_done();
+    expected_irq[IRQ_DONE] = 1'b1;
+    read_expect(A_CTX_STATUS, 32'h2, OKAY, "CTX_STATUS with slot 1 saved");
+    clears = clear_count;
+    write_expect(A_START, 32'h3, 4'hF, OKAY, "START slot 1 fresh over its image");
+    check(clear_count == clears + 1 && last_start_pc === 13'h0400 && last_start_resume === 1'b0,
+          "fresh START over a saved image");
+    read_expect(A_CTX_STATUS, 32'h0, OKAY, "CTX_STATUS after the fresh START");
+
+    // The kernel reaches done before it stops for the switch: the queued
+    // slot starts as at any done, nothing is saved and no switch is signalled.
+    write_expect(A_NEXT, 32'h2, 4'hF, OKAY, "NEXT slot 0");
+    stop_cycles = 8;
+    unit_reads  = unit_rd_count;
+    stops       = preempted_count;
+    starts      = start_count;
+    write_expect(A_PREEMPT, 32'h1, 4'hF, OKAY, "PREEMPT racing done");
+    core_done();
+    expected_irq[IRQ_DONE] = 1'b1;
+    repeat (20) @(negedge clk);
+    stop_cycles = 2;
+    check(preempted_count == stops && unit_rd_count == unit_reads, "done before the stop: nothing saved");
+    check(start_count == starts + 1 && last_start_slot === 1'b0 && last_start_resume === 1'b0,
+          "done before the stop: NEXT starts slot 0");
+    read_expect(A_NEXT, 32'h0, OKAY, "NEXT after the race");
+    read_expect(A_CTX_STATUS, 32'h0, OKAY, "CTX_STATUS after the race");
+    core_done();
+    expected_irq[IRQ_DONE] = 1'b1;
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+    pc_advance   = 1'b0;
+    check_irq_state("after the switch tests");
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1499,6 +1919,7 @@ module tb_pds_ctrl #(
     test_page_arm_withdraw();
     test_next();
     test_page_random();
+    test_switch();
     test_reset_mid_transfer();
 
     $display("tb_pds_ctrl: %0d passed, %0d failed", passed, failed);
