@@ -156,7 +156,8 @@ FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_c
                csr/csr_engine.sby:bmc csr/csr_mem.sby \
                csr/csr_cursor.sby:row_progress csr/csr_cursor.sby:index_progress \
                csr/csr_cursor.sby:row_cover \
-               fifo/fifo.sby:depth2 fifo/fifo.sby:depth4
+               fifo/fifo.sby:depth2 fifo/fifo.sby:depth4 \
+               switch/switch.sby:prove switch/switch.sby:cover
 
 formal:
 	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal

@@ -83,6 +83,24 @@ Proofs
        whether one was found.
      - bmc, depth 19
      - two rows in flight, four words buffered, four reads in flight
+   * - ``switch`` prove task (switch sequencer)
+     - A kernel starts only after a restore or clear of the same slot has
+       finished, and resumes exactly when that was a restore. The page is
+       applied after the load, to the slot that starts. A save is of the
+       stopped kernel's slot, and the restore of a switch is of the other
+       slot and needs a valid image. ``CTX_STATUS`` bits 1:0 follow saves,
+       restores and fresh starts. The engine gets one command at a time and
+       only under the switch hold. ``PREEMPT`` is accepted only while a
+       kernel runs, is not halted and no launch or switch is in progress, and
+       always then unless a halt request is pending or the kernel ends in
+       that cycle. Every launch and switch ends within 40 cycles.
+     - prove, abc pdr (unbounded)
+     - abstract core, engine and page apply
+   * - ``switch`` cover task
+     - A switch to a fresh slot, a switch that resumes a saved slot, and a
+       ``START`` that resumes an image are reached.
+     - cover, depth 40
+     - as above
 
 Environment
 -----------
@@ -110,6 +128,15 @@ the position, the pop rule and the end of walks without a chunk, but no
 lane count, so the 32-lanes rule is not proved for them. The index progress
 task passes at depth 24, so there an index chunk is handed out by cycle 20.
 
+The switch harness models the core as idle, running or halted. A start runs
+the kernel from the next cycle. The kernel may end, halt or fault in any
+cycle, and it stops for a switch within three cycles of the request unless
+one of those comes first. The context engine and the page apply finish each
+command within three cycles, and the waits on the CSR walk, JACC and a
+program access to the bank end within three cycles. The host writes one
+register at a time, with ``START`` only on an idle core and an abort only
+while halted, and the entry PCs, PC, restored PC and issue strobe are free.
+
 The engine needs six cycles of configuration writes and about 22 cycles to
 its first chunk, so at depth 19 its chunk checks are not reached. Its proof
 covers the start of the walk, the first reads on the port and walks that end
@@ -118,8 +145,11 @@ without a chunk.
 Every proof in the table passed. A planted fault in a copy of the FIFO (the
 read index never advanced) failed ``a_in_order`` at step 4, and a progress
 bound of 11 cycles failed for the row-number queue, which handed out its
-first chunk 12 cycles after go. These runs were made by hand and are
-not part of the target. The arbiter also passed with four reads in flight,
+first chunk 12 cycles after go. A planted fault in a copy of the switch
+sequencer (every engine command named the saved slot) failed
+``a_apply_after_load`` at step 6. These runs were made by hand and are
+not part of the target. The two switch tasks took 10 and 30 seconds when
+run alone, and the whole target has not been timed again with them. The arbiter also passed with four reads in flight,
 in a run of about three minutes that the target leaves out.
 
 Simulation counterparts
@@ -157,7 +187,13 @@ Left out
 - The lane count, the queue depth and the width of the read port are
   package constants and keep their full values (32 lanes, two chunks a
   queue, 256 bits).
-- The switch controller, which is not built yet.
+- The context engine and the units. The switch harness replaces the engine
+  with a model that finishes each command within three cycles and checks
+  only the commands it is given, so the row order, the addresses in the
+  context areas and the PC field are left to the engine's checker and the
+  ctrl unit test.
+- The wait for the CSR walk and JACC to go quiet before a save is not a
+  property of the switch proof.
 - The DMA window ownership. A proof that an accepted descriptor moves no
   byte of another channel's window or of the context areas was written for
   the push check, and it was undecided after 300 seconds (it relates two
