@@ -101,6 +101,9 @@ module pds_ctx_chk
   logic [COUNT_W-1:0] unit_rows;
   logic [COUNT_W-1:0] port_rows;
   logic [COUNT_W-1:0] back_rows;
+  logic [COUNT_W-1:0] unit_rows_now;    // with this cycle's requests
+  logic [COUNT_W-1:0] port_rows_now;
+  logic [COUNT_W-1:0] back_rows_now;
   logic               kind_save_q;
   logic               kind_clear_q;
 
@@ -120,13 +123,17 @@ module pds_ctx_chk
     end
   end
 
+  assign unit_rows_now = unit_rows + COUNT_W'(ctx_rd || ctx_wr);
+  assign port_rows_now = port_rows + COUNT_W'(vm_req);
+  assign back_rows_now = back_rows + COUNT_W'(vm_rvalid);
+
   a_rows_moved: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    done_o |-> kind_clear_q ? (unit_rows == '0 && port_rows == '0)
-                            : (unit_rows == COUNT_W'(CTX_IMAGE_ROWS) && port_rows == COUNT_W'(CTX_IMAGE_ROWS)
-                               && back_rows == (kind_save_q ? '0 : COUNT_W'(CTX_IMAGE_ROWS)))
-  ) else $error("context command done after %0d unit rows, %0d port rows, %0d read back", unit_rows,
-                port_rows, back_rows);
+    done_o |-> kind_clear_q ? (unit_rows_now == '0 && port_rows_now == '0)
+                            : (unit_rows_now == COUNT_W'(CTX_IMAGE_ROWS) && port_rows_now == COUNT_W'(CTX_IMAGE_ROWS)
+                               && back_rows_now == (kind_save_q ? '0 : COUNT_W'(CTX_IMAGE_ROWS)))
+  ) else $error("context command done after %0d unit rows, %0d port rows, %0d read back", unit_rows_now,
+                port_rows_now, back_rows_now);
 
   a_save_writes_only: assert property (
     @(posedge clk_i) disable iff (!rst_ni)

@@ -24,7 +24,7 @@ module pds_ctx
 );
 
   localparam ctx_ridx_t LAST_ROW   = ctx_ridx_t'(CTX_IMAGE_ROWS - 1);
-  localparam int unsigned SETTLE   = 2;            // cycles from the last row or clear to done
+  localparam int unsigned SETTLE   = 2;            // cycles from the last restored row or clear to done
   localparam int unsigned SETTLE_W = 2;
   localparam int unsigned ROW_LSB  = $clog2(CTX_ROW_BYTES);
   localparam int unsigned SLOT_BIT = $clog2(CTX_AREA_BYTES);
@@ -38,6 +38,7 @@ module pds_ctx
   } ctx_state_e;
 
   ctx_state_e            state_q;
+  logic                  save_q;         // the command is a save
   logic                  slot_q;
   ctx_ridx_t             issue_row_q;    // next row asked for
   ctx_ridx_t             back_row_q;     // next row to come back
@@ -65,6 +66,7 @@ module pds_ctx
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q     <= CTX_IDLE;
+      save_q      <= 1'b0;
       slot_q      <= 1'b0;
       issue_row_q <= '0;
       back_row_q  <= '0;
@@ -75,6 +77,7 @@ module pds_ctx
           issue_row_q <= '0;
           back_row_q  <= '0;
           settle_q    <= SETTLE_W'(SETTLE);
+          save_q      <= save_i;
           if (save_i) begin
             state_q <= CTX_SAVE;
             slot_q  <= slot_i;
@@ -91,9 +94,11 @@ module pds_ctx
             state_q <= CTX_DRAIN;
           end
         end
+        // The last saved row is on its way to the banks, and the arbiter keeps
+        // it ahead of the restore reads, so a save needs no settling time.
         CTX_DRAIN: begin
           if (last_back) begin
-            state_q <= CTX_SETTLE;
+            state_q <= save_q ? CTX_IDLE : CTX_SETTLE;
           end
         end
         CTX_SETTLE: begin
@@ -114,7 +119,8 @@ module pds_ctx
   end
 
   assign busy_o = state_q != CTX_IDLE;
-  assign done_o = state_q == CTX_SETTLE && settle_q == SETTLE_W'(1);
+  assign done_o = (state_q == CTX_SETTLE && settle_q == SETTLE_W'(1))
+                  || (state_q == CTX_DRAIN && save_q && last_back);
 
   // CONTEXT BUS
   // Requests leave from registers. A restored row is the arbiter's read
