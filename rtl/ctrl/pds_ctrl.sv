@@ -120,7 +120,7 @@ module pds_ctrl
   localparam int unsigned ERR_CAUSE_LSB   = 8;
   localparam logic [ERR_W-1:0] ERR_MASK   = 12'hF1F;
 
-  // START, NEXT AND CTX_STATUS BITS
+  // START AND NEXT BITS
   localparam int unsigned START_SLOT  = 0;
   localparam int unsigned START_FRESH = 1;
   localparam int unsigned NEXT_SLOT   = 0;
