@@ -68,8 +68,8 @@ module pds_agu
 
   // CONTEXT PORT
   // Streams 0 and 1 are in row 35 and streams 2 and 3 in row 36, the even
-  // stream in bits 511:0. A circular stream is busy for 64 cycles after its
-  // row is restored while its set-up engine runs again.
+  // stream in bits 511:0. A restored circular stream is busy for 3 cycles while
+  // its lane offsets are rebuilt, or longer if it was saved during its set-up.
   logic [1:0] ctx_rd_q;
   ctx_row_t   ctx_rdata_q;
 

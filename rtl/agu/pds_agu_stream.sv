@@ -51,12 +51,21 @@ module pds_agu_stream
   localparam int unsigned F_CPTR    = int'(CFG_AGU_CPTR);
 
   // CONTEXT IMAGE, 32-bit words of the stream's half row
-  //   0       base            8   pointer as written
-  //   1, 2    count0, stride0 9   15:0 B, 31:16 circular pointer
-  //   3, 4    count1, stride1 10  17:0 plane address, 28 circular, 29 configured,
-  //   5, 6    count2, stride2     30 exhausted, 31 set-up unfinished
-  //   7       step as written 11 to 13 index0 to index2
-  //                           14  next affine address, 15 run address
+  //   0       base                 8   pointer as written
+  //   1, 2    count0, stride0      9   15:0 B, 31:16 circular pointer
+  //   3, 4    count1, stride1      10  flags and set-up progress, below
+  //   5, 6    count2, stride2      11 to 15 by mode, below
+  //   7       step as written
+  //
+  //   word 10  17:0 affine plane address, or 15:0 divisor bits 47:32 if circular
+  //            22:18 reduction shift, 27 lane offsets unfinished, 28 circular,
+  //            29 configured, 30 exhausted, 31 reduction unfinished
+  //   affine   11 to 13 index0 to index2, 14 next address, 15 run address
+  //   circular 11 step remainder, 12 pointer remainder, 13 divisor bits 31:0,
+  //            14 lane offsets 1 and 2, 15 lane offsets 3 and 4 (16 bits each)
+  //
+  // The affine walk of a circular stream always sits at its base, so its words
+  // carry the circular set-up instead. Lane offset 1 is L mod B.
   localparam int unsigned CW_BASE     = 0;
   localparam int unsigned CW_COUNT0   = 1;
   localparam int unsigned CW_STEP     = 7;
@@ -66,17 +75,31 @@ module pds_agu_stream
   localparam int unsigned CW_INDEX0   = 11;
   localparam int unsigned CW_ADDR     = 14;
   localparam int unsigned CW_RUN      = 15;
+  localparam int unsigned CW_STEP_REM = 11;
+  localparam int unsigned CW_PTR_REM  = 12;
+  localparam int unsigned CW_DIVISOR  = 13;
+  localparam int unsigned CW_OFFSETS  = 14;
   localparam int unsigned CB_PTR      = 32 * CW_LENGTH + 16;
   localparam int unsigned CB_PLANE    = 32 * CW_FLAGS;
+  localparam int unsigned CB_DIV_HIGH = 32 * CW_FLAGS;
+  localparam int unsigned CB_SHIFT    = 32 * CW_FLAGS + 18;
+  localparam int unsigned CB_LANES    = 32 * CW_FLAGS + 27;
   localparam int unsigned CB_CIRCULAR = 32 * CW_FLAGS + 28;
   localparam int unsigned CB_CONFIG   = 32 * CW_FLAGS + 29;
   localparam int unsigned CB_EXHAUST  = 32 * CW_FLAGS + 30;
-  localparam int unsigned CB_PENDING  = 32 * CW_FLAGS + 31;
+  localparam int unsigned CB_REDUCE   = 32 * CW_FLAGS + 31;
+
+  // Lane offsets 1 to SAVED_LANES are saved, so a restore rebuilds the rest
+  // from the tree stage that doubles SAVED_LANES.
+  localparam int unsigned SAVED_LANES  = 4;
+  localparam int unsigned TREE_STAGES  = $clog2(LANES16);
+  localparam int unsigned RESUME_STAGE = $clog2(SAVED_LANES);
 
   typedef enum logic [1:0] {
     ENG_IDLE,
     ENG_REDUCE,
-    ENG_OFFSETS
+    ENG_OFFSETS,
+    ENG_TREE
   } engine_e;
 
   // FIELD WRITES
@@ -119,21 +142,19 @@ module pds_agu_stream
   word_t [DIMS-1:0] ctx_count;
   word_t [DIMS-1:0] ctx_stride;
   logic  [15:0]     ctx_length;
-  word_t            ctx_step;
-  word_t            ctx_ptr_cfg;
-  word_t            ctx_ptr;
+  logic             ctx_circular;
+  logic             ctx_reducing;    // reduction unfinished at the save
+  logic             ctx_lanes_open;  // lane offsets 1 to SAVED_LANES not all valid
 
-  // A stream saved before its set-up engine finished has not been used
-  // since the write, so its pointer is rebuilt from the written value.
   always_comb begin
     for (int d = 0; d < DIMS; d++) begin
       ctx_count[d]  = ctx_data_i[32 * (CW_COUNT0 + 2 * d) +: 32];
       ctx_stride[d] = ctx_data_i[32 * (CW_COUNT0 + 2 * d + 1) +: 32];
     end
-    ctx_length  = ctx_data_i[32 * CW_LENGTH +: 16];
-    ctx_step    = ctx_data_i[32 * CW_STEP +: 32];
-    ctx_ptr_cfg = ctx_data_i[32 * CW_PTR_CFG +: 32];
-    ctx_ptr     = ctx_data_i[CB_PENDING] ? ctx_ptr_cfg : {16'd0, ctx_data_i[CB_PTR +: 16]};
+    ctx_length     = ctx_data_i[32 * CW_LENGTH +: 16];
+    ctx_circular   = ctx_data_i[CB_CIRCULAR];
+    ctx_reducing   = ctx_data_i[CB_REDUCE];
+    ctx_lanes_open = ctx_data_i[CB_LANES];
   end
 
   always_ff @(posedge clk_i) begin
@@ -148,13 +169,13 @@ module pds_agu_stream
       ptr_cfg_q    <= '0;
       configured_q <= 1'b0;
     end else if (ctx_wr_i) begin
-      circular_q   <= ctx_data_i[CB_CIRCULAR];
+      circular_q   <= ctx_circular;
       base_q       <= ctx_data_i[32 * CW_BASE +: 32];
       count_q      <= ctx_count;
       stride_q     <= ctx_stride;
       length_q     <= ctx_length;
-      step_cfg_q   <= ctx_step;
-      ptr_cfg_q    <= ctx_ptr_cfg;
+      step_cfg_q   <= ctx_data_i[32 * CW_STEP +: 32];
+      ptr_cfg_q    <= ctx_data_i[32 * CW_PTR_CFG +: 32];
       configured_q <= ctx_data_i[CB_CONFIG];
       for (int d = 0; d < DIMS; d++) begin
         last_q[d] <= (ctx_count[d] == '0) ? '0 : ctx_count[d] - 32'd1;
@@ -190,10 +211,14 @@ module pds_agu_stream
 
   // CIRCULAR SET-UP ENGINE
   // L and the pointer are reduced below B by compare-and-subtract of B shifted
-  // left by 31 down to 0, one shift a cycle. The lane offsets i*L mod B then
-  // follow, one lane a cycle.
+  // left by 31 down to 0, one shift a cycle. After a write the lane offsets
+  // i*L mod B then follow serially, one lane a cycle. After a restore they are
+  // rebuilt by a doubling tree instead, where stage s adds offset 2^s to lanes
+  // 1 to 2^s and so fills lanes 2^s + 1 to 2^(s+1).
   engine_e                 engine_q;
+  logic                    tree_q;       // the reduction ends in the tree
   logic [4:0]              shift_q;
+  logic [2:0]              stage_q;
   word_t                   step_rem_q;
   word_t                   ptr_rem_q;
   logic [47:0]             divisor_q;    // B << shift_q
@@ -201,37 +226,57 @@ module pds_agu_stream
   logic [32:0]             ptr_diff;
   logic                    step_below;   // step_rem_q < divisor_q
   logic                    ptr_below;
+  logic                    reduce_end;
+  logic [15:0]             step_next;
   logic [15:0]             step_q;       // L mod B
   logic [LANES16-1:0][15:0] offset_q;
   logic [4:0]              lane_q;
   logic [16:0]             offset_sum;
   logic [16:0]             offset_wrap;
 
-  // A restored row starts the engine as a write does, from the restored
-  // step and pointer.
+  // A restore resumes a reduction left unfinished at the save. A circular
+  // stream saved in its reduction brings its remainders and divisor along,
+  // while an affine one starts again from the fields as written, because its
+  // pointer is only read back.
+  logic        restore_reduce;
+  logic [4:0]  restore_shift;
+  logic [47:0] restore_divisor;
+  word_t       restore_step_rem;
+  word_t       restore_ptr_rem;
+
+  assign restore_reduce = ctx_wr_i && ctx_reducing;
+
+  always_comb begin
+    if (ctx_circular) begin
+      restore_shift    = ctx_data_i[CB_SHIFT +: 5];
+      restore_divisor  = {ctx_data_i[CB_DIV_HIGH +: 16], ctx_data_i[32 * CW_DIVISOR +: 32]};
+      restore_step_rem = ctx_data_i[32 * CW_STEP_REM +: 32];
+      restore_ptr_rem  = ctx_data_i[32 * CW_PTR_REM +: 32];
+    end else begin
+      restore_shift    = 5'd31;
+      restore_divisor  = {1'b0, ctx_length, 31'd0};
+      restore_step_rem = ctx_data_i[32 * CW_STEP +: 32];
+      restore_ptr_rem  = ctx_data_i[32 * CW_PTR_CFG +: 32];
+    end
+  end
+
+  // A write starts the engine from the written fields
   logic        setup;
   logic [15:0] setup_length;
   word_t       setup_step;
   word_t       setup_ptr;
 
-  assign setup = write || ctx_wr_i;
-
-  always_comb begin
-    if (ctx_wr_i) begin
-      setup_length = ctx_length;
-      setup_step   = ctx_step;
-      setup_ptr    = ctx_ptr;
-    end else begin
-      setup_length = field_we[F_CLEN] ? field_data[F_CLEN][15:0] : length_q;
-      setup_step   = field_we[F_CSTEP] ? field_data[F_CSTEP] : step_cfg_q;
-      setup_ptr    = field_we[F_CPTR] ? field_data[F_CPTR] : ptr_cfg_q;
-    end
-  end
+  assign setup        = write || ctx_wr_i;
+  assign setup_length = field_we[F_CLEN] ? field_data[F_CLEN][15:0] : length_q;
+  assign setup_step   = field_we[F_CSTEP] ? field_data[F_CSTEP] : step_cfg_q;
+  assign setup_ptr    = field_we[F_CPTR] ? field_data[F_CPTR] : ptr_cfg_q;
 
   // The divisor is shifted one place a cycle in a register of its own, and its
   // bits above the remainder only decide the compare, so each step is one 32-bit subtraction.
   always_ff @(posedge clk_i) begin
-    if (setup) begin
+    if (restore_reduce) begin
+      divisor_q <= restore_divisor;
+    end else if (write) begin
       divisor_q <= {1'b0, setup_length, 31'd0};
     end else if (engine_q == ENG_REDUCE) begin
       divisor_q <= divisor_q >> 1;
@@ -242,6 +287,8 @@ module pds_agu_stream
   assign ptr_diff   = {1'b0, ptr_rem_q} - {1'b0, divisor_q[31:0]};
   assign step_below = (divisor_q[47:32] != '0) || step_diff[32];
   assign ptr_below  = (divisor_q[47:32] != '0) || ptr_diff[32];
+  assign reduce_end = engine_q == ENG_REDUCE && shift_q == '0;
+  assign step_next  = step_below ? step_rem_q[15:0] : step_diff[15:0];
 
   assign offset_sum  = {1'b0, offset_q[lane_q - 5'd1]} + {1'b0, step_q};
   assign offset_wrap = offset_sum - {1'b0, length_q};
@@ -249,23 +296,44 @@ module pds_agu_stream
   always_ff @(posedge clk_i) begin
     if (!rst_ni || ctx_clear_i) begin
       engine_q <= ENG_IDLE;
+      tree_q   <= 1'b0;
       shift_q  <= '0;
+      stage_q  <= '0;
       lane_q   <= '0;
-    end else if (setup) begin
+    end else if (ctx_wr_i) begin
+      tree_q <= 1'b1;
+      if (ctx_reducing) begin
+        engine_q <= ENG_REDUCE;
+        shift_q  <= restore_shift;
+      end else if (ctx_circular) begin
+        engine_q <= ENG_TREE;
+        stage_q  <= ctx_lanes_open ? 3'd0 : 3'(RESUME_STAGE);
+      end else begin
+        engine_q <= ENG_IDLE;
+      end
+    end else if (write) begin
       engine_q <= ENG_REDUCE;
+      tree_q   <= 1'b0;
       shift_q  <= 5'd31;
     end else begin
       unique case (engine_q)
         ENG_REDUCE: begin
           shift_q <= shift_q - 5'd1;
           if (shift_q == '0) begin
-            engine_q <= ENG_OFFSETS;
+            engine_q <= tree_q ? ENG_TREE : ENG_OFFSETS;
+            stage_q  <= '0;
             lane_q   <= 5'd1;
           end
         end
         ENG_OFFSETS: begin
           lane_q <= lane_q + 5'd1;
           if (lane_q == 5'(LANES16 - 1)) begin
+            engine_q <= ENG_IDLE;
+          end
+        end
+        ENG_TREE: begin
+          stage_q <= stage_q + 3'd1;
+          if (stage_q == 3'(TREE_STAGES - 1)) begin
             engine_q <= ENG_IDLE;
           end
         end
@@ -277,7 +345,10 @@ module pds_agu_stream
   end
 
   always_ff @(posedge clk_i) begin
-    if (setup) begin
+    if (restore_reduce) begin
+      step_rem_q <= restore_step_rem;
+      ptr_rem_q  <= restore_ptr_rem;
+    end else if (write) begin
       step_rem_q <= setup_step;
       ptr_rem_q  <= setup_ptr;
     end else if (engine_q == ENG_REDUCE) begin
@@ -293,16 +364,49 @@ module pds_agu_stream
   always_ff @(posedge clk_i) begin
     if (!rst_ni || ctx_clear_i) begin
       step_q <= '0;
-    end else if (engine_q == ENG_REDUCE && shift_q == '0) begin
-      step_q <= step_below ? step_rem_q[15:0] : step_diff[15:0];
+    end else if (ctx_wr_i) begin
+      step_q <= ctx_data_i[32 * CW_OFFSETS +: 16];
+    end else if (reduce_end) begin
+      step_q <= step_next;
     end
   end
 
+  // DOUBLING TREE
+  // Adder j serves lane j + 2^s in stage s, so 15 adders cover every stage.
+  logic [15:0]                tree_addend;
+  logic [LANES16/2-1:1][15:0] tree_result;
+
+  assign tree_addend = offset_q[5'd1 << stage_q];
+
+  for (genvar j = 1; j < LANES16 / 2; j++) begin : g_tree
+    logic [16:0] sum;
+    logic [16:0] wrap;
+
+    assign sum            = {1'b0, offset_q[j]} + {1'b0, tree_addend};
+    assign wrap           = sum - {1'b0, length_q};
+    assign tree_result[j] = wrap[16] ? sum[15:0] : wrap[15:0];
+  end
+
+  // LANE OFFSETS
   always_ff @(posedge clk_i) begin
-    if (engine_q == ENG_REDUCE && shift_q == '0) begin
+    if (ctx_wr_i) begin
       offset_q[0] <= '0;
+      for (int i = 1; i <= SAVED_LANES; i++) begin
+        offset_q[i] <= ctx_data_i[32 * CW_OFFSETS + 16 * (i - 1) +: 16];
+      end
+    end else if (reduce_end) begin
+      offset_q[0] <= '0;
+      offset_q[1] <= step_next;
     end else if (engine_q == ENG_OFFSETS) begin
       offset_q[lane_q] <= offset_wrap[16] ? offset_sum[15:0] : offset_wrap[15:0];
+    end else if (engine_q == ENG_TREE) begin
+      for (int s = 0; s < TREE_STAGES; s++) begin
+        for (int j = 1; j <= (1 << s) && j + (1 << s) < LANES16; j++) begin
+          if (stage_q == 3'(s)) begin
+            offset_q[j + (1 << s)] <= tree_result[j];
+          end
+        end
+      end
     end
   end
 
@@ -321,7 +425,9 @@ module pds_agu_stream
   always_ff @(posedge clk_i) begin
     if (!rst_ni || ctx_clear_i) begin
       ptr_q <= '0;
-    end else if (engine_q == ENG_REDUCE && shift_q == '0) begin
+    end else if (ctx_wr_i) begin
+      ptr_q <= ctx_data_i[CB_PTR +: 16];
+    end else if (reduce_end) begin
       ptr_q <= ptr_below ? ptr_rem_q[15:0] : ptr_diff[15:0];
     end else if (circular_use) begin
       ptr_q <= ptr_wrap[16] ? ptr_sum[15:0] : ptr_wrap[15:0];
@@ -340,8 +446,10 @@ module pds_agu_stream
   vmaddr_t          base_next;
   vmaddr_t          run_next;
   vmaddr_t          plane_next;
+  vmaddr_t          ctx_base;
 
   assign affine_use = use_i && !circular_q && !setup;
+  assign ctx_base   = ctx_data_i[32 * CW_BASE +: VM_ADDR_W];
   assign base_next  = field_we[F_BASE] ? field_data[F_BASE][VM_ADDR_W-1:0] : base_q[VM_ADDR_W-1:0];
   assign run_next   = start1_q + stride_q[1][VM_ADDR_W-1:0];
   assign plane_next = start2_q + stride_q[2][VM_ADDR_W-1:0];
@@ -352,9 +460,9 @@ module pds_agu_stream
       exhausted_q <= 1'b0;
     end else if (ctx_wr_i) begin
       for (int d = 0; d < DIMS; d++) begin
-        index_q[d] <= ctx_data_i[32 * (CW_INDEX0 + d) +: 32];
+        index_q[d] <= ctx_circular ? '0 : ctx_data_i[32 * (CW_INDEX0 + d) +: 32];
       end
-      exhausted_q <= ctx_data_i[CB_EXHAUST];
+      exhausted_q <= !ctx_circular && ctx_data_i[CB_EXHAUST];
     end else if (write) begin
       index_q     <= '0;
       exhausted_q <= 1'b0;
@@ -380,6 +488,10 @@ module pds_agu_stream
       addr_q   <= '0;
       start1_q <= '0;
       start2_q <= '0;
+    end else if (ctx_wr_i && ctx_circular) begin
+      addr_q   <= ctx_base;
+      start1_q <= ctx_base;
+      start2_q <= ctx_base;
     end else if (ctx_wr_i) begin
       addr_q   <= ctx_data_i[32 * CW_ADDR +: VM_ADDR_W];
       start1_q <= ctx_data_i[32 * CW_RUN +: VM_ADDR_W];
@@ -433,25 +545,47 @@ module pds_agu_stream
   assign running_o = configured_q && (circular_q || !exhausted_q);
 
   // SAVE
+  logic reducing;
+  logic lanes_open;
+
+  assign reducing   = engine_q == ENG_REDUCE;
+  assign lanes_open = (engine_q == ENG_OFFSETS && lane_q <= 5'(SAVED_LANES))
+                   || (engine_q == ENG_TREE && stage_q < 3'(RESUME_STAGE));
+
   always_comb begin
     ctx_state_o = '0;
-    ctx_state_o[32 * CW_BASE +: 32]    = base_q;
+    ctx_state_o[32 * CW_BASE +: 32] = base_q;
     for (int d = 0; d < DIMS; d++) begin
       ctx_state_o[32 * (CW_COUNT0 + 2 * d) +: 32]     = count_q[d];
       ctx_state_o[32 * (CW_COUNT0 + 2 * d + 1) +: 32] = stride_q[d];
-      ctx_state_o[32 * (CW_INDEX0 + d) +: 32]         = index_q[d];
     end
     ctx_state_o[32 * CW_STEP +: 32]    = step_cfg_q;
     ctx_state_o[32 * CW_PTR_CFG +: 32] = ptr_cfg_q;
     ctx_state_o[32 * CW_LENGTH +: 16]  = length_q;
     ctx_state_o[CB_PTR +: 16]          = ptr_q;
-    ctx_state_o[CB_PLANE +: VM_ADDR_W] = start2_q;
+    ctx_state_o[CB_LANES]              = lanes_open;
     ctx_state_o[CB_CIRCULAR]           = circular_q;
     ctx_state_o[CB_CONFIG]             = configured_q;
     ctx_state_o[CB_EXHAUST]            = exhausted_q;
-    ctx_state_o[CB_PENDING]            = engine_q != ENG_IDLE;
-    ctx_state_o[32 * CW_ADDR +: VM_ADDR_W] = addr_q;
-    ctx_state_o[32 * CW_RUN +: VM_ADDR_W]  = start1_q;
+    ctx_state_o[CB_REDUCE]             = reducing;
+    ctx_state_o[CB_SHIFT +: 5]         = shift_q;
+    if (circular_q) begin
+      ctx_state_o[CB_DIV_HIGH +: 16]         = divisor_q[47:32];
+      ctx_state_o[32 * CW_DIVISOR +: 32]     = divisor_q[31:0];
+      ctx_state_o[32 * CW_STEP_REM +: 32]    = step_rem_q;
+      ctx_state_o[32 * CW_PTR_REM +: 32]     = ptr_rem_q;
+      ctx_state_o[32 * CW_OFFSETS +: 16]     = step_q;
+      for (int i = 2; i <= SAVED_LANES; i++) begin
+        ctx_state_o[32 * CW_OFFSETS + 16 * (i - 1) +: 16] = offset_q[i];
+      end
+    end else begin
+      ctx_state_o[CB_PLANE +: VM_ADDR_W] = start2_q;
+      for (int d = 0; d < DIMS; d++) begin
+        ctx_state_o[32 * (CW_INDEX0 + d) +: 32] = index_q[d];
+      end
+      ctx_state_o[32 * CW_ADDR +: VM_ADDR_W] = addr_q;
+      ctx_state_o[32 * CW_RUN +: VM_ADDR_W]  = start1_q;
+    end
   end
 
   // READ BACK
