@@ -58,7 +58,7 @@ module pds_agu_stream
   //   7       step as written
   //
   //   word 10  17:0 affine plane address, or 15:0 divisor bits 47:32 if circular
-  //            22:18 reduction shift, 27 lane offsets unfinished, 28 circular,
+  //            22:18 reduction shift, 27:26 tree stage to resume, 28 circular,
   //            29 configured, 30 exhausted, 31 reduction unfinished
   //   affine   11 to 13 index0 to index2, 14 next address, 15 run address
   //   circular 11 step remainder, 12 pointer remainder, 13 divisor bits 31:0,
@@ -83,14 +83,15 @@ module pds_agu_stream
   localparam int unsigned CB_PLANE    = 32 * CW_FLAGS;
   localparam int unsigned CB_DIV_HIGH = 32 * CW_FLAGS;
   localparam int unsigned CB_SHIFT    = 32 * CW_FLAGS + 18;
-  localparam int unsigned CB_LANES    = 32 * CW_FLAGS + 27;
+  localparam int unsigned CB_RESUME   = 32 * CW_FLAGS + 26;
   localparam int unsigned CB_CIRCULAR = 32 * CW_FLAGS + 28;
   localparam int unsigned CB_CONFIG   = 32 * CW_FLAGS + 29;
   localparam int unsigned CB_EXHAUST  = 32 * CW_FLAGS + 30;
   localparam int unsigned CB_REDUCE   = 32 * CW_FLAGS + 31;
 
   // Lane offsets 1 to SAVED_LANES are saved, so a restore rebuilds the rest
-  // from the tree stage that doubles SAVED_LANES.
+  // from the tree stage that doubles SAVED_LANES, or from an earlier stage if
+  // the save found fewer of them computed.
   localparam int unsigned SAVED_LANES  = 4;
   localparam int unsigned TREE_STAGES  = $clog2(LANES16);
   localparam int unsigned RESUME_STAGE = $clog2(SAVED_LANES);
@@ -144,7 +145,7 @@ module pds_agu_stream
   logic  [15:0]     ctx_length;
   logic             ctx_circular;
   logic             ctx_reducing;    // reduction unfinished at the save
-  logic             ctx_lanes_open;  // lane offsets 1 to SAVED_LANES not all valid
+  logic [1:0]       ctx_resume;      // tree stage to resume
 
   always_comb begin
     for (int d = 0; d < DIMS; d++) begin
@@ -154,7 +155,7 @@ module pds_agu_stream
     ctx_length     = ctx_data_i[32 * CW_LENGTH +: 16];
     ctx_circular   = ctx_data_i[CB_CIRCULAR];
     ctx_reducing   = ctx_data_i[CB_REDUCE];
-    ctx_lanes_open = ctx_data_i[CB_LANES];
+    ctx_resume     = ctx_data_i[CB_RESUME +: 2];
   end
 
   always_ff @(posedge clk_i) begin
@@ -307,7 +308,7 @@ module pds_agu_stream
         shift_q  <= restore_shift;
       end else if (ctx_circular) begin
         engine_q <= ENG_TREE;
-        stage_q  <= ctx_lanes_open ? 3'd0 : 3'(RESUME_STAGE);
+        stage_q  <= 3'(ctx_resume);
       end else begin
         engine_q <= ENG_IDLE;
       end
@@ -545,12 +546,22 @@ module pds_agu_stream
   assign running_o = configured_q && (circular_q || !exhausted_q);
 
   // SAVE
-  logic reducing;
-  logic lanes_open;
+  // The tree can resume at stage r once lane offsets 1 to 2^r are computed.
+  logic       reducing;
+  logic [1:0] resume_stage;
 
-  assign reducing   = engine_q == ENG_REDUCE;
-  assign lanes_open = (engine_q == ENG_OFFSETS && lane_q <= 5'(SAVED_LANES))
-                   || (engine_q == ENG_TREE && stage_q < 3'(RESUME_STAGE));
+  assign reducing = engine_q == ENG_REDUCE;
+
+  always_comb begin
+    resume_stage = '0;
+    for (int r = 1; r <= RESUME_STAGE; r++) begin
+      if (engine_q == ENG_IDLE
+          || (engine_q == ENG_OFFSETS && lane_q > 5'(1 << r))
+          || (engine_q == ENG_TREE && stage_q >= 3'(r))) begin
+        resume_stage = 2'(r);
+      end
+    end
+  end
 
   always_comb begin
     ctx_state_o = '0;
@@ -563,7 +574,7 @@ module pds_agu_stream
     ctx_state_o[32 * CW_PTR_CFG +: 32] = ptr_cfg_q;
     ctx_state_o[32 * CW_LENGTH +: 16]  = length_q;
     ctx_state_o[CB_PTR +: 16]          = ptr_q;
-    ctx_state_o[CB_LANES]              = lanes_open;
+    ctx_state_o[CB_RESUME +: 2]        = resume_stage;
     ctx_state_o[CB_CIRCULAR]           = circular_q;
     ctx_state_o[CB_CONFIG]             = configured_q;
     ctx_state_o[CB_EXHAUST]            = exhausted_q;

@@ -8,7 +8,7 @@ module pds_agu_chk
   input logic                       ctx_wr_i,
   input logic                       ctx_circular,
   input logic                       ctx_reducing,
-  input logic                       ctx_lanes_open,
+  input logic [1:0]                 ctx_resume,
   input logic                       use_i,
   input logic                       busy_o,
   input logic                       running_o,
@@ -19,7 +19,7 @@ module pds_agu_chk
   input logic [15:0]                ptr_q,
   input logic [LANES16-1:0][15:0]   offset_q,
   input logic [LANES16-1:0][15:0]   lane_elem_o,
-  input word_t                      base_q,
+  input vmaddr_t                    base_q,
   input word_t [2:0]                index_q,
   input logic                       exhausted_q,
   input vmaddr_t                    addr_q,
@@ -29,10 +29,12 @@ module pds_agu_chk
 
   // The set-up engine takes 32 reduction and 31 offset cycles after a write.
   // After a restore it needs 3 tree cycles when the saved set-up was complete,
-  // and at most 32 reduction and 5 tree cycles otherwise.
+  // and at most 32 reduction and 5 tree cycles otherwise. Lane offsets 1 to 4
+  // are saved, so the tree resumes at stage 2 at the latest.
   localparam int unsigned SETUP_CYCLES    = 64;
   localparam int unsigned RESTORE_READY   = 3;
   localparam int unsigned RESTORE_LONGEST = 37;
+  localparam int unsigned RESUME_STAGE    = 2;
 
   int unsigned since_write;
 
@@ -52,7 +54,8 @@ module pds_agu_chk
 
   a_restore_ready: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    ctx_wr_i && ctx_circular && !ctx_reducing && !ctx_lanes_open ##1 !setup_i [*RESTORE_READY]
+    ctx_wr_i && ctx_circular && !ctx_reducing && ctx_resume == 2'(RESUME_STAGE)
+    ##1 !setup_i [*RESTORE_READY]
     |=> engine_idle
   ) else $error("restored stream still busy %0d cycles after its row", RESTORE_READY);
 
@@ -60,6 +63,11 @@ module pds_agu_chk
     @(posedge clk_i) disable iff (!rst_ni)
     ctx_wr_i ##1 !setup_i [*RESTORE_LONGEST] |=> engine_idle
   ) else $error("restored stream still busy %0d cycles after its row", RESTORE_LONGEST);
+
+  a_restore_stage: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    ctx_wr_i |-> ctx_resume <= 2'(RESUME_STAGE)
+  ) else $error("restored tree stage %0d past the saved lanes", ctx_resume);
 
   a_restore_affine: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -103,8 +111,8 @@ module pds_agu_chk
   a_circular_walk_at_base: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     circular_q
-    |-> index_q == '0 && !exhausted_q && addr_q == base_q[VM_ADDR_W-1:0]
-        && start1_q == base_q[VM_ADDR_W-1:0] && start2_q == base_q[VM_ADDR_W-1:0]
+    |-> index_q == '0 && !exhausted_q && addr_q == base_q
+        && start1_q == base_q && start2_q == base_q
   ) else $error("circular stream with an affine walk away from its base");
 
   // STATUS
@@ -127,7 +135,7 @@ bind pds_agu_stream pds_agu_chk u_pds_agu_chk (
   .ctx_wr_i       (ctx_wr_i),
   .ctx_circular   (ctx_circular),
   .ctx_reducing   (ctx_reducing),
-  .ctx_lanes_open (ctx_lanes_open),
+  .ctx_resume     (ctx_resume),
   .use_i          (use_i),
   .busy_o         (busy_o),
   .running_o      (running_o),
@@ -138,7 +146,7 @@ bind pds_agu_stream pds_agu_chk u_pds_agu_chk (
   .ptr_q          (ptr_q),
   .offset_q       (offset_q),
   .lane_elem_o    (lane_elem_o),
-  .base_q         (base_q),
+  .base_q         (base_q[VM_ADDR_W-1:0]),
   .index_q        (index_q),
   .exhausted_q    (exhausted_q),
   .addr_q         (addr_q),

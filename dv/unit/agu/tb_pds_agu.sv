@@ -5,6 +5,11 @@ module tb_pds_agu;
   localparam int unsigned BUSY_LIMIT = 100;
   localparam int unsigned RANDOM_CONFIGS = 200;
 
+  // A stream restored with its set-up complete must be usable this many cycles
+  // after its row is written, so the first bundles of a resumed kernel meet
+  // the kernel-switch limit.
+  localparam int unsigned RESTORE_BUSY_LIMIT = 4;
+
   logic clk;
   logic rst_n;
 
@@ -182,6 +187,10 @@ module tb_pds_agu;
 
   task automatic wait_ready(int k);
     int unsigned cycles;
+    wait_ready_count(k, cycles);
+  endtask
+
+  task automatic wait_ready_count(int k, output int unsigned cycles);
     cycles = 0;
     while (agu.busy[k]) begin
       @(posedge clk);
@@ -253,6 +262,7 @@ module tb_pds_agu;
 
   task automatic circular(int k, int unsigned base, int unsigned length, int unsigned step,
                           int unsigned ptr);
+    int unsigned cycles;
     cfg_write(k, CFG_AGU_MODE, 32'd1);
     cfg_write(k, CFG_AGU_BASE, base);
     cfg_write(k, CFG_AGU_CLEN, length);
@@ -263,7 +273,8 @@ module tb_pds_agu;
       errors++;
       $error("stream %0d not busy after a circular configuration", k);
     end
-    wait_ready(k);
+    wait_ready_count(k, cycles);
+    write_busy = cycles + 1;
   endtask
 
   task automatic run_uses(int k, int unsigned count, bit per_lane);
@@ -277,10 +288,43 @@ module tb_pds_agu;
   int unsigned ctx_rows;
   int unsigned restores;
   int unsigned restore_uses;
+  int unsigned write_busy;           // busy cycles after a circular write, as seen
+  int unsigned ready_restores;       // circular streams restored with a complete set-up
+  int unsigned ready_busy_max;
+  int unsigned early_restores;       // circular streams saved during their set-up
+  int unsigned early_busy_max;
+
+  // RESTORE MONITOR
+  // Counts the busy cycles of every stream after its row is written, and keeps
+  // the last cycle each stream was busy.
+  int unsigned cycle = 0;
+  int unsigned last_busy [NUM_STREAMS] = '{default: 0};
+  int unsigned restore_busy [NUM_STREAMS] = '{default: 0};
+  bit          restore_open [NUM_STREAMS] = '{default: 0};
+
+  always @(posedge clk) begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (agu.busy[k]) begin
+        last_busy[k] = cycle;
+      end
+      if (ctx_req.wr && ctx_req.row == CTX_ROW_STREAM + ctx_ridx_t'(k / 2)) begin
+        restore_busy[k] = 0;
+        restore_open[k] = 1'b1;
+      end else if (restore_open[k]) begin
+        if (agu.busy[k]) begin
+          restore_busy[k]++;
+        end else begin
+          restore_open[k] = 1'b0;
+        end
+      end
+    end
+    cycle = cycle + 1;
+  end
 
   // Row data must come exactly two cycles after the read and be zero in the
-  // cycles either side.
-  task automatic ctx_read(ctx_ridx_t row, output ctx_row_t data);
+  // cycles either side. It holds the state of the cycle after the read.
+  task automatic ctx_read(ctx_ridx_t row, output ctx_row_t data, output int unsigned captured);
+    captured    = cycle + 1;
     ctx_req.rd  = 1'b1;
     ctx_req.row = row;
     @(posedge clk);
@@ -382,18 +426,79 @@ module tb_pds_agu;
     end
   endtask
 
+  // Both stream rows, with the set-up cycles each stream still had at the save.
+  // Every stream is left to finish its set-up, so the count is exact.
+  task automatic save_image(output ctx_row_t image [2], output int unsigned left [NUM_STREAMS]);
+    int unsigned captured [2];
+    ctx_read(CTX_ROW_STREAM, image[0], captured[0]);
+    ctx_read(CTX_ROW_STREAM + 1'b1, image[1], captured[1]);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      wait_ready(k);
+    end
+    @(posedge clk);
+    #1;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      left[k] = (last_busy[k] >= captured[k / 2]) ? last_busy[k] - captured[k / 2] + 1 : 0;
+    end
+  endtask
+
+  // the restore order of the engine is not fixed, so the rows go in either order
+  task automatic restore_image(ctx_row_t image [2]);
+    if (draw() % 2 == 0) begin
+      ctx_write(CTX_ROW_STREAM, image[0]);
+      ctx_write(CTX_ROW_STREAM + 1'b1, image[1]);
+    end else begin
+      ctx_write(CTX_ROW_STREAM + 1'b1, image[1]);
+      ctx_write(CTX_ROW_STREAM, image[0]);
+    end
+    restores++;
+  endtask
+
+  // A restored circular stream is busy for at most RESTORE_BUSY_LIMIT cycles,
+  // or for no longer than the set-up it still had at the save. An affine one is
+  // never busy. Called once every stream is ready again.
+  task automatic check_restore_busy(int unsigned left [NUM_STREAMS], string when);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      int unsigned limit;
+      limit = (left[k] > RESTORE_BUSY_LIMIT) ? left[k] : RESTORE_BUSY_LIMIT;
+      if (restore_open[k]) begin
+        errors++;
+        $error("%s: stream %0d busy count still open", when, k);
+      end
+      if (!model[k].circular) begin
+        if (restore_busy[k] != 0) begin
+          errors++;
+          $error("%s: affine stream %0d busy for %0d cycles", when, k, restore_busy[k]);
+        end
+      end else if (restore_busy[k] > limit) begin
+        errors++;
+        $error("%s: stream %0d busy for %0d cycles after its row, limit %0d (%0d set-up cycles left at the save)",
+               when, k, restore_busy[k], limit, left[k]);
+      end else if (left[k] == 0) begin
+        ready_restores++;
+        if (restore_busy[k] > ready_busy_max) ready_busy_max = restore_busy[k];
+      end else begin
+        early_restores++;
+        if (restore_busy[k] > early_busy_max) early_busy_max = restore_busy[k];
+      end
+    end
+  endtask
+
   // Save every stream mid-run, disturb them, restore, and check that each
   // continues as the uninterrupted model does. The disturbance is a clear,
   // new configurations, or uses, chosen by mode.
   task automatic save_restore(int unsigned mode, bit busy_at_save);
-    stream_t  kept [NUM_STREAMS];
-    ctx_row_t image [2];
+    stream_t     kept [NUM_STREAMS];
+    ctx_row_t    image [2];
+    int unsigned left [NUM_STREAMS];
+    int          first;
 
     for (int k = 0; k < NUM_STREAMS; k++) begin
       random_stream(k);
     end
 
-    // a circular stream saved while its set-up engine still runs
+    // a circular stream saved while its set-up engine still runs, at any
+    // point of the reduction or of the lane offsets
     if (busy_at_save) begin
       int k;
       k = int'(draw() % NUM_STREAMS);
@@ -401,7 +506,7 @@ module tb_pds_agu;
       cfg_write(k, CFG_AGU_CLEN, 1 + draw() % 1000);
       cfg_write(k, CFG_AGU_CSTEP, draw() % 3000);
       cfg_write(k, CFG_AGU_CPTR, draw());
-      repeat (draw() % 40) @(posedge clk);
+      repeat (draw() % (write_busy - 2)) @(posedge clk);
       #1;
       if (!agu.busy[k]) begin
         errors++;
@@ -410,11 +515,12 @@ module tb_pds_agu;
     end
 
     kept = model;
-    ctx_read(CTX_ROW_STREAM, image[0]);
-    ctx_read(CTX_ROW_STREAM + 1'b1, image[1]);
+    save_image(image, left);
 
     unique case (mode)
       0: begin
+        // the clear lands on a running set-up
+        cfg_write(int'(draw() % NUM_STREAMS), CFG_AGU_MODE, 32'd1);
         ctx_clear();
         #1;
         if (agu.running !== '0 || agu.busy !== '0) begin
@@ -439,19 +545,36 @@ module tb_pds_agu;
       end
     endcase
 
-    // the restore order of the engine is not fixed, so the rows go in either order
-    if (draw() % 2 == 0) begin
-      ctx_write(CTX_ROW_STREAM, image[0]);
-      ctx_write(CTX_ROW_STREAM + 1'b1, image[1]);
-    end else begin
-      ctx_write(CTX_ROW_STREAM + 1'b1, image[1]);
-      ctx_write(CTX_ROW_STREAM, image[0]);
+    // the restore overrides a set-up that a write has just started
+    if (mode != 0 && draw() % 2 == 0) begin
+      cfg_write(int'(draw() % NUM_STREAMS), CFG_AGU_CLEN, 1 + draw() % 65535);
     end
+
+    restore_image(image);
     model = kept;
-    restores++;
+
+    // saved again during the rebuild, then restored from that image
+    if (draw() % 4 == 0) begin
+      int unsigned left_again [NUM_STREAMS];
+      save_image(image, left_again);
+      check_restore_busy(left, "restore before a second save");
+      restore_image(image);
+      left = left_again;
+    end
+
+    // Every stream is used in the first cycle it is ready, a circular one per
+    // lane, starting from a random stream.
+    first = int'(draw() % NUM_STREAMS);
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      int k;
+      k = (first + n) % NUM_STREAMS;
+      wait_ready(k);
+      use_stream(k, model[k].circular);
+      restore_uses++;
+    end
+    check_restore_busy(left, "after restore");
 
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      wait_ready(k);
       check_fields(k, "after restore");
       for (int u = 0; u < 12; u++) begin
         check_readback(k);
@@ -503,6 +626,11 @@ module tb_pds_agu;
     ctx_rows     = 0;
     restores     = 0;
     restore_uses = 0;
+    write_busy   = 0;
+    ready_restores = 0;
+    ready_busy_max = 0;
+    early_restores = 0;
+    early_busy_max = 0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       model[k] = '{default: 0};
       model[k].length = 1;
@@ -597,8 +725,9 @@ module tb_pds_agu;
 
     // a row outside the streams' rows reads as zero
     begin
-      ctx_row_t other;
-      ctx_read(CTX_ROW_CORE, other);
+      ctx_row_t    other;
+      int unsigned captured;
+      ctx_read(CTX_ROW_CORE, other, captured);
       if (other !== '0) begin
         errors++;
         $error("row %0d answered by the streams", CTX_ROW_CORE);
@@ -609,7 +738,12 @@ module tb_pds_agu;
              wraps, loads);
     $display("tb_pds_agu: %0d restores, %0d uses checked after them, %0d context rows read", restores,
              restore_uses, ctx_rows);
-    if (uses < 1000 || lane_uses < 50 || wraps < 20 || loads < 50 || restores < 60 || restore_uses < 2000) begin
+    $display("tb_pds_agu: circular streams busy after a restore, set-up complete at the save: %0d restores, at most %0d cycles",
+             ready_restores, ready_busy_max);
+    $display("tb_pds_agu: circular streams busy after a restore, saved during the set-up: %0d restores, at most %0d cycles",
+             early_restores, early_busy_max);
+    if (uses < 1000 || lane_uses < 50 || wraps < 20 || loads < 50 || restores < 60 || restore_uses < 2000
+        || ready_restores < 40 || early_restores < 10) begin
       errors++;
       $error("too few uses to judge the streams");
     end
