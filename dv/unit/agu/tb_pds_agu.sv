@@ -293,6 +293,7 @@ module tb_pds_agu;
   int unsigned ready_busy_max;
   int unsigned early_restores;       // circular streams saved during their set-up
   int unsigned early_busy_max;
+  bit [63:0]   early_busy_seen;      // busy lengths seen after such restores
 
   // RESTORE MONITOR
   // Counts the busy cycles of every stream after its row is written, and keeps
@@ -480,6 +481,7 @@ module tb_pds_agu;
       end else begin
         early_restores++;
         if (restore_busy[k] > early_busy_max) early_busy_max = restore_busy[k];
+        early_busy_seen[restore_busy[k] % 64] = 1'b1;
       end
     end
   endtask
@@ -631,6 +633,7 @@ module tb_pds_agu;
     ready_busy_max = 0;
     early_restores = 0;
     early_busy_max = 0;
+    early_busy_seen = '0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       model[k] = '{default: 0};
       model[k].length = 1;
@@ -742,6 +745,11 @@ module tb_pds_agu;
              ready_restores, ready_busy_max);
     $display("tb_pds_agu: circular streams busy after a restore, saved during the set-up: %0d restores, at most %0d cycles",
              early_restores, early_busy_max);
+    $write("tb_pds_agu: busy lengths seen after those restores:");
+    for (int n = 0; n < 64; n++) begin
+      if (early_busy_seen[n]) $write(" %0d", n);
+    end
+    $write("\n");
     if (uses < 1000 || lane_uses < 50 || wraps < 20 || loads < 50 || restores < 60 || restore_uses < 2000
         || ready_restores < 40 || early_restores < 10) begin
       errors++;
