@@ -377,7 +377,15 @@ module pds_agu_stream
   logic [15:0]                tree_addend;
   logic [LANES16/2-1:1][15:0] tree_result;
 
-  assign tree_addend = offset_q[5'd1 << stage_q];
+  always_comb begin
+    unique case (stage_q)
+      3'd0:    tree_addend = offset_q[1];
+      3'd1:    tree_addend = offset_q[2];
+      3'd2:    tree_addend = offset_q[4];
+      3'd3:    tree_addend = offset_q[8];
+      default: tree_addend = offset_q[16];
+    endcase
+  end
 
   for (genvar j = 1; j < LANES16 / 2; j++) begin : g_tree
     logic [16:0] sum;
