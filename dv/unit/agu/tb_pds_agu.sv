@@ -288,7 +288,7 @@ module tb_pds_agu;
   int unsigned ctx_rows;
   int unsigned restores;
   int unsigned restore_uses;
-  int unsigned write_busy;           // busy cycles after a circular write, as seen
+  int unsigned write_busy;           // cycles from a circular write to its first ready cycle
   int unsigned ready_restores;       // circular streams restored with a complete set-up
   int unsigned ready_busy_max;
   int unsigned early_restores;       // circular streams saved during their set-up
