@@ -79,10 +79,13 @@ void AxilHost::sample(const Vpds_top& top, uint64_t cycle) {
   // WRITE
   if (!writes_.empty()) {
     WriteState& state = writes_.front();
+    bool was_accepted = state.aw_done && state.w_done;
     if (aw_valid_ && top.s_axil_awready) state.aw_done = true;
     if (w_valid_ && top.s_axil_wready) state.w_done = true;
+    if (!was_accepted && state.aw_done && state.w_done) state.access->accepted_at = cycle;
   }
   if (top.s_axil_bvalid) {
+    if (!b_pending_ && !writes_.empty()) writes_.front().access->responded_at = cycle;
     if (b_pending_ && top.s_axil_bresp != last_bresp_) protocol_error(cycle, "bresp changed before bready");
     if (writes_.empty() || !(writes_.front().aw_done && writes_.front().w_done)) {
       protocol_error(cycle, "bvalid without a complete write");

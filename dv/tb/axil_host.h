@@ -23,6 +23,8 @@ struct HostAccess {
   bool complete = false;
   bool aborted = false;            // dropped by a reset
   uint64_t issued_at = 0;
+  uint64_t accepted_at = 0;        // write: cycle of the later of the AW and W handshakes
+  uint64_t responded_at = 0;       // write: first cycle of bvalid
   uint64_t completed_at = 0;
 };
 

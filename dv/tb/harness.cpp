@@ -273,6 +273,141 @@ bool Harness::finish_kernel() {
   return true;
 }
 
+// KERNEL SWITCHING
+bool Harness::set_entry(unsigned slot, uint32_t entry) {
+  if (!write32(slot ? kRegEntry1 : kRegEntry0, entry)) return false;
+  model_->set_entry(slot, entry);
+  return true;
+}
+
+bool Harness::start_slot(unsigned slot, bool fresh) {
+  if (!model_->start_kernel(slot, fresh)) return fail("START of slot " + std::to_string(slot) + " while the model runs a kernel");
+  quiet_ = true;
+  return write32(kRegStart, (slot & 1) | (fresh ? 2u : 0u));
+}
+
+bool Harness::preempt(SwitchRecord* record, const SwitchOptions& options) {
+  if (failed()) return false;
+  if (!model_->running()) return fail("preempt: the model runs no kernel");
+  SwitchRecord entry;
+  entry.from_slot = model_->active_slot();
+  entry.to_slot = entry.from_slot ^ 1;
+  entry.resumed = model_->image_valid(entry.to_slot);
+  entry.issues_at_request = issues;
+  uint64_t switches_before = switch_events;
+  uint64_t dones_before = done_events;
+
+  // REQUEST
+  auto access = host.write(kRegPreempt, 1);
+  if (!run_until([&] { return access->complete; }, 2000, "host write to PREEMPT")) return false;
+  if (access->resp != kRespOkay) {
+    return fail("PREEMPT answered resp " + std::to_string(access->resp) + " while slot " +
+                std::to_string(entry.from_slot) + " runs at pc " + hex(model_->pc()));
+  }
+  entry.request_cycle = access->accepted_at;
+  entry.response_cycle = access->responded_at;
+
+  // STOP AND SWITCH
+  // CTX_STATUS is read over and over, and a read made wholly between the
+  // stop and the first bundle must show the switch in progress.
+  std::shared_ptr<HostAccess> busy_read;
+  bool stopped = false;
+  auto reached = [&] {
+    if (!stopped && switch_events > switches_before) {
+      stopped = true;
+      entry.stop_cycle = last_switch_cycle;
+      entry.stop_issues = last_switch_issues;
+      entry.last_pc = last_issue_pc;
+    }
+    if (options.poll_busy && !failed()) {
+      if (busy_read && busy_read->complete) {
+        bool inside = stopped && busy_read->issued_at > entry.stop_cycle && issues == entry.stop_issues;
+        if (inside) {
+          ++entry.busy_reads;
+          if (!(busy_read->data & kCtxBusy)) {
+            fail("CTX_STATUS " + hex(busy_read->data) + " read between the stop and the first bundle, bit 2 clear");
+          }
+        }
+        busy_read.reset();
+      }
+      if (!busy_read && !(stopped && issues > entry.stop_issues)) busy_read = host.read(kRegCtxStatus);
+    }
+    return stopped && issues > entry.stop_issues;
+  };
+  if (!run_until(reached, options.limit, "the other kernel's first bundle after PREEMPT")) {
+    if (!stopped && issues > entry.issues_at_request + 64) {
+      fail("no stop reported after PREEMPT, " + std::to_string(issues - entry.issues_at_request) +
+           " bundles issued since the write");
+    }
+    return false;
+  }
+  if (busy_read && !run_until([&] { return busy_read->complete; }, 2000, "CTX_STATUS read")) return false;
+  entry.first_issue_cycle = first_issue_after_switch_;
+  entry.first_pc = first_pc_after_switch_;
+  entry.late_bundles = static_cast<unsigned>(issues_after_response(entry));
+
+  // The request takes effect with the write, so at most the bundle already
+  // at the boundary may issue after the response.
+  if (entry.late_bundles > 1) {
+    return fail("PREEMPT: " + std::to_string(entry.late_bundles) + " bundles issued after the write's response");
+  }
+  if (options.check_time && entry.cycles() > kSwitchLimit) {
+    return fail("kernel switch took " + std::to_string(entry.cycles()) + " cycles, limit " + std::to_string(kSwitchLimit));
+  }
+
+  // STATUS AFTER THE SWITCH
+  if (options.check_status) {
+    uint32_t status = 0, context = 0, irq = 0;
+    if (!read32(kRegStatus, status) || !read32(kRegCtxStatus, context) || !read32(kRegIrqStatus, irq)) return false;
+    uint32_t expected = entry.from_slot ? kCtxImage1 : kCtxImage0;
+    if ((context & (kCtxImage0 | kCtxImage1 | kCtxBusy)) != expected) {
+      return fail("CTX_STATUS " + hex(context) + " after the switch from slot " + std::to_string(entry.from_slot) +
+                  ", expected " + hex(expected));
+    }
+    if (!(irq & kIrqSwitch)) return fail("IRQ_STATUS " + hex(irq) + " after the switch, bit 8 clear");
+    if (done_events == dones_before && ((status & 1) == 0 || (status >> 2 & 1) != entry.to_slot)) {
+      return fail("STATUS " + hex(status) + " after the switch to slot " + std::to_string(entry.to_slot));
+    }
+    if (!write32(kRegIrqStatus, kIrqSwitch)) return false;
+  }
+  note("switch " + std::to_string(switch_log.size()) + " slot " + std::to_string(entry.from_slot) + " to " +
+       std::to_string(entry.to_slot) + (entry.resumed ? " (resume)" : " (fresh)") + " after pc " + hex(entry.last_pc) +
+       ": " + std::to_string(entry.cycles()) + " cycles, first pc " + hex(entry.first_pc));
+  switch_log.push_back(entry);
+  if (record) *record = entry;
+  return !failed();
+}
+
+// Bundles of the stopped kernel that issued after the PREEMPT response. The
+// newest entry is the other kernel's first bundle.
+uint64_t Harness::issues_after_response(const SwitchRecord& record) const {
+  uint64_t late = 0;
+  for (size_t k = 0; k + 1 < issue_cycles_.size(); ++k)
+    if (issue_cycles_[k] > record.response_cycle) ++late;
+  return late;
+}
+
+bool Harness::preempt_refused() {
+  if (!write32(kRegErrStatus, kErrRunControl)) return false;
+  uint64_t switches_before = switch_events;
+  if (!write32(kRegPreempt, 1, kRespSlverr)) return false;
+  uint32_t error = 0;
+  if (!read32(kRegErrStatus, error)) return false;
+  if (!(error & kErrRunControl)) return fail("refused PREEMPT left ERR_STATUS " + hex(error) + ", bit 1 clear");
+  run(300);
+  if (switch_events != switches_before) return fail("a refused PREEMPT switched kernels");
+  return write32(kRegErrStatus, kErrRunControl);
+}
+
+bool Harness::finish_kernels(unsigned dones) {
+  if (failed()) return false;
+  if (done_events != dones) {
+    return fail("expected " + std::to_string(dones) + " done events from the core, seen " + std::to_string(done_events));
+  }
+  done_events = 1;
+  return finish_kernel();
+}
+
 bool Harness::compare_vm(uint32_t address, uint32_t bytes) {
   for (uint32_t offset = 0; offset < bytes; offset += 4) {
     uint32_t byte_address = (address + offset) % pds::kVmBytes;
@@ -351,6 +486,15 @@ void Harness::lockstep_result(bool ok) {
 
 void Harness::on_issue(unsigned tag, unsigned pc, unsigned nwords) {
   ++issues;
+  if (quiet_) {
+    quiet_ = false;
+    first_issue_after_switch_ = cycle_;
+    first_pc_after_switch_ = pc;
+  }
+  issue_cycles_.push_back(cycle_);
+  if (issue_cycles_.size() > 64) issue_cycles_.pop_front();
+  last_issue_cycle = cycle_;
+  last_issue_pc = pc;
   if (issue_observer) issue_observer(pc);
   if (!lockstep_enabled) return;
   lockstep_result(lockstep_->issue(uint8_t(tag), pc, nwords));
@@ -358,26 +502,50 @@ void Harness::on_issue(unsigned tag, unsigned pc, unsigned nwords) {
 
 void Harness::on_sreg(unsigned port, unsigned tag, unsigned index, uint32_t data) {
   if (sreg_observer) sreg_observer(port, index, data);
+  if (quiet_) {
+    ++quiet_writes;
+    return;
+  }
   if (lockstep_enabled) lockstep_result(lockstep_->sreg_write(static_cast<pds::ScalarPort>(port & 3), uint8_t(tag), index, data));
 }
 
 void Harness::on_vreg(unsigned port, unsigned tag, unsigned index, const pds::VReg& data, uint32_t lanes) {
+  if (quiet_) {
+    ++quiet_writes;
+    return;
+  }
   if (lockstep_enabled) lockstep_result(lockstep_->vreg_write(static_cast<pds::VectorPort>(port), uint8_t(tag), index, data, lanes));
 }
 
 void Harness::on_preg(unsigned tag, unsigned index, uint32_t data, uint32_t lanes) {
+  if (quiet_) {
+    ++quiet_writes;
+    return;
+  }
   if (lockstep_enabled) lockstep_result(lockstep_->preg_write(uint8_t(tag), index, data, lanes));
 }
 
 void Harness::on_acc(unsigned tag, unsigned index, const pds::AccReg& data, uint32_t lanes) {
+  if (quiet_) {
+    ++quiet_writes;
+    return;
+  }
   if (lockstep_enabled) lockstep_result(lockstep_->acc_write(uint8_t(tag), index, data, lanes));
 }
 
 void Harness::on_fpstat(unsigned tag, uint32_t value) {
+  if (quiet_) {
+    ++quiet_writes;
+    return;
+  }
   if (lockstep_enabled) lockstep_result(lockstep_->fpstat(uint8_t(tag), value));
 }
 
 void Harness::on_store(unsigned tag, uint32_t address, const pds::VReg& data, uint64_t bytes) {
+  if (quiet_) {
+    ++quiet_writes;
+    return;
+  }
   if (lockstep_enabled) lockstep_result(lockstep_->store(uint8_t(tag), address, data, bytes));
 }
 
@@ -396,6 +564,10 @@ void Harness::on_done() {
 // Every bundle of the stopped kernel has been reported and none of the
 // next one, so the switch is placed at the current issue count.
 void Harness::on_switch() {
+  ++switch_events;
+  last_switch_cycle = cycle_;
+  last_switch_issues = issues;
+  quiet_ = true;
   if (lockstep_enabled) lockstep_result(lockstep_->preempt(lockstep_->issues()));
 }
 

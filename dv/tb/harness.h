@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <random>
@@ -45,6 +46,38 @@ constexpr uint32_t kVmBase = 0x40000;
 constexpr uint32_t kIrqDone = 1u << 0;
 constexpr uint32_t kIrqFault = 1u << 1;
 constexpr uint32_t kIrqDmaDone = 1u << 4;
+constexpr uint32_t kIrqSwitch = 1u << 8;
+
+constexpr uint32_t kCtxImage0 = 1u << 0;
+constexpr uint32_t kCtxImage1 = 1u << 1;
+constexpr uint32_t kCtxBusy = 1u << 2;
+constexpr uint32_t kErrRunControl = 1u << 1;
+constexpr unsigned kSwitchLimit = 256;     // cycles from the PREEMPT write to the next kernel's first bundle
+
+// One kernel switch as the harness saw it.
+struct SwitchRecord {
+  unsigned from_slot = 0;
+  unsigned to_slot = 0;
+  bool resumed = false;              // the other slot had a saved image
+  uint64_t request_cycle = 0;        // PREEMPT write accepted (AW and W handshakes)
+  uint64_t response_cycle = 0;       // its bvalid
+  uint64_t issues_at_request = 0;
+  uint64_t stop_issues = 0;          // bundles of the stopped kernel, counted since the test began
+  unsigned late_bundles = 0;         // issued after the write's response
+  uint64_t stop_cycle = 0;           // run control reported the stop
+  uint64_t first_issue_cycle = 0;    // the other kernel's first bundle
+  uint32_t last_pc = 0;              // last bundle of the stopped kernel
+  uint32_t first_pc = 0;
+  unsigned busy_reads = 0;           // CTX_STATUS reads made inside the switch
+  uint64_t cycles() const { return first_issue_cycle - request_cycle; }
+};
+
+struct SwitchOptions {
+  bool check_status = true;          // STATUS, CTX_STATUS and IRQ_STATUS after the switch
+  bool poll_busy = true;             // read CTX_STATUS while the switch runs
+  bool check_time = true;            // fail past kSwitchLimit cycles
+  uint64_t limit = 20000;            // cycles to wait for the other kernel's first bundle
+};
 
 struct Options {
   std::string test;
@@ -106,6 +139,21 @@ class Harness {
   bool write_next(unsigned slot, bool queued);
   bool wait_irq(uint64_t limit);
   bool finish_kernel();
+
+  // KERNEL SWITCHING
+  // ENTRYn and the model's entry PC.
+  bool set_entry(unsigned slot, uint32_t entry);
+  // START of a slot, fresh or resuming its image, mirrored in the model.
+  bool start_slot(unsigned slot, bool fresh);
+  // Writes PREEMPT and follows the switch to the other kernel's first
+  // bundle. The stop point is the issue count when run control reports the
+  // stop, and the lock-step engine switches the model there.
+  bool preempt(SwitchRecord* record = nullptr, const SwitchOptions& options = SwitchOptions());
+  // PREEMPT where the specification refuses it: SLVERR and ERR_STATUS bit 1.
+  bool preempt_refused();
+  // finish_kernel for a run with the given number of kernel ends.
+  bool finish_kernels(unsigned dones);
+  std::vector<SwitchRecord> switch_log;
   bool compare_vm(uint32_t address, uint32_t bytes);
   bool compare_axi();
 
@@ -139,6 +187,12 @@ class Harness {
   void on_done();
   void on_switch();                  // the core stopped issue and switched kernels
 
+  uint64_t switch_events = 0;
+  uint64_t last_switch_cycle = 0;
+  uint64_t last_switch_issues = 0;
+  uint64_t last_issue_cycle = 0;
+  uint32_t last_issue_pc = 0;
+  uint64_t quiet_writes = 0;          // write events between a stop or START and the next issue, not delivered
   uint64_t issues = 0;
   uint64_t done_events = 0;
   uint64_t fault_events = 0;
@@ -168,6 +222,11 @@ class Harness {
   std::unique_ptr<pds::Lockstep> lockstep_;
   uint64_t cycle_ = 0;
   bool base_core_ = false;
+  bool quiet_ = false;                // between a switch stop or a START and the next issue
+  uint64_t first_issue_after_switch_ = 0;
+  uint32_t first_pc_after_switch_ = 0;
+  std::deque<uint64_t> issue_cycles_;  // cycles of the latest issues
+  uint64_t issues_after_response(const SwitchRecord& record) const;
   bool in_reset_ = false;
   bool clocked_in_reset_ = false;     // a clock edge has been seen in this reset
   bool powered_up_ = false;

@@ -31,6 +31,7 @@ module pds_monitor
                                              input longint unsigned byte_en);
   import "DPI-C" function void pds_mon_fault(input int unsigned cause, input int unsigned pc);
   import "DPI-C" function void pds_mon_done();
+  import "DPI-C" function void pds_mon_switch();
 
   vreg_t                   store_data_flat;
   logic [LANES16*40-1:0]   acc_data_flat;
@@ -100,6 +101,13 @@ module pds_monitor
       end
       if (runctl_if.done) begin
         pds_mon_done();
+      end
+
+      // KERNEL SWITCH
+      // The pulse comes after the stopped kernel's last write and before the
+      // other kernel's first issue, so the issue count here is the stop point.
+      if (runctl_if.preempted) begin
+        pds_mon_switch();
       end
     end
   end

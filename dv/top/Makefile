@@ -31,7 +31,9 @@ RUNS := main_path:1 \
         csr_jacc_ops:1 csr_jacc_ops:2 csr_jacc_value_position:1 \
         issue_rate:1 \
         loop_nesting:1 loop_nesting:2 \
-        sched_credit:1
+        sched_credit:1 \
+        preempt_random:1 preempt_random:2 preempt_random:3 preempt_random:4 \
+        preempt_random:5 preempt_random:6
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
@@ -40,7 +42,8 @@ RUNS := main_path:1 \
 # bundle, and keeps the value-queue position of a JACC-mode walk at 0.
 # issue_rate starts several kernels in one run, and the core keeps the FP
 # status across START where a fresh start resets every configuration group.
-KNOWN_ISSUES := csr_spmv_shared_pop csr_jacc_value_position issue_rate
+# The preemption tests fail on the refused PREEMPT until the switch is built.
+KNOWN_ISSUES := csr_spmv_shared_pop csr_jacc_value_position issue_rate preempt_random
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
