@@ -1,0 +1,162 @@
+#include "preempt_common.h"
+
+#include <cstdio>
+#include <map>
+#include <memory>
+
+namespace tb {
+
+namespace {
+
+constexpr unsigned kSlotS0 = 0;
+constexpr unsigned kOpCfg = 0x34;
+constexpr unsigned kOpCfgi = 0x35;
+constexpr unsigned kOpRdcfg = 0x36;
+constexpr unsigned kOpDmaWait = 0x39;
+constexpr unsigned kGroupStaging = 5;
+constexpr uint32_t kStagingCopy = 0xA0000000;
+
+struct Syllable {
+  uint32_t address;
+  unsigned slot;
+  unsigned op;
+  unsigned group;
+};
+
+// Syllables of the bundle at a word address, from the word format of the
+// specification (end bit 31, extension bit 30, slot 29:27, opcode 26:21).
+std::vector<Syllable> syllables(const std::vector<uint32_t>& words, uint32_t pc) {
+  std::vector<Syllable> list;
+  for (uint32_t at = pc; at < words.size() && list.size() < 5;) {
+    uint32_t word = words[at];
+    list.push_back({at, word >> 27 & 7, word >> 21 & 0x3F, word >> 12 & 0x1F});
+    at += (word >> 30 & 1) ? 2 : 1;
+    if (word >> 31) break;
+  }
+  return list;
+}
+
+}  // namespace
+
+std::string hex_text(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+std::set<uint32_t> staging_pcs(const std::vector<uint32_t>& words, const std::vector<uint32_t>& bundle_pcs) {
+  std::set<uint32_t> unsafe;
+  bool open = false;
+  for (uint32_t pc : bundle_pcs) {
+    for (const Syllable& s : syllables(words, pc)) {
+      if (s.slot != kSlotS0) continue;
+      if ((s.op == kOpCfg || s.op == kOpCfgi) && s.group == kGroupStaging) open = true;
+      if (s.op == kOpDmaWait) open = false;
+    }
+    if (open) unsafe.insert(pc);
+  }
+  return unsafe;
+}
+
+unsigned patch_staging_reads(std::vector<uint32_t>& words, const std::vector<uint32_t>& bundle_pcs) {
+  unsigned patched = 0;
+  for (uint32_t pc : bundle_pcs) {
+    for (const Syllable& s : syllables(words, pc)) {
+      if (s.slot != kSlotS0 || s.op != kOpRdcfg || s.group != kGroupStaging) continue;
+      words[s.address] &= ~(0x1Fu << 12 | 0x1Fu << 2);
+      ++patched;
+    }
+  }
+  return patched;
+}
+
+bool load_slot(Harness& h, const SlotProgram& program) {
+  return h.load_program(program.slot, program.entry, program.words) && h.set_entry(program.slot, program.entry);
+}
+
+bool load_generated_data(Harness& h, const pds::gen::Image& image) {
+  for (const auto& [address, value] : image.axi) {
+    h.axi_image.write(address, value);
+    h.reference_image.write(address, value);
+  }
+  std::map<uint32_t, uint8_t> bytes(image.vmem.begin(), image.vmem.end());
+  for (uint32_t address = pds::gen::kDmaVmBase; address < pds::gen::kDmaVmBase + 0x5000; ++address)
+    if (!bytes.count(address)) bytes[address] = static_cast<uint8_t>(h.rng());
+
+  // whole 4 KiB rows, so a host DMA of each run of rows carries them
+  std::set<uint32_t> rows;
+  for (const auto& entry : bytes) rows.insert(entry.first & ~0xFFFu);
+  for (uint32_t row : rows) {
+    for (uint32_t address = row; address < row + 0x1000; ++address) {
+      auto it = bytes.find(address);
+      uint8_t value = it != bytes.end() ? it->second : static_cast<uint8_t>(h.rng());
+      h.axi_image.write(kStagingCopy + address, value);
+      h.reference_image.write(kStagingCopy + address, value);
+      h.model().vm(address) = value;
+    }
+    if (!host_dma(h, 0, {kStagingCopy + row, row, 0x1000, 1, 0, 0, 0})) return false;
+  }
+  return true;
+}
+
+bool run_until_or_done(Harness& h, const std::function<bool()>& condition, uint64_t limit, const std::string& what) {
+  uint64_t dones = h.done_events;
+  return h.run_until([&] { return h.done_events != dones || h.fault_events != 0 || condition(); }, limit, what);
+}
+
+bool uninterrupted_run(Harness& h, pds::Model& copy, unsigned slot, uint64_t limit) {
+  auto written = std::make_shared<std::map<uint32_t, uint8_t>>();
+  copy.set_axi({[&h, written](uint32_t address) {
+                  auto it = written->find(address);
+                  return it != written->end() ? it->second : h.reference_image.read(address);
+                },
+                [written](uint32_t address, uint8_t value) { (*written)[address] = value; },
+                [&h](uint32_t address) { return h.axi.error_at(address); }, [](uint32_t) {}});
+  if (!copy.start_kernel(slot, true)) return h.fail("uninterrupted model run: a kernel is still running");
+  uint64_t bundles = 0;
+  for (; bundles < limit && !copy.stopped(); ++bundles) {
+    // Timing-dependent dma.go results are taken as accepted here.
+    if (copy.next_needs_dma_result()) {
+      for (uint64_t b = copy.bundles() > 8 ? copy.bundles() - 8 : 0; b < copy.bundles(); ++b) copy.resolve_dma(b, 0);
+    }
+    copy.step();
+  }
+  if (!copy.stopped()) return h.fail("uninterrupted model run of slot " + std::to_string(slot) + " did not reach done");
+  if (copy.fault() != pds::Fault::none) return h.fail("uninterrupted model run faulted (test bug)");
+  if (!copy.program_errors().empty()) {
+    return h.fail("program error in the uninterrupted model run (test bug): " + copy.program_errors().front().text);
+  }
+  copy.complete_dma();
+  return true;
+}
+
+bool compare_with(Harness& h, pds::Model& reference, uint32_t address, uint32_t bytes, const std::string& what) {
+  for (uint32_t offset = 0; offset < bytes; offset += 4) {
+    uint32_t at = (address + offset) % pds::kVmBytes;
+    uint32_t seen = 0;
+    if (!h.read32(kVmBase + at, seen)) return false;
+    uint32_t expected = 0;
+    for (unsigned b = 0; b < 4; ++b) expected |= uint32_t(reference.vm(at + b)) << (8 * b);
+    if (seen != expected) {
+      return h.fail(what + ": vector memory word " + hex_text(at) + " " + hex_text(seen) + ", uninterrupted model " +
+                    hex_text(expected));
+    }
+  }
+  return true;
+}
+
+void report_switches(Harness& h, const char* test) {
+  uint64_t longest = 0, total = 0;
+  unsigned resumes = 0, late = 0;
+  for (const SwitchRecord& s : h.switch_log) {
+    longest = std::max(longest, s.cycles());
+    total += s.cycles();
+    resumes += s.resumed ? 1 : 0;
+    late += s.late_bundles;
+  }
+  std::printf("%s: %zu switches (%u resumes), longest %llu cycles, mean %.1f, bundles after the PREEMPT response %u\n",
+              test, h.switch_log.size(), resumes, static_cast<unsigned long long>(longest),
+              h.switch_log.empty() ? 0.0 : static_cast<double>(total) / static_cast<double>(h.switch_log.size()), late);
+}
+
+}  // namespace tb

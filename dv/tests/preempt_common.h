@@ -1,0 +1,57 @@
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "directed.h"
+#include "pds_gen.h"
+
+namespace tb {
+
+// A kernel loaded into one slot, with the bundle addresses that the tests
+// use to place their preemptions.
+struct SlotProgram {
+  unsigned slot = 0;
+  uint32_t entry = 0;
+  std::vector<uint32_t> words;
+  std::vector<uint32_t> bundle_pcs;        // program order
+  std::set<uint32_t> unsafe_pcs;           // no stop is requested after these
+};
+
+// Bundles from a staging write (cfg of group 5) to the dma.wait that closes
+// its block. The reference model does not keep the staged descriptor across
+// a switch, so a stop there would be a model mismatch rather than a test of
+// the design.
+std::set<uint32_t> staging_pcs(const std::vector<uint32_t>& words, const std::vector<uint32_t>& bundle_pcs);
+
+// Turns every rdcfg of the staging group into a read of the rounding mode,
+// for the same reason. The bundle keeps its length and destination.
+unsigned patch_staging_reads(std::vector<uint32_t>& words, const std::vector<uint32_t>& bundle_pcs);
+
+bool load_slot(Harness& harness, const SlotProgram& program);
+
+// Loads the generator's vector-memory and AXI images, with the DMA windows
+// filled, as random_lockstep does.
+bool load_generated_data(Harness& harness, const pds::gen::Image& image);
+
+// Runs until the predicate holds, the running kernel ends, or the limit.
+// Returns false only on a failure.
+bool run_until_or_done(Harness& harness, const std::function<bool()>& condition, uint64_t limit,
+                       const std::string& what);
+
+// Runs the model alone from its current memory through one slot's kernel,
+// with no switch, and returns the copy for a final compare.
+bool uninterrupted_run(Harness& harness, pds::Model& copy, unsigned slot, uint64_t limit);
+
+// Compares design vector memory with a model copy over a range, word by word.
+bool compare_with(Harness& harness, pds::Model& reference, uint32_t address, uint32_t bytes, const std::string& what);
+
+// Prints the switch figures of a run.
+void report_switches(Harness& harness, const char* test);
+
+std::string hex_text(uint64_t value);
+
+}  // namespace tb
