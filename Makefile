@@ -38,7 +38,7 @@ UNIT_SOURCES  = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv))
                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
 UNIT_COMMON_jacc := rtl/common/pds_fifo.sv
 
-.PHONY: lint lint-verilator lint-slang test elab synth synth-units perf-gather perf-spmv perf-jacc formal clean
+.PHONY: lint lint-verilator lint-slang test elab synth synth-units perf-gather perf-spmv perf-jacc perf-switch formal clean
 
 lint: lint-verilator lint-slang
 
@@ -98,6 +98,14 @@ perf-spmv:
 perf-jacc:
 	$(MAKE) -C dv/top build BUILD_JOBS=2
 	@$(call perf_runs,$(PERF_JACC_TESTS),jacc_kernel)
+
+# KERNEL SWITCH
+# Cycles from the PREEMPT write to the other kernel's first bundle, in the
+# specification's worst case and in a typical switch, checked in lock-step.
+# The run fails past 256 cycles or when no switch could be measured.
+perf-switch:
+	$(MAKE) -C dv/top build BUILD_JOBS=2
+	@$(call perf_runs,perf_switch,perf_switch)
 
 # A run that fails prints no figure, and the target fails.
 define perf_runs

@@ -229,6 +229,9 @@ bool Harness::write_vm(uint32_t address, const std::vector<uint32_t>& words) {
 bool Harness::start_kernel(unsigned slot, uint32_t entry) {
   if (!write32(slot ? kRegEntry1 : kRegEntry0, entry)) return false;
   model_->start(slot, entry);
+  active_slot_ = slot & 1;
+  kernel_running_ = true;
+  images_[slot & 1] = false;
   return write32(kRegStart, slot & 1);
 }
 
@@ -283,26 +286,30 @@ bool Harness::set_entry(unsigned slot, uint32_t entry) {
 bool Harness::start_slot(unsigned slot, bool fresh) {
   if (!model_->start_kernel(slot, fresh)) return fail("START of slot " + std::to_string(slot) + " while the model runs a kernel");
   quiet_ = true;
+  active_slot_ = slot & 1;
+  kernel_running_ = true;
+  images_[slot & 1] = false;
   return write32(kRegStart, (slot & 1) | (fresh ? 2u : 0u));
 }
 
 bool Harness::preempt(SwitchRecord* record, const SwitchOptions& options) {
   if (failed()) return false;
-  if (!model_->running()) return fail("preempt: the model runs no kernel");
+  if (!kernel_running_) return fail("preempt: no kernel runs");
   SwitchRecord entry;
-  entry.from_slot = model_->active_slot();
+  entry.from_slot = active_slot_;
   entry.to_slot = entry.from_slot ^ 1;
-  entry.resumed = model_->image_valid(entry.to_slot);
+  entry.resumed = images_[entry.to_slot];
   entry.issues_at_request = issues;
   uint64_t switches_before = switch_events;
   uint64_t dones_before = done_events;
 
   // REQUEST
   auto access = host.write(kRegPreempt, 1);
+  if (options.after_request) options.after_request();
   if (!run_until([&] { return access->complete; }, 2000, "host write to PREEMPT")) return false;
   if (access->resp != kRespOkay) {
     return fail("PREEMPT answered resp " + std::to_string(access->resp) + " while slot " +
-                std::to_string(entry.from_slot) + " runs at pc " + hex(model_->pc()));
+                std::to_string(entry.from_slot) + " runs after pc " + hex(last_issue_pc));
   }
   entry.request_cycle = access->accepted_at;
   entry.response_cycle = access->responded_at;
@@ -558,6 +565,7 @@ void Harness::on_fault(unsigned cause, unsigned pc) {
 
 void Harness::on_done() {
   ++done_events;
+  kernel_running_ = false;
   if (lockstep_enabled) lockstep_result(lockstep_->done());
 }
 
@@ -568,6 +576,9 @@ void Harness::on_switch() {
   last_switch_cycle = cycle_;
   last_switch_issues = issues;
   quiet_ = true;
+  images_[active_slot_] = true;
+  active_slot_ ^= 1;
+  images_[active_slot_] = false;
   if (lockstep_enabled) lockstep_result(lockstep_->preempt(lockstep_->issues()));
 }
 

@@ -77,6 +77,7 @@ struct SwitchOptions {
   bool poll_busy = true;             // read CTX_STATUS while the switch runs
   bool check_time = true;            // fail past kSwitchLimit cycles
   uint64_t limit = 20000;            // cycles to wait for the other kernel's first bundle
+  std::function<void()> after_request;   // called once the PREEMPT write is queued, to queue more host traffic
 };
 
 struct Options {
@@ -154,6 +155,11 @@ class Harness {
   // finish_kernel for a run with the given number of kernel ends.
   bool finish_kernels(unsigned dones);
   std::vector<SwitchRecord> switch_log;
+  // Slot state as the harness has driven and seen it, kept with the
+  // lock-step engine off too.
+  unsigned active_slot() const { return active_slot_; }
+  bool kernel_running() const { return kernel_running_; }
+  bool image_expected(unsigned slot) const { return images_[slot & 1]; }
   bool compare_vm(uint32_t address, uint32_t bytes);
   bool compare_axi();
 
@@ -223,6 +229,9 @@ class Harness {
   uint64_t cycle_ = 0;
   bool base_core_ = false;
   bool quiet_ = false;                // between a switch stop or a START and the next issue
+  unsigned active_slot_ = 0;
+  bool kernel_running_ = false;
+  bool images_[2] = {false, false};
   uint64_t first_issue_after_switch_ = 0;
   uint32_t first_pc_after_switch_ = 0;
   std::deque<uint64_t> issue_cycles_;  // cycles of the latest issues

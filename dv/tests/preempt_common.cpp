@@ -145,6 +145,50 @@ bool compare_with(Harness& h, pds::Model& reference, uint32_t address, uint32_t 
   return true;
 }
 
+std::vector<uint32_t> background_kernel(uint32_t region, unsigned outer, unsigned inner) {
+  using namespace pds::assembler;
+  Program p;
+  Label outer_last, inner_last;
+  p.s0(cfgi(0, 0, 3)).end();
+  p.s0(lui(r1, region)).end();
+  for (unsigned v = 1; v <= 5; ++v) p.ls(vld_ext(V{static_cast<uint8_t>(v)}, r1, static_cast<int32_t>(64 * ((v - 1) % 4)))).end();
+  p.bundle().s0(addi(r2, r0, 0)).s1(addi(r3, r0, 0)).end();
+  p.s0(addi(r4, r0, 0)).end();
+  pad(p, 4);
+
+  // LOOP NEST
+  p.s0(loopi(1, outer, outer_last)).end();
+  p.s0(loopi(0, inner, inner_last)).end();
+  p.bundle().s0(addi(r2, r2, 3)).fma(fma_h(v3, v1, v2)).end();
+  p.alu(vadd(v4, v4, v1)).end();
+  p.s0(nop()).end();
+  p.bundle().s0(add(r3, r3, r2)).ls(vst_ext(v4, r1, 256)).end();
+  p.s0(nop()).end();
+  p.bind(inner_last);
+  p.alu(vfmax(v5, v5, v2)).end();
+  p.bind(outer_last);
+  p.s0(addi(r4, r4, 1)).end();
+
+  // RESULTS
+  pad(p, 8);
+  p.ls(vst_ext(v3, r1, 320)).end();
+  p.ls(vst_ext(v5, r1, 384)).end();
+  p.ls(sw(r2, r1, 448)).end();
+  p.ls(sw(r3, r1, 452)).end();
+  p.ls(sw(r4, r1, 456)).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+bool visit_other(Harness& h, uint64_t cycles) {
+  unsigned slot = h.active_slot();
+  uint64_t until = h.cycle() + cycles;
+  if (!run_until_or_done(h, [&] { return h.cycle() >= until; }, cycles + 10, "the other kernel's turn")) return false;
+  if (!h.kernel_running() || h.active_slot() != slot) return h.fail("the other kernel ended during its turn");
+  return h.preempt();
+}
+
 void report_switches(Harness& h, const char* test) {
   uint64_t longest = 0, total = 0;
   unsigned resumes = 0, late = 0;

@@ -54,4 +54,14 @@ void report_switches(Harness& harness, const char* test);
 
 std::string hex_text(uint64_t value);
 
+// The kernel that runs while another is switched out: FMA, ALU and scalar
+// work in a two-level loop, rounding toward plus infinity, with results in
+// 512 bytes at region (whose first 256 bytes it reads). Fill the region
+// before the run.
+std::vector<uint32_t> background_kernel(uint32_t region, unsigned outer, unsigned inner);
+constexpr uint32_t kBackgroundBytes = 512;
+
+// Runs the other kernel for about the given cycles and switches back.
+bool visit_other(Harness& harness, uint64_t cycles);
+
 }  // namespace tb

@@ -101,12 +101,12 @@ bool preempt_random(Harness& h) {
   unsigned armed = 0, pages = 0, dones = 0;
   uint64_t start = h.cycle();
   while (dones < 2) {
-    unsigned running = h.model().active_slot();
+    unsigned running = h.active_slot();
     uint64_t target = h.issues + 20 + h.rng() % 300;
     bool ended = false;
     uint64_t dones_before = h.done_events;
     auto ready = [&] {
-      return h.issues >= target && request_allowed(programs[h.model().active_slot()], h.last_issue_pc);
+      return h.issues >= target && request_allowed(programs[h.active_slot()], h.last_issue_pc);
     };
     if (!run_until_or_done(h, ready, kRunLimit, "a request point")) return false;
     if (h.fault_events) return h.fail("kernel faulted, cause " + std::to_string(h.last_fault_cause));
