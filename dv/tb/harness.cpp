@@ -240,9 +240,12 @@ bool Harness::write_page(unsigned slot, uint32_t offset, uint32_t data) {
   lockstep_->hold(true);
   auto access = host.write(kPageBase + 0x1000 * (slot & 1) + offset, data);
   bool complete = run_until([&] { return access->complete; }, 2000, "host write to page offset " + hex(offset));
+  // The event goes in before the hold ends, so bundles that issued during
+  // the write are stepped after it.
+  bool ok = !complete || lockstep_->page_write(at, slot, offset, data, access->resp);
   lockstep_->hold(false);
   if (!complete) return false;
-  if (!lockstep_->page_write(at, slot, offset, data, access->resp)) return fail("lock-step: " + lockstep_->mismatch());
+  if (!ok || lockstep_->failed()) return fail("lock-step: " + lockstep_->mismatch());
   return true;
 }
 
@@ -251,9 +254,10 @@ bool Harness::write_next(unsigned slot, bool queued) {
   lockstep_->hold(true);
   auto access = host.write(kRegNext, (slot & 1) | (queued ? 2u : 0u));
   bool complete = run_until([&] { return access->complete; }, 2000, "host write to NEXT");
+  bool ok = !complete || lockstep_->next(at, slot, queued, access->resp);
   lockstep_->hold(false);
   if (!complete) return false;
-  if (!lockstep_->next(at, slot, queued, access->resp)) return fail("lock-step: " + lockstep_->mismatch());
+  if (!ok || lockstep_->failed()) return fail("lock-step: " + lockstep_->mismatch());
   return true;
 }
 
@@ -302,6 +306,8 @@ bool Harness::preempt(SwitchRecord* record, const SwitchOptions& options) {
   entry.issues_at_request = issues;
   uint64_t switches_before = switch_events;
   uint64_t dones_before = done_events;
+  if (options.check_status && switch_irq_left_ && !write32(kRegIrqStatus, kIrqSwitch)) return false;
+  switch_irq_left_ = !options.check_status;
 
   // REQUEST
   auto access = host.write(kRegPreempt, 1);

@@ -232,6 +232,7 @@ class Harness {
   unsigned active_slot_ = 0;
   bool kernel_running_ = false;
   bool images_[2] = {false, false};
+  bool switch_irq_left_ = false;      // IRQ_STATUS bit 8 of an unchecked switch may still be set
   uint64_t first_issue_after_switch_ = 0;
   uint32_t first_pc_after_switch_ = 0;
   std::deque<uint64_t> issue_cycles_;  // cycles of the latest issues

@@ -90,6 +90,13 @@ module pds_monitor
         end
       end
 
+      // KERNEL SWITCH
+      // The pulse comes after the stopped kernel's last write, so it goes
+      // before any issue of the same cycle and the issue count is the stop point.
+      if (runctl_if.preempted) begin
+        pds_mon_switch();
+      end
+
       // ISSUE
       if (trace.issue) begin
         pds_mon_issue(32'(trace.issue_tag), 32'(trace.issue_pc), 32'(trace.issue_nwords));
@@ -101,13 +108,6 @@ module pds_monitor
       end
       if (runctl_if.done) begin
         pds_mon_done();
-      end
-
-      // KERNEL SWITCH
-      // The pulse comes after the stopped kernel's last write and before the
-      // other kernel's first issue, so the issue count here is the stop point.
-      if (runctl_if.preempted) begin
-        pds_mon_switch();
       end
     end
   end
