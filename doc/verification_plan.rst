@@ -91,6 +91,25 @@ Tests
        scheduler and a fifth waits, ``vsync`` orders a strided store before
        loads of its bytes, and a halt with four ops in flight drains them
        before the debug window and memory are compared
+   * - preemption
+     - top
+     - two generated kernels switched at random bundles in both directions,
+       with shadow pages armed for either slot; a loop nest stopped after
+       every bundle of its innermost body in turn; stops while a gather
+       confined to one bank column is in flight; two kernels with different
+       rounding modes, streams and JACC shapes switched many times; DMA
+       started by the host and by ``dma.go`` running on across a switch with
+       its window still refused to others. The model switches at the stop
+       point that the design reports, and memory is also compared with
+       uninterrupted model runs. After every switch ``CTX_STATUS``,
+       ``STATUS`` and ``IRQ_STATUS`` bit 8 are checked, and the switch time
+       is held to its limit
+   * - kernel switch time
+     - top
+     - the specification's worst case (four one-column gathers in flight,
+       JACC rows entering, host DMA and aged host reads on the same bank,
+       the other slot resuming) and a typical switch, measured from the
+       ``PREEMPT`` write to the other kernel's first bundle
 
 Cover points
 ------------
