@@ -36,6 +36,7 @@ RUNS := main_path:1 \
         preempt_random:5 preempt_random:6 \
         preempt_sweep:1 preempt_gather:1 preempt_gather:2 \
         switch_pingpong:1 switch_pingpong:2 switch_dma:1 switch_dma_staging:1 switch_next:1 \
+        preempt_refused:1 \
         perf_switch:1
 
 # Tests that fail because of the design stay in the list and are reported
@@ -48,7 +49,7 @@ RUNS := main_path:1 \
 # The preemption tests fail on the refused PREEMPT until the switch is built.
 KNOWN_ISSUES := csr_spmv_shared_pop csr_jacc_value_position issue_rate preempt_random preempt_sweep \
                 preempt_gather perf_switch switch_pingpong switch_dma switch_dma_staging \
-                switch_next
+                switch_next preempt_refused
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
