@@ -31,6 +31,7 @@ module pds_monitor
                                              input longint unsigned byte_en);
   import "DPI-C" function void pds_mon_fault(input int unsigned cause, input int unsigned pc);
   import "DPI-C" function void pds_mon_done();
+  import "DPI-C" function void pds_mon_switch();
 
   vreg_t                   store_data_flat;
   logic [LANES16*40-1:0]   acc_data_flat;
@@ -87,6 +88,13 @@ module pds_monitor
           pds_mon_store(32'(trace.sched_store_tag[k]), 32'({trace.sched_store_row[k], 6'(k), 1'b0}),
                         VLEN'(trace.sched_store_data[k]), 64'h3);
         end
+      end
+
+      // KERNEL SWITCH
+      // The pulse comes after the stopped kernel's last write, so it goes
+      // before any issue of the same cycle and the issue count is the stop point.
+      if (runctl_if.preempted) begin
+        pds_mon_switch();
       end
 
       // ISSUE
