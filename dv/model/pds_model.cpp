@@ -736,7 +736,20 @@ bool Model::cfg_read(unsigned group, unsigned fieldno, uint32_t& v) {
         }
         v = 2 | (walk_layout().error ? 4 : 0);
         break;
-      case 7: case 8: case 9: v = walk_.position[fieldno - 7]; break;
+      case 7: case 9: v = walk_.position[fieldno - 7]; break;
+      case 8:
+        v = walk_.position[1];
+        if (walk_.mode != 2 || !walk_.started) break;
+        // JACC mode counts the rows sent, which runs ahead of the pops
+        // until every block has been sent.
+        {
+          CsrLayout layout = walk_layout();
+          if (walk_.blocks_fed < layout.block_ends.size()) {
+            note_error(6, "CSR value-queue position read while a JACC-mode walk has rows left to send");
+          }
+          v = walk_.blocks_fed ? layout.block_ends[walk_.blocks_fed - 1] + 1 : 0;
+        }
+        break;
     }
   } else if (group == 8 && !base_core_) {
     if (fieldno == 0) {
@@ -778,6 +791,7 @@ StepResult Model::step() {
   }
 
   Bundle b(*this, r);
+  row_chunk_popped_ = false;
   uint32_t fall = (pc_ + d.nwords) % kBankWords;
   const uint32_t rm_field = rmode_;
   const softfp::Round rm = softfp::mode(rm_field);
@@ -1149,7 +1163,7 @@ StepResult Model::step() {
           uint32_t base = b.s(rs);
           const VReg& x = b.v(vd);
           check_walk_op(b.op_);
-          Chunk chunk = pop_chunk(2);
+          Chunk chunk = pop_row_chunk();
           std::vector<std::pair<uint32_t, uint8_t>> bytes;
           for (unsigned i = 0; i < kLanes; ++i) {
             if (!(chunk.row_ends >> i & 1) || !(pred >> i & 1)) continue;

@@ -353,6 +353,7 @@ class Model {
     bool after_end = false;
   };
   Chunk pop_chunk(unsigned queue);
+  Chunk pop_row_chunk();
   uint32_t pop_row_number();
   void check_walk_op(const char* op);
 
@@ -407,6 +408,8 @@ class Model {
   std::array<bool, kDmaChannels> dma_stopped_{};
 
   CsrWalk walk_;
+  Chunk row_chunk_;                  // row-number chunk popped by this bundle
+  bool row_chunk_popped_ = false;
   Jacc jacc_;
   std::array<ShadowPage, 2> page_{};
   uint32_t err_status_ = 0;

@@ -152,13 +152,22 @@ Model::Chunk Model::pop_chunk(unsigned queue) {
   return chunk;
 }
 
+// A scatter and a csr.pop in one bundle share one row-number chunk.
+Model::Chunk Model::pop_row_chunk() {
+  if (!row_chunk_popped_) {
+    row_chunk_ = pop_chunk(2);
+    row_chunk_popped_ = true;
+  }
+  return row_chunk_;
+}
+
 uint32_t Model::pop_row_number() {
   if (!walk_.started) {
     note_error(5, "csr.pop with no CSR walk started");
     return 0xFFFFFFFFu;
   }
   if (walk_.mode == 1) {
-    Chunk chunk = pop_chunk(2);
+    Chunk chunk = pop_row_chunk();
     return chunk.after_end ? 0xFFFFFFFFu : static_cast<uint32_t>(__builtin_popcount(chunk.row_ends));
   }
   CsrLayout layout = walk_layout();
@@ -437,6 +446,8 @@ struct Model::Context {
   uint32_t rmode;
   std::array<LoopLevel, kNumLoops> loops;
   std::array<Stream, kNumStreams> streams;
+  DmaDescriptor staging;
+  uint8_t staging_defined;
   std::array<bool, 2> carry_valid;
   std::array<uint32_t, 2> carry_value;
   CsrWalk walk;
@@ -454,6 +465,8 @@ void Model::save_context(Context& context) const {
   context.rmode = rmode_;
   context.loops = loops_;
   context.streams = streams_;
+  context.staging = staging_;
+  context.staging_defined = staging_defined_;
   context.carry_valid = carry_valid_;
   context.carry_value = carry_value_;
   context.walk = walk_;
@@ -471,6 +484,8 @@ void Model::load_context(const Context& context) {
   rmode_ = context.rmode;
   loops_ = context.loops;
   streams_ = context.streams;
+  staging_ = context.staging;
+  staging_defined_ = context.staging_defined;
   carry_valid_ = context.carry_valid;
   carry_value_ = context.carry_value;
   walk_ = context.walk;
@@ -509,7 +524,6 @@ void Model::begin_kernel(unsigned slot, bool fresh) {
   if (image_valid_[slot]) {
     load_context(*image_[slot]);
     image_valid_[slot] = false;
-    staging_defined_ = 0;
   } else {
     fresh_state();
     pc_ = entry_[slot];
@@ -552,6 +566,7 @@ bool Model::preempt() {
   uint32_t area = kContextBase + kContextBytes * slot_;
   for (uint32_t a = 0; a < kContextBytes; ++a) vm_undefined_[area + a] = true;
   stopped_ = true;
+  if (next_queued_ && next_slot_ == (slot_ ^ 1)) next_queued_ = false;
   begin_kernel(slot_ ^ 1, false);
   return true;
 }

@@ -168,6 +168,32 @@ void spmv_scatter_cases() {
   for (unsigned r = 0; r < 10; ++r) check_eq(get16(m, kY + 2 * r), want[r], "spmv scatter: y row " + std::to_string(r));
 }
 
+// A scatter and a csr.pop in one bundle pop one row-number chunk between
+// them, so chunk 1's rows 3 and 4 are stored and the next pop gets chunk 2.
+void spmv_shared_pop_cases() {
+  Model m;
+  small_matrix(m);
+  for (uint32_t r = 0; r < 16; ++r) put16(m, kY + 2 * r, 0xDEAD);
+  Program p;
+  walk_setup(p, 1, 0, 10);
+  p.s0(lui(r2, kY)).s1(lui(r3, 0x1234)).end();
+  p.alu(vbcast(v6, r3)).end();
+  nops(p, 2);
+  p.s0(csr_pop(r4)).end();
+  p.s0(csr_pop(r5)).ls(vscatter_csr(v6, r2)).end();
+  p.s0(csr_pop(r6)).end();
+  p.ls(vsync()).end();
+  p.s0(rdcfg(r7, 7, 9)).end();
+  run(m, p);
+  check(m.program_errors().empty(), "spmv shared pop: legal program", first_error(m));
+  check_eq(m.sreg(4), 1, "spmv shared pop: first csr.pop takes chunk 0");
+  check_eq(m.sreg(5), 2, "spmv shared pop: csr.pop beside the scatter counts chunk 1");
+  check_eq(m.sreg(6), 1, "spmv shared pop: next csr.pop takes chunk 2");
+  check_eq(m.sreg(7), 3, "spmv shared pop: row-number position");
+  const uint16_t want[10] = {0xDEAD, 0xDEAD, 0xDEAD, 0x1234, 0x1234, 0xDEAD, 0xDEAD, 0xDEAD, 0xDEAD, 0xDEAD};
+  for (unsigned r = 0; r < 10; ++r) check_eq(get16(m, kY + 2 * r), want[r], "spmv shared pop: y row " + std::to_string(r));
+}
+
 // A walk from FIRST = 3 numbers its nonzeros from row_ptr[3] = 3.
 void spmv_first_cases() {
   Model m;
@@ -648,8 +674,12 @@ void jacc_walk_cases() {
   p.s0(rdcfg(r6, 8, 1)).end();
   p.s0(rdcfg(r7, 7, 6)).end();
   p.s0(rdcfg(r8, 7, 9)).end();
+  p.s0(rdcfg(r9, 7, 8)).end();
+  p.s0(rdcfg(r10, 7, 7)).end();
   run(m, p);
   check(m.program_errors().empty(), "jacc walk: legal program", first_error(m));
+  check_eq(m.sreg(9), 3, "jacc walk: value position counts the rows sent");
+  check_eq(m.sreg(10), 0, "jacc walk: index position stays 0");
   check_eq(m.sreg(3), 1, "jacc walk: first block is row 1");
   check_eq(m.sreg(4), 3, "jacc walk: second block is row 3");
   check_eq(m.sreg(5), 0xFFFFFFFF, "jacc walk: all ones after the end");
@@ -662,6 +692,16 @@ void jacc_walk_cases() {
   check_eq(m.sreg(6), 1, "jacc walk: no-block status");
   check_eq(m.sreg(7), 2, "jacc walk: walk ended");
   check_eq(m.sreg(8), 2, "jacc walk: row-number position");
+
+  // Read before the last block has been sent, the position depends on timing.
+  Model early;
+  row_ptr(early, {0, 0, 2, 2, 3, 3, 3});
+  Program q;
+  walk_setup(q, 2, 0, 6);
+  q.s0(csr_pop(r3)).end();
+  q.s0(rdcfg(r9, 7, 8)).end();
+  run(early, q);
+  check(has_rule(early, 6), "jacc walk: value position read mid-walk is flagged");
 }
 
 // SPMV AGAINST SCIPY
@@ -792,6 +832,7 @@ void jacc_dump(const char* path) {
 int main(int argc, char** argv) {
   spmv_chunk_cases();
   spmv_scatter_cases();
+  spmv_shared_pop_cases();
   spmv_first_cases();
   error_cases();
   jacc_shape_cases();

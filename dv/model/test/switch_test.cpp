@@ -579,6 +579,44 @@ void preemption_cases() {
   }
 }
 
+// STAGING AND NEXT ACROSS A SWITCH
+// The DMA staging descriptor is part of the image (row 38), so a resumed
+// kernel reads it back and may push it without writing it again. A switch
+// to the slot queued in NEXT clears NEXT.
+void staging_cases() {
+  Model m;
+  Program a;
+  a.s0(cfgi(5, 0, 0x80001000u)).end();
+  a.s0(cfgi(5, 1, 0x2000)).end();
+  a.s0(cfgi(5, 2, 64)).end();
+  a.s0(cfgi(5, 3, 1)).end();
+  a.s0(cfgi(5, 4, 0)).end();
+  a.s0(cfgi(5, 5, 0)).end();
+  a.s0(cfgi(5, 6, 0)).end();
+  nops(a, 2);
+  a.s0(rdcfg(r1, 5, 1)).end();
+  a.s0(rdcfg(r2, 5, 2)).end();
+  a.s0(dma_go(r3, 0)).end();
+  nops(a, 4);
+  a.s0(done()).end();
+  load(m, 0, a);
+  Program b;
+  b.s0(cfgi(5, 1, 0x7000)).end();
+  b.s0(done()).end();
+  load(m, 1, b);
+  m.start_kernel(0, true);
+  for (unsigned i = 0; i < 8; ++i) m.step();
+  check(m.queue_next(1, true), "staging: NEXT of slot 1 accepted");
+  check(m.preempt(), "staging: preempted");
+  check(!m.next_queued(), "staging: a switch to the queued slot clears NEXT");
+  run_to_stop(m);
+  check(m.start_kernel(0, false), "staging: resumed");
+  run_to_stop(m);
+  check(m.program_errors().empty(), "staging: dma.go after the resume is legal", first_error(m));
+  check_eq(m.sreg(1), 0x2000, "staging: vector-memory address kept across the switch");
+  check_eq(m.sreg(2), 64, "staging: row length kept across the switch");
+}
+
 // LOCK-STEP HOST EVENTS
 // A second model plays the design; host events reach the engine at their
 // issue counts.
@@ -657,6 +695,7 @@ int main() {
   commit_cases();
   start_cases();
   preemption_cases();
+  staging_cases();
   lockstep_cases();
   std::printf("switch: %u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
