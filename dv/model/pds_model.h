@@ -170,6 +170,9 @@ struct Jacc {
 
 // Shadow configuration page of one kernel slot.
 struct ShadowPage {
+  ShadowPage() {
+    for (unsigned group = 1; group <= kNumStreams; ++group) field[group][8] = 1;   // circular length B
+  }
   std::array<std::array<uint32_t, 11>, kCfgGroups> field{};
   std::array<uint16_t, kCfgGroups> field_written{};   // per field, in field order
   bool armed = false;

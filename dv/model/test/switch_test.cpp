@@ -69,6 +69,8 @@ void page_cases() {
   m.page_read(0, field_offset(1, 10), value);
   check_eq(value, 7, "page: reads return the page's own value");
   check_eq(page_status(m, 1), 0, "page: the other slot's page is untouched");
+  m.page_read(1, field_offset(2, 8), value);
+  check_eq(value, 1, "page: a stream's circular length B reads 1 after reset");
 
   check(m.page_write(0, field_offset(5, 0), 1) == HostResult::unmapped, "page: DMA group is not on the page");
   check(m.page_write(0, field_offset(1, 11), 1) == HostResult::unmapped, "page: stream field 11 is not on the page");
