@@ -145,8 +145,14 @@ bool Lockstep::deliver(const Event& event) {
     early_.push_back(event);
     return true;
   }
-  if (!live_[event.tag]) {
+  uint8_t before = static_cast<uint8_t>(event.tag - 1);
+  if (!live_[event.tag] && !(event.kind == Event::Kind::fpstat && live_[before])) {
     return fail(nullptr, "write", "a write of an issued bundle", "a write with tag " + std::to_string(event.tag));
+  }
+  if (!live_[event.tag]) {
+    Record& rec = records_[event.tag];
+    rec = Record();
+    rec.tag = event.tag;
   }
   if (!match(records_[event.tag], event)) return false;
   return step_pending();
@@ -240,6 +246,16 @@ bool Lockstep::match(Record& rec, const Event& ev) {
         x.seen = true;
         fp_seen_ = value;
         if (w.value != value) return fail(&rec, w.op + " FP status", hex(w.value), hex(value));
+        return true;
+      }
+      // The core reports the FP status that a commit's page writes with the
+      // tag of the bundle after the commit, which may not have issued yet.
+      Record& before = records_[static_cast<uint8_t>(rec.tag - 1)];
+      for (Expected& x : before.writes) {
+        if (x.seen || x.write.kind != WriteKind::fpstatus || x.write.op != "commit") continue;
+        x.seen = true;
+        fp_seen_ = value;
+        if (x.write.value != value) return fail(&before, "commit FP status", hex(x.write.value), hex(value));
         return true;
       }
       // A sticky OR from one of the bundle's FP ops: the value holds that

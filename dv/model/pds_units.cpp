@@ -380,7 +380,7 @@ HostResult Model::page_write(unsigned slot, uint32_t offset, uint32_t value, boo
       page.armed = false;
       page.field_written.fill(0);
       page.outcome = 2;
-    } else if (value & 1) {
+    } else if ((value & 3) == 1) {
       page.armed = true;
       page.outcome = 0;
       page.refused = 0;

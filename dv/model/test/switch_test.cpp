@@ -90,6 +90,8 @@ void page_cases() {
 
   m.page_write(0, kCtrl, 2);
   check_eq(page_status(m, 0), 2u << 16, "page: withdraw of an unarmed page does nothing");
+  m.page_write(0, kCtrl, 3);
+  check(!m.page(0).armed, "page: a write with both bits never arms");
 }
 
 // LIVE GROUPS OF THE RUNNING SLOT
@@ -687,6 +689,30 @@ void lockstep_cases() {
   Lockstep engine2(other);
   bool caught = !engine2.page_write(0, 0, field_offset(5, 0), 1, 0);
   check(caught, "lock-step: a page write the model refuses is reported", engine2.mismatch());
+
+  // A commit's FP status reported with the next bundle's tag, before that
+  // bundle issues, is taken as the commit's. A wrong value is reported.
+  for (uint32_t reported : {0x6u, 0x2u}) {
+    Model m;
+    Program p;
+    p.s0(nop()).end();
+    p.s0(commit()).end();
+    p.s0(rdcfg(r1, 0, 1)).end();
+    p.s0(done()).end();
+    load(m, 0, p);
+    m.set_entry(0, 0);
+    Lockstep late(m);
+    m.start_kernel(0, false);
+    bool fine = late.issue(0, 0, 1);
+    fine = fine && late.page_write(late.issues(), 0, field_offset(0, 1), 6, 0);
+    fine = fine && late.page_write(late.issues(), 0, kCtrl, 1, 0);
+    fine = fine && late.issue(1, 1, 1);
+    fine = fine && late.fpstat(2, reported);
+    fine = fine && late.issue(2, 2, 1) && late.sreg_write(ScalarPort::s0, 2, 1, 6);
+    fine = fine && late.issue(3, 3, 1) && late.done() && late.finish();
+    if (reported == 6) check(fine, "lock-step: commit FP status under the next tag", late.mismatch());
+    else check(!fine, "lock-step: wrong commit FP status under the next tag is reported");
+  }
 }
 
 }  // namespace
