@@ -6,10 +6,10 @@ using namespace pds::assembler;
 
 namespace {
 
-// The reference model has no shadow pages, commit or NEXT yet, so these
-// tests run without the lock-step engine. Every expected value below follows
-// from the sections "Configuration", "Shadow configuration" and "Kernel
-// slots, bank swap and preemption" of the specification.
+// The directed tests below run without the lock-step engine, and every
+// expected value in them follows from the sections "Configuration", "Shadow
+// configuration" and "Kernel slots, bank swap and preemption" of the
+// specification. page_random runs in lock-step with the model's pages.
 
 constexpr uint32_t kRegNext = 0x018;
 constexpr uint32_t kRegRefusedAddr = 0x030;
@@ -315,11 +315,249 @@ bool bank_swap_next(Harness& h) {
   return expect_read(h, page_status(1), status_word(0, kOutcomeApplied, 0), "PAGE_STATUS of slot 1");
 }
 
+// RANDOM HOST CONFIGURATION IN LOCK-STEP
+// The kernel loops over a commit, a read of every page field with rdcfg, one
+// use of each stream and a write of stream 3's mode, which keeps stream 3
+// live from the first pass on. The host halts the kernel, writes, arms and
+// withdraws pages while no bundle issues, so each host write has one place
+// in the bundle order and the model's pages decide every response, every
+// commit and every value read. A directed prefix makes sure of a commit
+// refusing a live stream, a commit between two halves of a write sequence,
+// a write to an armed page and a withdraw before and after a commit.
+constexpr uint32_t kStreamArea = 0x10000;     // 36 KiB that the streams may address
+constexpr uint32_t kStreamAreaBytes = 0x9000;
+constexpr unsigned kRandomPasses = 400;
+constexpr unsigned kRandomHalts = 40;
+
+const std::vector<std::pair<unsigned, unsigned>>& page_fields() {
+  static const std::vector<std::pair<unsigned, unsigned>> fields = [] {
+    std::vector<std::pair<unsigned, unsigned>> list = {{0, 0}, {0, 1}};
+    for (unsigned group = 1; group <= 4; ++group)
+      for (unsigned field = 0; field <= 10; ++field) list.push_back({group, field});
+    for (unsigned field = 0; field <= 5; ++field) list.push_back({7, field});
+    list.push_back({8, 0});
+    list.push_back({8, 1});
+    return list;
+  }();
+  return fields;
+}
+
+std::vector<uint32_t> build_page_kernel(Label& last) {
+  Program p;
+  p.s0(loopi(0, kRandomPasses, last)).end();
+  commit(p);
+  const auto& fields = page_fields();
+  for (size_t k = 0; k < fields.size(); ++k) {
+    Bundle bundle = p.bundle();
+    bundle.s0(rdcfg(R{static_cast<uint8_t>(10 + k % 8)}, fields[k].first, fields[k].second));
+    if (k < 4) bundle.ls(vld_s(V{static_cast<uint8_t>(1 + k)}, static_cast<unsigned>(k)));
+    bundle.end();
+  }
+  for (unsigned stream = 0; stream < 4; ++stream) p.s0(rdcfg(R{static_cast<uint8_t>(20 + stream)}, 1 + stream, 11)).end();
+  p.bind(last);
+  p.s0(cfgi(4, 0, 1)).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+class PageHost {
+ public:
+  explicit PageHost(Harness& h) : h_(h) {}
+
+  unsigned pick(unsigned n) { return static_cast<unsigned>(h_.rng() % n); }
+
+  bool write(unsigned slot, uint32_t offset, uint32_t value) { return h_.write_page(slot, offset, value); }
+  bool field(unsigned slot, unsigned group, unsigned fieldno, uint32_t value) {
+    return write(slot, 0x80 * group + 4 * fieldno, value);
+  }
+
+  // A value that keeps every stream address inside the loaded area.
+  uint32_t random_value(unsigned group, unsigned fieldno) {
+    if (group == 0) return fieldno == 0 ? pick(5) : pick(16);
+    if (group == 7) return fieldno == 0 ? 0 : (fieldno <= 3 ? 4 * pick(0x10000) : pick(0x10000));
+    if (group == 8) return fieldno == 0 ? pick(3) : pick(4);
+    switch (fieldno) {
+      case 0: return pick(2);
+      case 1: return kStreamArea + 0x1000 + 2 * pick(0x3000);
+      case 2: case 4: case 6: return pick(5);
+      case 3: case 5: case 7: return static_cast<uint32_t>(2 * (static_cast<int>(pick(257)) - 128));
+      case 8: return 1 + pick(64);
+      case 9: return pick(100);
+      default: return 0;
+    }
+  }
+
+  // A random field, or a circular length written with a pointer inside it.
+  bool random_field(unsigned slot) {
+    const auto& fields = page_fields();
+    auto [group, fieldno] = fields[pick(static_cast<unsigned>(fields.size()))];
+    if (group == 7 && fieldno == 0) fieldno = 5;
+    if (group >= 1 && group <= 4 && (fieldno == 8 || fieldno == 10)) {
+      uint32_t length = 1 + pick(64);
+      return field(slot, group, 8, length) && field(slot, group, 10, pick(length));
+    }
+    return field(slot, group, fieldno, random_value(group, fieldno));
+  }
+
+  bool random_op() {
+    unsigned slot = pick(5) == 0 ? 1 : 0;
+    unsigned kind = pick(20);
+    ++ops;
+    if (kind < 12) return random_field(slot);
+    if (kind < 15) return write(slot, 0xF00, 1);
+    if (kind < 17) return write(slot, 0xF00, 2);
+    if (kind == 17) return write(slot, 0xF00, 3);
+    if (kind == 18) return write(slot, 0xF04, pick(0x10000));
+    return write(slot, 0x80 * 5 + 4 * pick(7), 1);
+  }
+
+  // Host view of both pages and the page bits of ERR_STATUS against the
+  // model. The core is halted or idle, so the model has seen every bundle.
+  bool compare(const std::string& where, bool every_field) {
+    pds::Model& model = h_.model();
+    if (h_.lockstep().issues() != h_.lockstep().bundles_checked()) return h_.fail(where + ": bundles not yet stepped");
+    std::vector<uint32_t> offsets = {0xF00, 0xF04};
+    if (every_field)
+      for (const auto& [group, fieldno] : page_fields()) offsets.push_back(0x80 * group + 4 * fieldno);
+    for (unsigned slot = 0; slot < 2; ++slot) {
+      for (uint32_t offset : offsets) {
+        uint32_t expected = 0, seen = 0;
+        model.page_read(slot, offset, expected);
+        if (!h_.read32(page_ctrl(slot) - 0xF00 + offset, seen)) return false;
+        if (seen != expected) {
+          return h_.fail(where + ": page " + std::to_string(slot) + " offset " + std::to_string(offset) + " reads " +
+                         std::to_string(seen) + ", the model has " + std::to_string(expected));
+        }
+        if (offset == 0xF04) {
+          if (seen >> 20 & 0x1FF) ++refusals_seen;
+          if ((seen >> 16 & 3) == kOutcomeWithdrawn) ++withdrawals_seen;
+        }
+      }
+    }
+    uint32_t errors = 0;
+    if (!h_.read32(kRegErrStatus, errors)) return false;
+    if ((errors & (kErrArmed | kErrLive)) != model.err_status()) {
+      return h_.fail(where + ": ERR_STATUS " + std::to_string(errors) + ", the model's page bits " +
+                     std::to_string(model.err_status()));
+    }
+    return true;
+  }
+
+  bool halt() {
+    uint32_t status = 0;
+    if (!h_.write32(kRegDbgCtrl, kDbgHalt)) return false;
+    if (!wait_status(h_, kStatusHalted, kStatusHalted, 4000, status)) return false;
+    return h_.write32(kRegIrqStatus, kIrqHalted);
+  }
+  bool resume() { return h_.write32(kRegDbgCtrl, kDbgResume); }
+
+  unsigned ops = 0;
+  unsigned refusals_seen = 0;
+  unsigned withdrawals_seen = 0;
+
+ private:
+  Harness& h_;
+};
+
+bool page_random(Harness& h) {
+  h.set_base_core(false);
+  if (!fill_vm(h, kStreamArea, kStreamAreaBytes) || !fill_vm(h, 0, 0x100)) return false;
+  Label last;
+  std::vector<uint32_t> kernel = build_page_kernel(last);
+  if (!h.load_program(0, 0, kernel)) return false;
+  if (!check_program(h, 100000)) return false;
+  pds::Model copy = h.model();
+  copy.start(0, 0);
+  uint64_t total = 0;
+  while (!copy.stopped() && total < 200000) {
+    copy.step();
+    ++total;
+  }
+  if (!h.write32(kRegIrqStatus, 0x1FF) || !h.write32(kRegErrStatus, 0xFFF)) return false;
+
+  PageHost host(h);
+  auto run_for = [&](uint64_t cycles) {
+    h.run(cycles);
+    return !h.failed();
+  };
+
+  // stream 3 written before the start, armed once the kernel has made it live
+  if (!host.field(0, 4, 1, kStreamArea + 0x4000) || !host.field(0, 0, 0, 1)) return false;
+  if (!h.start_kernel(0, 0) || !run_for(400) || !host.halt()) return false;
+  if (!host.write(0, 0xF00, 1) || !host.compare("armed against live stream 3", false)) return false;
+  if (!host.resume() || !run_for(400) || !host.halt()) return false;
+  if (!host.compare("after the commit that refused stream 3", false)) return false;
+  if (host.refusals_seen == 0) return h.fail("no group refused as live at the commit");
+
+  // two halves, a commit between them, then a write to the armed page
+  if (!host.field(0, 1, 1, kStreamArea + 0x2000) || !host.field(0, 1, 2, 3)) return false;
+  if (!host.resume() || !run_for(400) || !host.halt()) return false;
+  if (!host.compare("after a commit of the first half", false)) return false;
+  if (!host.field(0, 1, 3, 64) || !host.write(0, 0xF00, 1) || !host.field(0, 1, 4, 2)) return false;
+  if (!host.compare("after a write to the armed page", true)) return false;
+  if (!host.resume() || !run_for(400) || !host.halt()) return false;
+
+  // withdraw before the commit, then one after it
+  if (!host.field(0, 2, 1, kStreamArea + 0x3000) || !host.write(0, 0xF00, 1) || !host.write(0, 0xF00, 2)) return false;
+  if (!host.compare("after a withdraw", false)) return false;
+  if (host.withdrawals_seen == 0) return h.fail("withdraw did not read withdrawn");
+  if (!host.field(0, 0, 1, 0xA) || !host.write(0, 0xF00, 1)) return false;
+  if (!host.resume() || !run_for(400) || !host.halt()) return false;
+  if (!host.write(0, 0xF00, 2) || !host.compare("after a withdraw behind the commit", false)) return false;
+  if (!host.resume()) return false;
+
+  // random traffic while the kernel has bundles to spare
+  unsigned halts = 0;
+  for (; halts < kRandomHalts && h.lockstep().issues() + 800 < total; ++halts) {
+    if (!run_for(50 + host.pick(400)) || !host.halt()) return false;
+    unsigned count = 1 + host.pick(6);
+    for (unsigned k = 0; k < count; ++k)
+      if (!host.random_op()) return false;
+    if (!host.compare("random halt " + std::to_string(halts), host.pick(4) == 0) || !host.resume()) return false;
+  }
+
+  if (!h.run_until([&] { return h.done_events > 0; }, 400000, "the page kernel's done")) return false;
+  uint32_t status = 0;
+  if (!wait_status(h, kStatusRunning | kStatusHalted, 0, 1000, status)) return false;
+  if (!h.finish_kernel() || !host.compare("after the kernel", true)) return false;
+  std::printf("page_random: %u random halts, %u random host operations, %u refusals at a commit seen\n", halts, host.ops,
+              host.refusals_seen);
+  return true;
+}
+
+// The pointer field of a stream left in affine mode, written by the kernel
+// and through a page applied at the start, then read back before and after
+// a use. Found by page_random with seed 5.
+bool stream_pointer_affine(Harness& h) {
+  h.set_base_core(false);
+  if (!fill_vm(h, 0x13000, 0x100)) return false;
+  Program p;
+  p.s0(cfgi(2, 1, 0x13000)).end();
+  p.s0(cfgi(2, 8, 6)).end();
+  p.s0(cfgi(2, 10, 4)).end();
+  p.s0(rdcfg(r1, 2, 10)).end();
+  p.s0(rdcfg(r2, 3, 10)).end();
+  p.ls(vld_s(v1, 1)).end();
+  p.s0(rdcfg(r3, 2, 10)).end();
+  p.s0(done()).end();
+  p.finish();
+  if (!h.load_program(0, 0, p.words())) return false;
+  if (!h.write_page(0, 0x80 * kGroupStream2 + 4 * 8, 6) || !h.write_page(0, 0x80 * kGroupStream2 + 4 * 10, 5) ||
+      !h.write_page(0, 0xF00, 1)) {
+    return false;
+  }
+  if (!h.write32(kRegIrqEnable, kIrqDone) || !h.start_kernel(0, 0)) return false;
+  return h.wait_irq(10000) && h.finish_kernel();
+}
+
 RegisterTest register_commit_live_stream("commit_live_stream", commit_live_stream);
 RegisterTest register_commit_half_written("commit_half_written", commit_half_written);
 RegisterTest register_page_armed_withdraw("page_armed_withdraw", page_armed_withdraw);
 RegisterTest register_page_at_start("page_at_start", page_at_start);
 RegisterTest register_bank_swap_next("bank_swap_next", bank_swap_next);
+RegisterTest register_page_random("page_random", page_random);
+RegisterTest register_stream_pointer_affine("stream_pointer_affine", stream_pointer_affine);
 
 }  // namespace
 

@@ -31,16 +31,22 @@ RUNS := main_path:1 \
         csr_jacc_ops:1 csr_jacc_ops:2 csr_jacc_value_position:1 \
         issue_rate:1 \
         loop_nesting:1 loop_nesting:2 \
-        sched_credit:1
+        sched_credit:1 \
+        preempt_spmv:1 preempt_spmv:2 preempt_jacc:1 \
+        fresh_start_next:1 fresh_start_same_slot:1 fresh_start_preempted:1 resume_start:1 \
+        page_random:1 page_random:2 page_random:3 stream_pointer_affine:1
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
-# csr_spmv_shared_pop and csr_jacc_value_position fail in lock-step because the
-# reference model pops two row-number chunks for a scatter and a csr.pop in one
-# bundle, and keeps the value-queue position of a JACC-mode walk at 0.
-# issue_rate starts several kernels in one run, and the core keeps the FP
-# status across START where a fresh start resets every configuration group.
-KNOWN_ISSUES := csr_spmv_shared_pop csr_jacc_value_position issue_rate
+# issue_rate, fresh_start_next and fresh_start_same_slot start several kernels
+# in one run, and the core keeps the configuration across a start where a
+# fresh start resets every configuration group. The preemption tests fail on
+# PREEMPT, which the core refuses. stream_pointer_affine reads the pointer
+# field of an affine stream, which the core reads as 0 and the model as
+# written.
+KNOWN_ISSUES := issue_rate fresh_start_next fresh_start_same_slot \
+                preempt_spmv preempt_jacc fresh_start_preempted resume_start \
+                stream_pointer_affine
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)

@@ -1,0 +1,271 @@
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "preempt.h"
+#include "schedule.h"
+#include "vm_image.h"
+
+namespace tb {
+
+using namespace pds::assembler;
+
+namespace {
+
+// KERNEL A: SPMV
+constexpr uint32_t kX = 0x4000;             // 4096 fp16 columns
+constexpr uint32_t kY = 0x8000;
+constexpr uint32_t kResults = 0x9F00;
+constexpr uint32_t kRowPtr = 0x1C000;
+constexpr uint32_t kColumnIndex = 0x10000;
+constexpr uint32_t kValueArray = 0x20000;
+constexpr uint32_t kColumns = 4096;
+constexpr uint32_t kRows = 300;
+
+// KERNEL B: the disturbing kernel in slot 1
+constexpr uint32_t kEntryB = 0x1000;
+constexpr uint32_t kOtherRowPtr = 0x30000;
+constexpr uint32_t kOtherColumns = 0x30400;
+constexpr uint32_t kOtherValues = 0x30800;
+constexpr uint32_t kOtherX = 0x31000;
+constexpr uint32_t kOtherY = 0x31800;
+constexpr uint32_t kOtherOut = 0x32000;
+constexpr uint32_t kOtherStreams = 0x33000;
+constexpr uint32_t kOtherRows = 4;
+
+constexpr unsigned kPeriod = 5;
+constexpr unsigned kBodyChunks = 24;
+constexpr unsigned kRounds = 4;
+
+// Values and x are small positive integers, so every product and every
+// partial sum is exact in fp16. A nonzero counted twice or dropped changes
+// its row's sum.
+struct Matrix {
+  std::vector<uint32_t> pointer{0};
+  std::vector<uint16_t> column, value;
+  std::vector<uint16_t> x;
+  std::vector<int> sum;
+  uint32_t chunks = 0;
+};
+
+Matrix make_matrix(Harness& h) {
+  Matrix m;
+  std::vector<uint32_t> all(kColumns);
+  for (uint32_t c = 0; c < kColumns; ++c) all[c] = c;
+  m.x.resize(kColumns);
+  std::vector<int> x_int(kColumns);
+  for (uint32_t c = 0; c < kColumns; ++c) {
+    x_int[c] = 1 + static_cast<int>(h.rng() % 4);
+    m.x[c] = half_of(x_int[c]);
+  }
+  for (uint32_t r = 0; r < kRows; ++r) {
+    uint32_t count = (r + 2 >= kRows || h.rng() % 12 == 0) ? 0 : 16 + static_cast<uint32_t>(h.rng() % 17);
+    std::shuffle(all.begin(), all.end(), h.rng);
+    std::vector<uint32_t> picked(all.begin(), all.begin() + count);
+    std::sort(picked.begin(), picked.end());
+    int sum = 0;
+    for (uint32_t c : picked) {
+      int a = 1 + static_cast<int>(h.rng() % 4);
+      m.column.push_back(static_cast<uint16_t>(c));
+      m.value.push_back(half_of(a));
+      sum += a * x_int[c];
+    }
+    m.sum.push_back(sum);
+    m.pointer.push_back(static_cast<uint32_t>(m.column.size()));
+  }
+  m.chunks = static_cast<uint32_t>((m.column.size() + 31) / 32);
+  return m;
+}
+
+Image make_image(Harness& h, const Matrix& m) {
+  Image image;
+  for (size_t r = 0; r < m.pointer.size(); ++r) image.put32(kRowPtr + 4 * static_cast<uint32_t>(r), m.pointer[r]);
+  image.touch(kRowPtr, kRowPtr + 4 * static_cast<uint32_t>(m.pointer.size()));
+  for (size_t k = 0; k < m.column.size(); ++k) {
+    image.put16(kColumnIndex + 2 * static_cast<uint32_t>(k), m.column[k]);
+    image.put16(kValueArray + 2 * static_cast<uint32_t>(k), m.value[k]);
+  }
+  uint32_t bytes = 2 * static_cast<uint32_t>(m.column.size());
+  image.touch(kColumnIndex, kColumnIndex + bytes);
+  image.touch(kValueArray, kValueArray + bytes);
+  for (uint32_t c = 0; c < kColumns; ++c) image.put16(kX + 2 * c, m.x[c]);
+  image.touch(kX, kX + 2 * kColumns);
+  for (uint32_t r = 0; r < kRows; ++r) image.put16(kY + 2 * r, 0xBEEF);
+  image.touch(kY, kY + 2 * kRows);
+  image.touch(kResults, kResults + 0x40);
+
+  // kernel B's matrix: four rows of 20 nonzeros, three chunks
+  for (uint32_t r = 0; r <= kOtherRows; ++r) image.put32(kOtherRowPtr + 4 * r, 20 * r);
+  image.touch(kOtherRowPtr, kOtherRowPtr + 4 * (kOtherRows + 1));
+  for (uint32_t k = 0; k < 20 * kOtherRows; ++k) {
+    image.put16(kOtherColumns + 2 * k, static_cast<uint16_t>(h.rng() % 64));
+    image.put16(kOtherValues + 2 * k, half_of(1 + static_cast<int>(h.rng() % 8)));
+  }
+  image.touch(kOtherColumns, kOtherColumns + 40 * kOtherRows);
+  image.touch(kOtherValues, kOtherValues + 40 * kOtherRows);
+  for (uint32_t c = 0; c < 64; ++c) image.put16(kOtherX + 2 * c, half_of(-1 - static_cast<int>(h.rng() % 8)));
+  image.touch(kOtherX, kOtherX + 128);
+  image.touch(kOtherY, kOtherY + 64);
+  image.touch(kOtherOut, kOtherOut + 0x100);
+  for (uint32_t a = 0; a < 0x400; a += 2) image.put16(kOtherStreams + a, static_cast<uint16_t>(h.rng()));
+  image.touch(kOtherStreams, kOtherStreams + 0x400);
+  return image;
+}
+
+// The schedule of the SpMV kernel test, unchanged: five bundles for two
+// chunks, 24 chunks in the loop body.
+V gathered(uint32_t j) { return V{static_cast<uint8_t>(1 + j % 6)}; }
+V values(uint32_t j) { return V{static_cast<uint8_t>(7 + j % 2)}; }
+V products(uint32_t j) { return V{static_cast<uint8_t>(9 + j % 4)}; }
+V sums(uint32_t j) { return V{static_cast<uint8_t>(16 + j % 8)}; }
+P ends(uint32_t j) { return P{static_cast<uint8_t>(1 + j % 6)}; }
+
+std::vector<uint32_t> build_spmv(const Matrix& m, Schedule& schedule) {
+  Program p;
+  p.bundle().s0(lui(r1, kX)).s1(lui(r2, kY)).end();
+  p.s0(lui(r3, kResults)).alu(vbcast(v0, r0)).end();
+  pad(p, 1);
+
+  // clear y
+  for (uint32_t offset = 0; offset < 2 * kRows; offset += 64) p.ls(vst_ext(v0, r2, static_cast<int32_t>(offset))).end();
+
+  // walk
+  p.s0(cfgi(7, 1, kRowPtr)).end();
+  p.s0(cfgi(7, 2, kColumnIndex)).end();
+  p.s0(cfgi(7, 3, kValueArray)).end();
+  p.s0(cfgi(7, 4, 0)).end();
+  p.s0(cfgi(7, 5, kRows)).alu(vsegclr()).end();
+  p.s0(cfgi(7, 0, 1)).end();
+
+  for (uint32_t j = 0; j < m.chunks; ++j) {
+    size_t base = kPeriod * (j / 2) + 2 * (j % 2);
+    schedule.place(base, LS, vgather_csr(gathered(j), r1));
+    schedule.place(base + 2 * kPeriod, ALU, csr_val(values(j), ends(j)));
+    schedule.place(base + 2 * kPeriod + 2, FMA, fmul_h(products(j), gathered(j), values(j)));
+    schedule.place(base + 4 * kPeriod + 1, ALU, vsegsum(sums(j), products(j), ends(j), 2));
+    schedule.place(base + 7 * kPeriod + 1, LS, vscatter_csr(sums(j), r2));
+  }
+  schedule.emit(p, kPeriod * kBodyChunks / 2);
+
+  // tail
+  p.ls(vsync()).end();
+  p.s0(csr_pop(r4)).end();
+  p.s0(rdcfg(r5, 7, 6)).end();
+  p.s0(rdcfg(r6, 7, 7)).end();
+  p.s0(rdcfg(r7, 7, 8)).end();
+  p.s0(rdcfg(r8, 7, 9)).end();
+  p.ls(sw(r4, r3, 0)).end();
+  p.ls(sw(r5, r3, 4)).end();
+  p.ls(sw(r6, r3, 8)).end();
+  p.ls(sw(r7, r3, 12)).end();
+  p.ls(sw(r8, r3, 16)).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+// Kernel B overwrites every register kernel A uses, the ALU carry, the
+// rounding mode and FP flags, configures all four streams and leaves
+// stream 0 live, and starts its own walk, leaving it part-popped.
+std::vector<uint32_t> build_disturber() {
+  Program p;
+  p.set_origin(kEntryB);
+  p.bundle().s0(lui(r1, kOtherX)).s1(lui(r2, kOtherY)).end();
+  p.s0(lui(r3, kOtherOut)).s1(lui(r5, 0x3C003C00u)).end();
+  p.s0(lui(r6, 0x55555555u)).s1(lui(r7, 0x7BFF7BFFu)).end();
+  for (uint8_t v = 0; v < 24; ++v) p.alu(vbcast(V{v}, v % 2 ? r5 : r7)).end();
+  for (uint8_t k = 1; k < 8; ++k) p.alu(pfroms(P{k}, r6)).end();
+  p.s0(cfgi(0, 0, 3)).end();
+
+  // streams
+  for (unsigned stream = 0; stream < 4; ++stream) {
+    unsigned group = 1 + stream;
+    p.s0(cfgi(group, 1, kOtherStreams + 0x100 * stream)).end();
+    p.s0(cfgi(group, 2, 4)).end();
+    p.s0(cfgi(group, 3, 64)).end();
+  }
+  p.ls(vld_s(v24, 0)).end();
+
+  // walk
+  p.s0(cfgi(7, 1, kOtherRowPtr)).end();
+  p.s0(cfgi(7, 2, kOtherColumns)).end();
+  p.s0(cfgi(7, 3, kOtherValues)).end();
+  p.s0(cfgi(7, 4, 0)).end();
+  p.s0(cfgi(7, 5, kOtherRows)).end();
+  p.s0(cfgi(7, 0, 1)).end();
+  p.ls(vgather_csr(v1, r1)).alu(csr_val(v7, p1)).end();
+  pad(p, 2);
+  p.s0(csr_pop(r4)).fma(fmul_h(v9, v1, v7)).end();
+  pad(p, 6);
+  p.fma(fadd_h(v10, v7, v24)).alu(vsegsum(v16, v9, p1, 2)).end();
+  pad(p, 15);
+  p.ls(vscatter_csr(v16, r2)).end();
+  p.ls(vsync()).end();
+
+  // results
+  p.ls(vst(v10, r3, 0)).end();
+  p.ls(sw(r4, r3, 64)).end();
+  p.s0(rdcfg(r8, 0, 1)).end();
+  p.ls(sw(r8, r3, 68)).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+bool compare_y(Harness& h, const Matrix& m, const std::string& what) {
+  for (uint32_t r = 0; r < kRows; r += 2) {
+    uint32_t seen = 0;
+    if (!h.read32(kVmBase + kY + 2 * r, seen)) return false;
+    for (uint32_t k = 0; k < 2; ++k) {
+      uint16_t half = static_cast<uint16_t>(seen >> (16 * k));
+      uint16_t want = half_of(m.sum[r + k]);
+      if (half != want) {
+        return h.fail(what + ": y row " + std::to_string(r + k) + " is " + std::to_string(half) + ", the exact sum " +
+                      std::to_string(m.sum[r + k]) + " is " + std::to_string(want));
+      }
+    }
+  }
+  return true;
+}
+
+bool preempt_spmv(Harness& h) {
+  h.set_base_core(false);
+  Matrix m = make_matrix(h);
+  if (!load_image(h, make_image(h, m))) return false;
+  Schedule schedule;
+  std::vector<uint32_t> kernel = build_spmv(m, schedule);
+  std::vector<uint32_t> other = build_disturber();
+  if (!h.load_program(0, 0, kernel) || !h.load_program(1, kEntryB, other)) return false;
+  if (!h.write32(kRegEntry1, kEntryB)) return false;
+  h.model().set_entry(1, kEntryB);
+
+  BodySweep sweep(folded_body(schedule));
+  if (sweep.length() != kPeriod * kBodyChunks / 2) return h.fail("loop body of " + std::to_string(sweep.length()) + " bundles");
+
+  // uninterrupted run of the model, checked against the exact sums
+  pds::Model copy = h.model();
+  if (!run_model_copy(h, copy, 400000)) return false;
+  for (uint32_t r = 0; r < kRows; ++r) {
+    if (model_half(copy, kY + 2 * r) != half_of(m.sum[r])) return h.fail("uninterrupted model run: y row " + std::to_string(r));
+  }
+  if (!check_program(h, 400000) || !check_program(h, 10000, 1, kEntryB)) return false;
+
+  KernelSwitch kernel_switch(h, kEntryB);
+  SweepCount count;
+  auto check_round = [&](unsigned round) {
+    if (!h.compare_vm(kY, 2 * kRows) || !h.compare_vm(kResults, 20) || !h.compare_vm(kOtherOut, 0x48)) return false;
+    return compare_y(h, m, "round " + std::to_string(round));
+  };
+  bool ok = run_sweeps(h, kernel_switch, {&sweep}, kRounds, check_round, count);
+  std::printf("preempt_spmv: %u switches in %u rounds, %u outside the loop body, worst switch %llu cycles\n",
+              count.switches, count.rounds, count.outside, static_cast<unsigned long long>(kernel_switch.worst_switch()));
+  return ok;
+}
+
+RegisterTest register_preempt_spmv("preempt_spmv", preempt_spmv);
+
+}  // namespace
+
+}  // namespace tb
