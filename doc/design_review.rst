@@ -40,9 +40,14 @@ has not run. A code review of the first landing added DR11.
      - high
      - Each CSR queue keeps its own architectural position and refetches
        from it on resume.
-     - Not run yet, because preemption and the context engine are not
-       built. The reference model's switch test preempts a kernel with an
-       SpMV walk at every bundle and compares it with the uninterrupted run.
+     - Top-level test ``preempt_spmv``: the software-pipelined SpMV loop
+       is stopped once at every bundle of its loop body while a second
+       kernel disturbs registers, streams, the carry and the walk, and y is
+       compared with the model, the uninterrupted run and exact integer
+       sums. It fails on the refused ``PREEMPT`` until preemption is built
+       (known issue). The reference model's switch test preempts a kernel
+       with an SpMV walk at every bundle and compares it with the
+       uninterrupted run.
    * - DR3
      - A commit could apply a host write to a live stream, or a torn
        descriptor written between two host writes.
@@ -51,7 +56,11 @@ has not run. A code review of the first landing added DR11.
        applied, and the live check is repeated at the commit.
      - Top-level tests ``commit_live_stream`` and ``commit_half_written``,
        checked against values worked out from the specification in the
-       tests. Random configuration injection is not written yet.
+       tests, and ``page_random``: host page writes, arms and withdraws at
+       random bundles of a kernel that commits and reads every page field,
+       in lock-step with the model's pages. A commit refusing a live
+       stream, a commit between two halves, a write to an armed page and a
+       withdraw before and after a commit are made sure of in every run.
    * - DR4
      - A kernel ``dma.go`` to a full channel queue was dropped silently and
        ``dma.wait`` then returned with the buffer unfilled.
@@ -150,9 +159,12 @@ has not run. A code review of the first landing added DR11.
        JACC control state. A fresh kernel starts from reset values with the
        JACC banks cleared before its shadow page is applied.
      - Not passing yet: a kernel start does not reset the configuration
-       groups, so the top-level test ``issue_rate``, whose model now starts
-       kernels fresh, fails on the FP status (README). Preemption both ways
-       is not built.
+       groups, so the top-level tests ``issue_rate``, ``fresh_start_next``
+       and ``fresh_start_same_slot`` fail (README). ``fresh_start_preempted``
+       and ``resume_start`` (a fresh START over a saved image, and a resume)
+       and ``preempt_jacc`` (JACC rows and readouts of one shape stopped at
+       every bundle, the other kernel using two other shapes) fail on the
+       refused ``PREEMPT``, because preemption is not built.
    * - R2-3
      - A queued descriptor did not own its window, so a second channel could
        be accepted on the same buffer and the data mixed when the queued one
@@ -181,8 +193,9 @@ has not run. A code review of the first landing added DR11.
      - A write to an armed page is refused with a status bit, and an atomic
        disarm tells the host whether the page was withdrawn or already
        applied.
-     - Top-level tests ``page_armed_withdraw`` and ``commit_half_written``,
-       and the host control unit test's random page traffic.
+     - Top-level tests ``page_armed_withdraw``, ``commit_half_written`` and
+       ``page_random``, and the host control unit test's random page
+       traffic.
    * - R2-6
      - Resetting the core alone during DMA left live AXI transactions whose
        late responses were taken as data of the next transfer.
