@@ -92,11 +92,13 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
+.PHONY: ctrl ctrl-sim valu vfma regs vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
 	$(MAKE) -C unit/vfma test
+regs:
+	$(MAKE) -C unit/regs test
 vlsu:
 	$(MAKE) -C unit/vlsu test
 dma:
@@ -140,6 +142,31 @@ fetch-sim:
 	  $(call sim_run,$(FETCH_LIST),tb_pds_fetch,$$seed,,$(BUILD)/fetch_sim.seed$$seed) || exit 1; \
 	done
 .PHONY: fetch fetch-sim
+
+# FETCH AND DECODE: PREEMPTION AND RESUME
+FRONT_SEEDS := 1 2 3 4
+FRONT_LIST  := dv/unit/fetch/front_files.f
+
+$(ROOT)/$(BUILD)/front/tb: $(call list_sources,$(FRONT_LIST)) $(ROOT)/$(FRONT_LIST)
+	@mkdir -p $(ROOT)/$(BUILD)
+	cd $(ROOT) && verilator $(VL_FLAGS) --top-module tb_pds_front -f $(FRONT_LIST) \
+	  --Mdir $(BUILD)/front -o tb > $(BUILD)/front.build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/front.build.log; exit 1; }
+
+front: $(ROOT)/$(BUILD)/front/tb
+	@cd $(ROOT) && for seed in $(FRONT_SEEDS); do \
+	  log=$(BUILD)/front.seed$$seed.log; \
+	  $(BUILD)/front/tb +seed=$$seed > $$log 2>&1 && grep -q '^PASS$$' $$log \
+	    || { echo "FAIL $$log"; tail -n 20 $$log; exit 1; }; \
+	  grep '^tb_pds_front' $$log; \
+	done
+
+front-sim:
+	@mkdir -p $(ROOT)/$(BUILD)
+	@cd $(ROOT) && for seed in 1 2; do \
+	  $(call sim_run,$(FRONT_LIST),tb_pds_front,$$seed,,$(BUILD)/front_sim.seed$$seed) || exit 1; \
+	done
+.PHONY: front front-sim
 
 # CSR WALK UNDER THE SECOND SIMULATOR
 CSR_LIST  := dv/unit/csr/files.f
@@ -222,7 +249,7 @@ cov-fetch:
 cov-valu:
 	$(MAKE) -C unit/valu BUILD=$(abspath $(ROOT))/$(COV)/valu $(abspath $(ROOT))/$(COV)/valu/stim.hex
 	@$(call cov_build,valu,tb_pds_valu,$(VALU_SRC) rtl/checkers/pds_vop_cov.sv)
-	@cd $(ROOT) && $(call cov_run,valu,seed1,+stim=$(COV)/valu/stim.hex +expect=$(COV)/valu/expect.hex,^1 passed$(comma) 0 failed)
+	@cd $(ROOT) && $(call cov_run,valu,seed1,+stim=$(COV)/valu/stim.hex +expect=$(COV)/valu/expect.hex +ctx=$(COV)/valu/ctx.hex,^1 passed$(comma) 0 failed)
 
 cov-vfma:
 	$(MAKE) -C unit/vfma BUILD=$(abspath $(ROOT))/$(COV)/vfma vectors
