@@ -462,7 +462,9 @@ class PageHost {
 
 bool page_random(Harness& h) {
   h.set_base_core(false);
-  if (!fill_vm(h, kStreamArea, kStreamAreaBytes) || !fill_vm(h, 0, 0x100)) return false;
+  // A stream whose base the pages never wrote steps around address 0, and
+  // below it wraps to the top of vector memory.
+  if (!fill_vm(h, kStreamArea, kStreamAreaBytes) || !fill_vm(h, 0, 0x1000) || !fill_vm(h, 0x3F000, 0x1000)) return false;
   Label last;
   std::vector<uint32_t> kernel = build_page_kernel(last);
   if (!h.load_program(0, 0, kernel)) return false;

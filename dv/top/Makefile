@@ -42,8 +42,8 @@ RUNS := main_path:1 \
 # in one run, and the core keeps the configuration across a start where a
 # fresh start resets every configuration group. The preemption tests fail on
 # PREEMPT, which the core refuses. stream_pointer_affine reads the pointer
-# field of an affine stream, which the core reads as 0 and the model as
-# written.
+# field of an affine stream right after writing it, and the core returns the
+# value from before the write.
 KNOWN_ISSUES := issue_rate fresh_start_next fresh_start_same_slot \
                 preempt_spmv preempt_jacc fresh_start_preempted resume_start \
                 stream_pointer_affine
