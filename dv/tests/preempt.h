@@ -24,7 +24,8 @@ class KernelSwitch {
  public:
   struct Stop {
     unsigned slot = 0;          // slot that was stopped
-    uint32_t next_pc = 0;       // its next bundle, where it resumes
+    uint32_t next_pc = ~0u;     // its first bundle when it next runs
+    bool resumed = false;
     uint64_t requested = 0;     // cycle of the PREEMPT write
     uint64_t switched = 0;      // cycle of the other kernel's first issue
   };
@@ -39,6 +40,9 @@ class KernelSwitch {
   unsigned running() const { return running_; }
   uint32_t last_pc() const { return last_pc_; }
   bool pending() const { return pending_ != nullptr; }
+  // True during the observer call for the first bundle of a stopped kernel
+  // that runs again.
+  bool just_resumed() const { return just_resumed_; }
   const std::vector<Stop>& stops() const { return stops_; }
   uint64_t worst_switch() const { return worst_; }
 
@@ -81,7 +85,6 @@ class KernelSwitch {
     if (slot != running_ && pending_) {
       Stop stop;
       stop.slot = running_;
-      stop.next_pc = h_.lockstep().issues() == h_.lockstep().bundles_checked() ? h_.model().pc() : ~0u;
       // The host raises the write's valid up to max_valid_delay cycles
       // after it starts, so the count begins there.
       stop.requested = pending_->issued_at + HostConfig().max_valid_delay;
@@ -92,21 +95,30 @@ class KernelSwitch {
         h_.fail("switch took " + std::to_string(cycles) + " cycles from the PREEMPT write, limit " +
                 std::to_string(kSwitchLimit));
       }
-      if (h_.lockstep_enabled && !h_.lockstep().preempt(h_.lockstep().issues())) {
+      // A harness that reports the switch itself has already moved the
+      // model to the other slot.
+      bool placed = h_.model().running() && h_.model().active_slot() == slot;
+      if (h_.lockstep_enabled && !placed && !h_.lockstep().preempt(h_.lockstep().issues())) {
         h_.fail("lock-step: " + h_.lockstep().mismatch());
       }
       stops_.push_back(stop);
       pending_ = nullptr;
+    } else if (slot != running_ && !stops_.empty() && stops_.back().slot == slot && !stops_.back().resumed) {
+      stops_.back().next_pc = pc;
+      stops_.back().resumed = true;
+      just_resumed_ = true;
     }
     running_ = slot;
     last_pc_ = pc;
     if (observer) observer(pc);
+    just_resumed_ = false;
   }
 
   Harness& h_;
   uint32_t split_;
   unsigned running_ = 0;
   uint32_t last_pc_ = 0;
+  bool just_resumed_ = false;
   std::shared_ptr<HostAccess> pending_;
   uint64_t requested_ = 0;
   uint64_t worst_ = 0;
@@ -263,6 +275,11 @@ struct SweepCount {
 inline bool sweep_rounds(Harness& h, KernelSwitch& kernel_switch, const std::vector<BodySweep*>& sweeps, unsigned rounds,
                          const std::function<bool(unsigned)>& after_round, SweepCount& count) {
   kernel_switch.observer = [&](uint32_t pc) {
+    if (kernel_switch.just_resumed()) {
+      bool inside = false;
+      for (BodySweep* sweep : sweeps) inside = sweep->note_stop(pc) || inside;
+      if (!inside) ++count.outside;
+    }
     if (kernel_switch.running() != 0 || kernel_switch.pending()) return;
     for (BodySweep* sweep : sweeps) {
       if (sweep->fires(pc)) {
@@ -285,12 +302,8 @@ inline bool sweep_rounds(Harness& h, KernelSwitch& kernel_switch, const std::vec
       dones = h.done_events;
       if (kernel_switch.running() == 0) break;
 
-      // kernel B has ended: note where A stopped, then resume it
+      // kernel B has ended: resume A, whose first bundle is where it stopped
       ++count.switches;
-      uint32_t next_pc = kernel_switch.stops().back().next_pc;
-      bool inside = false;
-      for (BodySweep* sweep : sweeps) inside = sweep->note_stop(next_pc) || inside;
-      if (!inside) ++count.outside;
       if (!expect_images(h, 1, "while kernel A is stopped") || !take_switch_irq(h, "after the switch to kernel B")) return false;
       if (!h.start_kernel(0, 0)) return false;
     }
