@@ -69,6 +69,8 @@ void page_cases() {
   m.page_read(0, field_offset(1, 10), value);
   check_eq(value, 7, "page: reads return the page's own value");
   check_eq(page_status(m, 1), 0, "page: the other slot's page is untouched");
+  m.page_read(1, field_offset(2, 8), value);
+  check_eq(value, 1, "page: a stream's circular length B reads 1 after reset");
 
   check(m.page_write(0, field_offset(5, 0), 1) == HostResult::unmapped, "page: DMA group is not on the page");
   check(m.page_write(0, field_offset(1, 11), 1) == HostResult::unmapped, "page: stream field 11 is not on the page");
@@ -88,6 +90,8 @@ void page_cases() {
 
   m.page_write(0, kCtrl, 2);
   check_eq(page_status(m, 0), 2u << 16, "page: withdraw of an unarmed page does nothing");
+  m.page_write(0, kCtrl, 3);
+  check(!m.page(0).armed, "page: a write with both bits never arms");
 }
 
 // LIVE GROUPS OF THE RUNNING SLOT
@@ -579,6 +583,44 @@ void preemption_cases() {
   }
 }
 
+// STAGING AND NEXT ACROSS A SWITCH
+// The DMA staging descriptor is part of the image (row 38), so a resumed
+// kernel reads it back and may push it without writing it again. A switch
+// to the slot queued in NEXT clears NEXT.
+void staging_cases() {
+  Model m;
+  Program a;
+  a.s0(cfgi(5, 0, 0x80001000u)).end();
+  a.s0(cfgi(5, 1, 0x2000)).end();
+  a.s0(cfgi(5, 2, 64)).end();
+  a.s0(cfgi(5, 3, 1)).end();
+  a.s0(cfgi(5, 4, 0)).end();
+  a.s0(cfgi(5, 5, 0)).end();
+  a.s0(cfgi(5, 6, 0)).end();
+  nops(a, 2);
+  a.s0(rdcfg(r1, 5, 1)).end();
+  a.s0(rdcfg(r2, 5, 2)).end();
+  a.s0(dma_go(r3, 0)).end();
+  nops(a, 4);
+  a.s0(done()).end();
+  load(m, 0, a);
+  Program b;
+  b.s0(cfgi(5, 1, 0x7000)).end();
+  b.s0(done()).end();
+  load(m, 1, b);
+  m.start_kernel(0, true);
+  for (unsigned i = 0; i < 8; ++i) m.step();
+  check(m.queue_next(1, true), "staging: NEXT of slot 1 accepted");
+  check(m.preempt(), "staging: preempted");
+  check(!m.next_queued(), "staging: a switch to the queued slot clears NEXT");
+  run_to_stop(m);
+  check(m.start_kernel(0, false), "staging: resumed");
+  run_to_stop(m);
+  check(m.program_errors().empty(), "staging: dma.go after the resume is legal", first_error(m));
+  check_eq(m.sreg(1), 0x2000, "staging: vector-memory address kept across the switch");
+  check_eq(m.sreg(2), 64, "staging: row length kept across the switch");
+}
+
 // LOCK-STEP HOST EVENTS
 // A second model plays the design; host events reach the engine at their
 // issue counts.
@@ -647,6 +689,30 @@ void lockstep_cases() {
   Lockstep engine2(other);
   bool caught = !engine2.page_write(0, 0, field_offset(5, 0), 1, 0);
   check(caught, "lock-step: a page write the model refuses is reported", engine2.mismatch());
+
+  // A commit's FP status reported with the next bundle's tag, before that
+  // bundle issues, is taken as the commit's. A wrong value is reported.
+  for (uint32_t reported : {0x6u, 0x2u}) {
+    Model m;
+    Program p;
+    p.s0(nop()).end();
+    p.s0(commit()).end();
+    p.s0(rdcfg(r1, 0, 1)).end();
+    p.s0(done()).end();
+    load(m, 0, p);
+    m.set_entry(0, 0);
+    Lockstep late(m);
+    m.start_kernel(0, false);
+    bool fine = late.issue(0, 0, 1);
+    fine = fine && late.page_write(late.issues(), 0, field_offset(0, 1), 6, 0);
+    fine = fine && late.page_write(late.issues(), 0, kCtrl, 1, 0);
+    fine = fine && late.issue(1, 1, 1);
+    fine = fine && late.fpstat(2, reported);
+    fine = fine && late.issue(2, 2, 1) && late.sreg_write(ScalarPort::s0, 2, 1, 6);
+    fine = fine && late.issue(3, 3, 1) && late.done() && late.finish();
+    if (reported == 6) check(fine, "lock-step: commit FP status under the next tag", late.mismatch());
+    else check(!fine, "lock-step: wrong commit FP status under the next tag is reported");
+  }
 }
 
 }  // namespace
@@ -657,6 +723,7 @@ int main() {
   commit_cases();
   start_cases();
   preemption_cases();
+  staging_cases();
   lockstep_cases();
   std::printf("switch: %u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
