@@ -1667,7 +1667,9 @@ that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
      - ``PREEMPT``
      - WO
      - bit 0 request. Refused (SLVERR, ``ERR_STATUS`` bit 1) unless a kernel
-       runs and is not halted.
+       runs and is not halted or waiting to halt. An accepted write is
+       answered once the kernel has stopped issuing and its issued ops have
+       finished, so no bundle of it issues after the response.
    * - 0x034
      - ``CTX_STATUS``
      - RO
@@ -1774,28 +1776,46 @@ row 31:
 
 Each stream takes half a row (stream 0 the low half of row 35, stream 1 its
 high half, streams 2 and 3 likewise in row 36). Word ``w`` of a half is bits
-``32w+31:32w`` of that half.
+``32w+31:32w`` of that half. A circular stream's affine walk stays at its
+base, so its words 10 to 15 carry the circular set-up instead, and a restored
+circular stream rebuilds only the lane offsets above the fourth, in 3 cycles.
+A stream saved while its set-up after a ``cfg`` write was still running
+resumes that set-up and stays busy for the cycles it had left, up to 37.
 
 .. list-table::
    :header-rows: 1
 
    * - word
-     - field
+     - affine stream
+     - circular stream
    * - 0
+     - base
      - base
    * - 1 to 6
      - count and stride of dimensions 0, 1 and 2
+     - the same
    * - 7, 8
      - step L and pointer as written
+     - the same
    * - 9
-     - B in bits 15:0, the current circular pointer in bits 31:16
+     - B in bits 15:0, the current pointer in bits 31:16
+     - the same
    * - 10
-     - current plane address in bits 17:0, circular 28, configured 29,
-       exhausted 30, set-up unfinished at the save 31
+     - plane address in bits 17:0
+     - divisor bits 47:32 in bits 15:0, while the reduction runs
+   * - 10, both
+     - reduction shift in bits 22:18, tree stage to resume in bits 27:26,
+       circular 28, configured 29, exhausted 30, reduction unfinished 31
+     -
    * - 11 to 13
      - indices of dimensions 0 to 2
-   * - 14, 15
-     - next affine address and current run address, bits 17:0
+     - step remainder, pointer remainder, divisor bits 31:0
+   * - 14
+     - next address, bits 17:0
+     - L mod B (lane offset 1) in bits 15:0, lane offset 2 in bits 31:16
+   * - 15
+     - run address, bits 17:0
+     - lane offsets 3 and 4
 
 The CSR walk row 37 holds the group as written and the running walk's copy,
 then one 128-bit field per queue ``q`` (0 index, 1 value, 2 row number) at bit

@@ -158,7 +158,8 @@ module pds_ctrl
     STEP_VM_REQ,
     STEP_VM_WAIT,
     STEP_WAIT_RUN,
-    STEP_WAIT_IDLE
+    STEP_WAIT_IDLE,
+    STEP_WAIT_STOP
   } step_e;
 
   // TRANSACTION STATE
@@ -216,6 +217,7 @@ module pds_ctrl
   logic    next_queued;
   logic    next_slot;
   logic    switch_busy;
+  logic    switch_stopping;
   logic    switch_slot;
   logic    switching;
   logic    switch_applying;
@@ -406,11 +408,14 @@ module pds_ctrl
                 next_write = 1'b1;
               end
               finish = 1'b1;
+            // An accepted PREEMPT is answered once the kernel has stopped, so no
+            // bundle of it issues after the response.
             end else if (reg_offset == REG_PREEMPT && wstrb_q[0] && wdata_q[0]) begin
               preempt_write = 1'b1;
               start_refused = !preempt_ok;
-              finish        = 1'b1;
+              finish        = !preempt_ok;
               finish_error  = !preempt_ok;
+              step_next     = preempt_ok ? STEP_WAIT_STOP : STEP_DECIDE;
             end else if (reg_offset == REG_DBG_CTRL && wstrb_q[0]) begin
               if (wdata_q[DBG_ABORT] && run.halted) begin
                 abort_pulse = 1'b1;
@@ -546,6 +551,10 @@ module pds_ctrl
 
         STEP_WAIT_IDLE: begin
           finish = !core_busy;
+        end
+
+        STEP_WAIT_STOP: begin
+          finish = !switch_stopping;
         end
 
         default: begin
@@ -745,6 +754,7 @@ module pds_ctrl
     .apply_slot_o   (switch_apply_slot),
     .apply_done_i   (apply_done),
     .busy_o         (switch_busy),
+    .stopping_o     (switch_stopping),
     .busy_slot_o    (switch_slot),
     .applying_o     (switch_applying),
     .switching_o    (switching),

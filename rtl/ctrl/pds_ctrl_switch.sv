@@ -56,6 +56,7 @@ module pds_ctrl_switch
 
   // STATUS
   output logic                   busy_o,           // a launch or switch is in progress
+  output logic                   stopping_o,       // a preempted kernel has not stopped yet
   output logic                   busy_slot_o,      // the slot being launched
   output logic                   applying_o,       // the page apply under way is the launch's
   output logic                   switching_o,      // CTX_STATUS bit 2
@@ -266,6 +267,7 @@ module pds_ctrl_switch
 
   // STATUS
   assign busy_o        = state_q != SW_IDLE;
+  assign stopping_o    = state_q == SW_STOP;
   assign busy_slot_o   = slot_q;
   assign applying_o    = state_q == SW_APPLY;
   assign switching_o   = switch_q;

@@ -1863,8 +1863,14 @@ module tb_pds_ctrl #(
     unit_reads  = unit_rd_count;
     stops       = preempted_count;
     starts      = start_count;
-    write_expect(A_PREEMPT, 32'h1, 4'hF, OKAY, "PREEMPT racing done");
-    core_done();
+    // The PREEMPT response waits for the stop, so done comes while it waits.
+    fork
+      write_expect(A_PREEMPT, 32'h1, 4'hF, OKAY, "PREEMPT racing done");
+      begin
+        repeat (4) @(negedge clk);
+        core_done();
+      end
+    join
     expected_irq[IRQ_DONE] = 1'b1;
     repeat (20) @(negedge clk);
     stop_cycles = 2;
