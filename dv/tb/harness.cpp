@@ -359,9 +359,9 @@ bool Harness::preempt(SwitchRecord* record, const SwitchOptions& options) {
   entry.first_pc = first_pc_after_switch_;
   entry.late_bundles = static_cast<unsigned>(issues_after_response(entry));
 
-  // The request takes effect with the write, so at most the bundle already
-  // at the boundary may issue after the response.
-  if (entry.late_bundles > 1) {
+  // The write is answered once the kernel has stopped, so none of its
+  // bundles may issue after the response.
+  if (entry.late_bundles > 0) {
     return fail("PREEMPT: " + std::to_string(entry.late_bundles) + " bundles issued after the write's response");
   }
   if (options.check_time && entry.cycles() > kSwitchLimit) {
@@ -395,8 +395,8 @@ bool Harness::preempt(SwitchRecord* record, const SwitchOptions& options) {
 // newest entry is the other kernel's first bundle.
 uint64_t Harness::issues_after_response(const SwitchRecord& record) const {
   uint64_t late = 0;
-  for (size_t k = 0; k + 1 < issue_cycles_.size(); ++k)
-    if (issue_cycles_[k] > record.response_cycle) ++late;
+  for (uint64_t cycle : issue_cycles_)
+    if (cycle > record.response_cycle && cycle < record.first_issue_cycle) ++late;
   return late;
 }
 
