@@ -35,6 +35,8 @@ UNITS = {
     "dma":   (["dma/*.sv"], "dma"),
     "agu":   (["agu/*.sv"], "agu"),
     "csr":   (["csr/*.sv"], "csr"),
+    "regs":  (["vrf/*.sv", "scalar/*.sv"], "regs"),
+    "front": (["decode/*.sv"], "front"),
 }
 
 # CLASS RULE
@@ -75,6 +77,7 @@ IF_RE = re.compile(r"^(?:end\s+)?(?:else\s+)?if\s*\(")
 RETURN_RE = re.compile(r"^return\b\s*")
 FUNCTION_RE = re.compile(rf"^function\b.*?({IDENT})\s*\(")
 ENUM_TYPE_RE = re.compile(rf"}}\s*({IDENT})\s*;")
+HEADING_RE = re.compile(r"^(\s*)//\s*([A-Z][A-Z0-9-]*(?: [A-Z0-9][A-Z0-9-]*)*)(?:\s*[,(].*)?$")
 
 
 def git_show(rev, path):
@@ -394,6 +397,33 @@ def enum_types_of(text):
     return types
 
 
+# SECTIONS
+def section_lines(text, names):
+    """Numbers of the lines under a capitals heading that starts with one of the names.
+
+    A section ends at the next heading indented no deeper than its own, or at the first
+    code line indented less than the heading, which closes a heading nested in a block.
+    """
+    inside = set()
+    current = None
+    for number, line in enumerate(text.splitlines(), start=1):
+        heading = HEADING_RE.match(line)
+        indent = len(line) - len(line.lstrip())
+        if heading:
+            if current is None or indent <= current:
+                words = heading.group(2).split()
+                chosen = any(words[:len(name.split())] == name.split() for name in names)
+                current = indent if chosen else None
+            continue
+        if current is None or not line.strip():
+            continue
+        if indent < current and not line.lstrip().startswith("//"):
+            current = None
+            continue
+        inside.add(number)
+    return inside
+
+
 # CANDIDATES
 def candidates(path, text, enum_types):
     """Eligible lines of one file with their class and the mutated text, if any."""
@@ -615,6 +645,10 @@ def main():
     parser.add_argument("--rev", default="HEAD", help="commit whose RTL is drawn from")
     parser.add_argument("--list", action="store_true", help="print eligible lines and stop")
     parser.add_argument("--dry-run", action="store_true", help="print the draw, leave the table")
+    parser.add_argument("--sections", nargs="+", metavar="HEADING",
+                        help="draw only lines under capitals headings that start with these words")
+    parser.add_argument("--matching", metavar="REGEX",
+                        help="also draw lines whose code matches this pattern, with --sections")
     parser.add_argument("--drop", nargs="+", metavar="ID",
                         help="remove these rows, each only when its line at --rev no longer holds the old text")
     args = parser.parse_args()
@@ -622,6 +656,9 @@ def main():
         parser.error("--control and --datapath go together")
     if args.share_of and (args.control is not None or not set(args.units) <= set(args.share_of)):
         parser.error("--share-of takes --count and must hold every unit of --units")
+
+    if args.matching and not args.sections:
+        parser.error("--matching goes with --sections")
 
     if args.drop:
         return drop_rows(args.drop, args.rev)
@@ -641,7 +678,12 @@ def main():
         lines = []
         for path in paths:
             text = git_show(args.rev, path)
-            lines += candidates(path, text, {**unit_enums, **enum_types_of(text)})
+            found = candidates(path, text, {**unit_enums, **enum_types_of(text)})
+            if args.sections:
+                inside = section_lines(text, args.sections)
+                found = [c for c in found if c["line"] in inside
+                         or (args.matching and re.search(args.matching, c["old"]))]
+            lines += found
         per_unit[unit] = lines
 
     if args.list:
