@@ -55,6 +55,8 @@ TARGETS = {
     "dma":   ("dv/unit/dma", lambda tree: ["build", f"BUILD={tree}/build/dma"]),
     "agu":   ("dv/unit/agu", lambda tree: ["build", f"BUILD={tree}/build/agu"]),
     "csr":   ("dv/unit/csr", lambda tree: ["build", f"BUILD={tree}/build/csr"]),
+    "regs":  ("dv/unit/regs", lambda tree: [f"{tree}/build/regs/obj/tb"]),
+    "front": ("dv", lambda tree: ["../build/dv/front/tb"]),
 }
 
 
