@@ -277,6 +277,7 @@ module tb_pds_agu;
   int unsigned ctx_rows;
   int unsigned restores;
   int unsigned restore_uses;
+  int unsigned cleared_setups;
 
   // Row data must come exactly two cycles after the read and be zero in the
   // cycles either side.
@@ -424,6 +425,21 @@ module tb_pds_agu;
         for (int k = 0; k < NUM_STREAMS; k++) begin
           check_fields(k, "after clear");
         end
+
+        // Set up a circular stream without writing its pointer, so the set-up
+        // starts from the cleared pointer. The length is a power of two, which
+        // no nonzero pointer value wraps to zero.
+        begin
+          int k;
+          k = int'(draw() % NUM_STREAMS);
+          cfg_write(k, CFG_AGU_MODE, 32'd1);
+          cfg_write(k, CFG_AGU_CLEN, 32'd2 << (draw() % 10));
+          cfg_write(k, CFG_AGU_CSTEP, 1 + draw() % 3000);
+          wait_ready(k);
+          check_fields(k, "circular set-up after clear");
+          run_uses(k, 4, 1'b0);
+          cleared_setups++;
+        end
       end
       1: begin
         for (int k = 0; k < NUM_STREAMS; k++) begin
@@ -503,6 +519,7 @@ module tb_pds_agu;
     ctx_rows     = 0;
     restores     = 0;
     restore_uses = 0;
+    cleared_setups = 0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       model[k] = '{default: 0};
       model[k].length = 1;
@@ -607,9 +624,10 @@ module tb_pds_agu;
 
     $display("tb_pds_agu: %0d uses, %0d per-lane uses, %0d affine wraps, %0d group loads", uses, lane_uses,
              wraps, loads);
-    $display("tb_pds_agu: %0d restores, %0d uses checked after them, %0d context rows read", restores,
-             restore_uses, ctx_rows);
-    if (uses < 1000 || lane_uses < 50 || wraps < 20 || loads < 50 || restores < 60 || restore_uses < 2000) begin
+    $display("tb_pds_agu: %0d restores, %0d uses checked after them, %0d context rows read, %0d set-ups after a clear",
+             restores, restore_uses, ctx_rows, cleared_setups);
+    if (uses < 1000 || lane_uses < 50 || wraps < 20 || loads < 50 || restores < 60 || restore_uses < 2000
+        || cleared_setups < 20) begin
       errors++;
       $error("too few uses to judge the streams");
     end
