@@ -69,33 +69,46 @@ Later draws only add rows, and they skip every line already in the table.
 - A unit whose own tests pass gets its share of a 30-row draw over every unit
   with tests, drawn with ``draw.py --units <new units> --share-of <all units>``.
   The shares of the units that already hold rows are computed but not drawn.
+- Rows aimed at one part of a unit are drawn with ``--sections <words>``,
+  which keeps the lines under the capitals section headings that begin with
+  those words, and ``--matching <pattern>``, which adds the lines whose code
+  matches the pattern. A section ends at the next heading indented no deeper
+  than its own, or at the first code line indented less than its heading,
+  so that a heading inside a block covers only the rest of that block.
+
+The table's header keeps the highest id drawn so far, and a new row takes the
+next one, so the id of a row that left the table is never used again.
 
 Rows leave the table through ``draw.py --drop <id>``, which refuses a row
 whose line still holds the old text. No row has failed to build so far, and
 ``--drop`` has no form for that case yet.
 
-The counts below are eligible lines at commit 38e2c6f, where the second draw
+The counts below are eligible lines at commit 86f86f0, where the fourth draw
 was made. The rows column gives the control rows and then the datapath rows
 held in the table now.
 
-====== ========================== ====== ============= ============== ====
-Unit   RTL                        Test   Control lines Datapath lines Rows
-====== ========================== ====== ============= ============== ====
-fifo   ``rtl/common/pds_fifo.sv`` fifo   14            6              1 0
-ctrl   ``rtl/ctrl``               ctrl   138           147            5 2
-fetch  ``rtl/fetch``              fetch  67            108            2 2
-valu   ``rtl/valu``               valu   100           511            2 6
-vfma   ``rtl/vfma``               vfma   25            269            1 3
-vlsu   ``rtl/vlsu``               vlsu   132           215            4 2
-jacc   ``rtl/jacc``               jacc   27            196            1 2
-dma    ``rtl/dma``                dma    118           270            3 2
-agu    ``rtl/agu``                agu    30            109            0 0
-====== ========================== ====== ============= ============== ====
+====== ============================== ====== ============= ============== ====
+Unit   RTL                            Test   Control lines Datapath lines Rows
+====== ============================== ====== ============= ============== ====
+fifo   ``rtl/common/pds_fifo.sv``     fifo   14            6              1 0
+ctrl   ``rtl/ctrl``                   ctrl   169           288            3 1
+fetch  ``rtl/fetch``                  fetch  77            156            2 1
+valu   ``rtl/valu``                   valu   112           553            4 9
+vfma   ``rtl/vfma``                   vfma   32            287            2 4
+vlsu   ``rtl/vlsu``                   vlsu   154           256            5 1
+jacc   ``rtl/jacc``                   jacc   42            268            2 4
+dma    ``rtl/dma``                    dma    131           280            4 3
+agu    ``rtl/agu``                    agu    74            141            2 2
+csr    ``rtl/csr``                    csr    145           370            3 3
+regs   ``rtl/vrf``, ``rtl/scalar``    regs   54            265            2 2
+front  ``rtl/decode``                 front  186           468            2 2
+====== ============================== ====== ============= ============== ====
 
-The table holds 38 rows, 19 control and 19 datapath. The stream address
-generators have passing tests but no rows yet (see the second draw below).
-The scalar slots, decode and the VRF join in a later draw once their own
-tests pass. The RAM wrappers are not part of the draw.
+The table holds 64 rows, 32 control and 32 datapath. The vector, predicate
+and scalar register files share one testbench, so the VRF and the scalar
+slots form the unit regs. Decode is the unit front, whose testbench runs
+fetch and decode together. The fetch unit keeps its own rows and test. The
+RAM wrappers are not part of the draw.
 
 Running
 -------
@@ -111,13 +124,14 @@ make output of each is kept in ``build/mutants/<id>.log`` with a summary in
 every copy, so a ``make -j`` around it does not set the build width.
 
 ``make mutants`` runs the rows of every test target in ``MUTANT_TESTS`` of the
-top Makefile (fifo, ctrl, fetch, valu, vfma, vlsu, jacc, dma, csr and agu). It runs one copy per
-core (``MUTANT_PARALLEL``, ``nproc`` by default), and a copy is stopped
-after 600 s (``MUTANT_TIMEOUT``). A copy builds with one job, except where
-its test's Makefile fixes the width (two for the VALU, one per core for the
-DMA). CI runs it after the
-lint, tests and elaboration. A unit is added to the list in the change where
-its rows are drawn, which is after its own tests pass.
+top Makefile (fifo, ctrl, fetch, valu, vfma, vlsu, jacc, dma, csr, agu, regs
+and front). It runs one copy per core (``MUTANT_PARALLEL``, ``nproc`` by
+default), and a copy is stopped after 600 s (``MUTANT_TIMEOUT``). A copy
+builds with one job, except where its test's Makefile fixes the width (two
+for the VALU, the CSR walk and the stream generators, one per core for the
+DMA). CI runs it after the lint, tests and elaboration. A unit is added to
+the list in the change where its rows are drawn, which is after its own tests
+pass.
 
 ============== ==============================================================
 Result         Meaning
@@ -292,6 +306,88 @@ a passing run. ``python3 dv/mutants/run.py m027`` then passed the baseline
 and killed the row by the watchdog in 246 s. Every other row of that run was
 killed or is listed in ``known.csv``.
 
+The context ports of the FMA and ALU slots, the JACC, the CSR walk, the
+stream generators and the DMA then moved the lines of 16 rows: m021, m022,
+m024, m036, m039, m040, m043, m052, m053, m062 and m064 to m069. We compared
+the line of every row of the table with the RTL of commit 86f86f0, and no
+other row had moved. The 16 rows left the table with ``draw.py --drop``, and
+the entries of m043, m064 and m066 left ``known.csv`` with them. The checks
+added for m024 and m040 stay in their testbenches.
+
+The fourth draw was made from commit 86f86f0 and committed before any of its
+rows ran. It added 36 rows, m070 to m105, with one call per unit:
+
+- m070 to m085 replace the dropped rows in kind: ``--units vfma --control 1
+  --datapath 2``, ``--units valu --control 3 --datapath 0``, ``--units dma
+  --control 1 --datapath 1``, ``--units jacc --control 1 --datapath 1``,
+  ``--units csr --control 2 --datapath 2`` and ``--units agu --control 1
+  --datapath 1``.
+- m086 to m105 are drawn from the context logic with ``--sections CONTEXT
+  SWITCH --matching 'ctx|preempt'``, with ``--count 4`` for regs and front
+  and ``--count 2`` for vfma, valu, dma, agu, jacc and csr. This keeps the
+  lines under the headings that begin with CONTEXT (the context ports,
+  requests and images), the SWITCH block of decode's run control, and every
+  line that names a context signal or the preemption stop.
+
+The host control block and the load-store slot got no rows in this draw,
+because their RTL was being changed at the time.
+
+The new rows were run with ``python3 dv/mutants/run.py m070 ... m105
+--parallel 2 --build-jobs 1 --timeout 600`` on copies of commit 18ab5ba,
+held to two cores. All eight baselines (vfma, valu, dma, jacc, csr, agu,
+regs and front) passed, every row built and no row timed out. 32 rows were
+killed, and m078, m084, m090 and m103 survived. Every kill was a value,
+field, protocol or count check of a testbench or a bound checker, and none
+came from a cycle watchdog. m092 was stopped by the front end test's own
+bound on the length of a kernel.
+
+After the new stream generator check described under Survivors, the four
+stream generator rows were run again with ``python3 dv/mutants/run.py m084
+m085 m100 m101 --parallel 2 --build-jobs 1 --timeout 600`` on copies of
+commit 9d0adb1. The baseline passed and all four rows were killed.
+
+==== ===== ======== ======== ===== ========= ==================================
+Id   Unit  Class    Operator Test  Result    Action
+==== ===== ======== ======== ===== ========= ==================================
+m070 vfma  control  not      vfma  killed
+m071 vfma  datapath stuck0   vfma  killed
+m072 vfma  datapath stuck0   vfma  killed
+m073 valu  control  const    valu  killed
+m074 valu  control  not      valu  killed
+m075 valu  control  andor    valu  killed
+m076 dma   control  enum     dma   killed
+m077 dma   datapath andor    dma   killed
+m078 jacc  control  const    jacc  survived  waived, see below
+m079 jacc  datapath stuck0   jacc  killed
+m080 csr   control  andor    csr   killed
+m081 csr   control  not      csr   killed
+m082 csr   datapath stuck0   csr   killed
+m083 csr   datapath stuck0   csr   killed
+m084 agu   control  const    agu   killed    new check, see below
+m085 agu   datapath stuck0   agu   killed
+m086 regs  control  andor    regs  killed
+m087 regs  control  not      regs  killed
+m088 regs  datapath stuck0   regs  killed
+m089 regs  datapath stuck0   regs  killed
+m090 front control  const    front survived  proof planned, see below
+m091 front control  stuck0   front killed
+m092 front datapath not      front killed
+m093 front datapath stuck0   front killed
+m094 vfma  control  eq       vfma  killed
+m095 vfma  datapath eq       vfma  killed
+m096 valu  control  not      valu  killed
+m097 valu  datapath stuck0   valu  killed
+m098 dma   control  andor    dma   killed
+m099 dma   datapath not      dma   killed
+m100 agu   control  stuck0   agu   killed
+m101 agu   datapath not      agu   killed
+m102 jacc  control  andor    jacc  killed
+m103 jacc  datapath const    jacc  survived  test planned, see below
+m104 csr   control  andor    csr   killed
+m105 csr   datapath andor    csr   killed
+==== ===== ======== ======== ===== ========= ==================================
+
+
 Survivors
 ---------
 
@@ -331,7 +427,7 @@ and host idle for 20 to 39 cycles after every access.
   phase, on requests of both DMA and host.
 
 The second draw left four survivors. Two are killed by new checks and two
-are waived as equivalent, which uses both waivers that the rules allow.
+are waived as equivalent, which used both waivers that the rules allow.
 
 m032 inverts the first compare of the stream request in ``pds_vlsu``, so a
 ``vld.s`` no longer uses its stream and most non-stream ops do. The VLSU
@@ -375,6 +471,41 @@ answers with an error. This was read, not proved by a tool. The register bus
 interface sets no value for read data in those cases, so no unit check was
 added.
 
+The fourth draw left four survivors. One is killed by a new check, one is
+waived as equivalent, and two are listed in ``known.csv`` with a planned proof
+or test. Row m043 has left the table, so the two waivers in use are m033 and
+m078.
+
+m084 sets the clear value of the written circular pointer (``ptr_cfg_q``) in
+``pds_agu_stream`` to all ones. Writing any field restarts a circular stream
+from that pointer, and the stream generator test always wrote the pointer when
+it set up a circular stream, so the cleared value was never used. In the
+clear case of its save and restore step, the test now sets up one stream with
+mode, length and step only, with a length that is a power of two from 2 to
+1024, and checks every readable field and four uses against its model, whose
+pointer is zero after a clear. The run must make at least 20 such set-ups
+(20 in the passing run). The fault is killed by the field check, which reads
+a pointer of 255 with a length of 256.
+
+m078 changes the default of ``lane_en`` in ``pds_jacc_rd`` from zero to all
+ones. We waived it as equivalent. The loop that follows the default assigns
+both lanes of each of the 16 output values, which is all 32 bits of
+``lane_en``, in every evaluation, so the default never reaches an output. This
+was read, not proved by a tool.
+
+m090 sets ``step_q`` instead of clearing it when a preempted kernel stops in
+``pds_decode``. We expect it to be equivalent, because ``step_q`` is read only
+while ``running_q`` is set, only a kernel start sets ``running_q``, and the
+start clears ``step_q`` on the same edge. It is listed as a survivor with a
+sequential proof planned rather than waived, because both waivers are in use.
+
+m103 sets the reset value of the JACC's registered context clear to one, so
+the JACC clears its state once more at the first edge after reset, and a
+shape write taken at that edge is lost. At the core nothing reaches the JACC
+that early, but the unit's interface allows it, and the JACC test drives no
+write at that edge. A JACC test step that writes the shape at that edge and
+checks the blocks that follow is planned.
+
 Limits
 ------
 
@@ -389,9 +520,15 @@ Limits
 - The DMA test's build asks the simulator for one compile job per core, and
   ``--build-jobs`` does not reach it, so its copies can use more cores than
   ``MUTANT_PARALLEL`` suggests for a short while.
-- On a machine with 2 cores the mutant run alone takes about 24 minutes,
-  which leaves too little of the half hour that CI aims at. Most of a copy's
-  time is its own build, and the VLSU copies take about 3 minutes each.
+- On a machine with 2 cores the mutant run alone took about 24 minutes with
+  the rows of the third draw, which leaves too little of the half hour that
+  CI aims at. Most of a copy's time is its own build, and the VLSU copies
+  take about 3 minutes each. The table now holds 64 rows over twelve test
+  targets, and a full ``make mutants`` has not been run since the fourth
+  draw, so its time is not known.
 - A row whose line moves shows as ``line gone`` and fails ``make mutants``
-  until it is dropped and replaced. The timing work on the FMA lanes moves the
-  line of m023, and further DMA timing work may move DMA lines.
+  until it is dropped and replaced. The host control block and the
+  load-store slot are being changed now, so their rows may move next.
+- ``--sections`` and ``--matching`` select lines by heading words and by a
+  pattern, so a line of the context logic under another heading that names
+  no context signal is not drawn.
