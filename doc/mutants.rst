@@ -344,7 +344,11 @@ bound on the length of a kernel.
 After the new stream generator check described under Survivors, the four
 stream generator rows were run again with ``python3 dv/mutants/run.py m084
 m085 m100 m101 --parallel 2 --build-jobs 1 --timeout 600`` on copies of
-commit 9d0adb1. The baseline passed and all four rows were killed.
+commit 9d0adb1. The baseline passed and all four rows were killed. The other
+three survivors were run again on copies of the same commit with ``python3
+dv/mutants/run.py m078 m090 m103 --parallel 2 --build-jobs 1 --timeout 600``.
+Both baselines passed, all three survived again, and the run passed because
+``known.csv`` lists them.
 
 ==== ===== ======== ======== ===== ========= ==================================
 Id   Unit  Class    Operator Test  Result    Action
