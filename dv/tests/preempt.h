@@ -11,9 +11,7 @@
 
 namespace tb {
 
-constexpr uint32_t kIrqSwitch = 1u << 8;
 constexpr uint32_t kCtxSwitching = 1u << 2;
-constexpr uint32_t kSwitchLimit = 256;       // cycles from the PREEMPT write to the first bundle
 
 // HOST-SIDE KERNEL SWITCHING
 // The two slots' programs sit at disjoint word addresses, so the issue trace

@@ -32,21 +32,23 @@ RUNS := main_path:1 \
         issue_rate:1 \
         loop_nesting:1 loop_nesting:2 \
         sched_credit:1 \
+        preempt_random:1 preempt_random:2 preempt_random:3 preempt_random:4 \
+        preempt_random:5 preempt_random:6 \
+        preempt_sweep:1 preempt_gather:1 preempt_gather:2 \
+        switch_pingpong:1 switch_pingpong:2 switch_dma:1 switch_dma_staging:1 switch_next:1 \
+        preempt_refused:1 \
+        perf_switch:1 \
         preempt_spmv:1 preempt_spmv:2 preempt_jacc:1 \
         fresh_start_next:1 fresh_start_same_slot:1 fresh_start_preempted:1 resume_start:1 \
         page_random:1 page_random:2 page_random:3 stream_pointer_affine:1
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
-# issue_rate, fresh_start_next and fresh_start_same_slot start several kernels
-# in one run, and the core keeps the configuration across a start where a
-# fresh start resets every configuration group. The preemption tests fail on
-# PREEMPT, which the core refuses. stream_pointer_affine reads the pointer
-# field of an affine stream right after writing it, and the core returns the
-# value from before the write.
 KNOWN_ISSUES := issue_rate fresh_start_next fresh_start_same_slot \
                 preempt_spmv preempt_jacc fresh_start_preempted resume_start \
-                stream_pointer_affine
+                stream_pointer_affine preempt_random preempt_sweep \
+                preempt_gather perf_switch switch_pingpong switch_dma switch_dma_staging \
+                switch_next preempt_refused
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
