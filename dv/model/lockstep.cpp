@@ -71,6 +71,12 @@ bool Lockstep::issue(uint8_t tag, uint32_t pc, unsigned nwords) {
 bool Lockstep::step_pending() {
   while (!failed()) {
     if (!apply_host_events()) return false;
+    // A kernel that starts, resumes or is switched to brings its own FP
+    // status, and the core reports no write for it.
+    if (model_.kernel_starts() != starts_seen_) {
+      starts_seen_ = model_.kernel_starts();
+      fp_seen_ = model_.fp_status();
+    }
     if (issues_.empty() || held_) return true;
     if (model_.stopped() && model_.fault() == Fault::none && model_dones_ > 0) return true;
     if (model_.next_needs_dma_result()) return true;

@@ -134,6 +134,7 @@ class Lockstep {
   uint64_t writes_ = 0;
   std::array<unsigned, 8> push_results_{};
   uint32_t fp_seen_ = 0;
+  uint64_t starts_seen_ = 0;
   std::vector<HostEvent> host_events_;             // in order of their points
   bool held_ = false;
   uint64_t model_dones_ = 0;

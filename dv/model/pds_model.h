@@ -245,6 +245,7 @@ class Model {
   unsigned active_slot() const { return slot_; }
   bool image_valid(unsigned slot) const { return image_valid_[slot & 1]; }
   bool next_queued() const { return next_queued_; }
+  uint64_t kernel_starts() const { return kernel_starts_; }   // starts, resumes and switches so far
 
   // SHADOW PAGES
   // Host access at a page offset of a slot's page.
@@ -421,6 +422,7 @@ class Model {
   std::array<std::shared_ptr<Context>, 2> image_;
   bool next_queued_ = false;
   unsigned next_slot_ = 0;
+  uint64_t kernel_starts_ = 0;
   bool base_core_ = false;
   uint8_t staging_defined_ = 0x7F;   // group 5 fields holding a value of this kernel
 

@@ -518,6 +518,7 @@ void Model::settle_latencies() {
 
 void Model::begin_kernel(unsigned slot, bool fresh) {
   slot &= 1;
+  ++kernel_starts_;
   settle_latencies();
   slot_ = slot;
   if (fresh) image_valid_[slot] = false;

@@ -30,7 +30,8 @@ constexpr uint32_t kDumpS = 0x24000;
 constexpr uint32_t kDumpC0 = 0x24400;
 constexpr uint32_t kDumpC1 = 0x24800;
 constexpr uint32_t kDumpVectors = 0x200;     // offset of the vector part of a dump
-constexpr uint32_t kDumpBytes = 0x200 + 7 * 64;
+constexpr uint32_t kDumpStatus = kDumpVectors + 7 * 64;   // JACC status, then FP status
+constexpr uint32_t kDumpBytes = kDumpStatus + 8;
 
 using Field = std::pair<unsigned, unsigned>;
 
@@ -73,8 +74,8 @@ void emit_dump(Program& p, uint32_t dump, bool walk_status) {
   }
   p.s0(rdcfg(r11, 8, 1)).end();
   p.s0(rdcfg(r12, 0, 1)).end();
-  p.ls(sw(r11, r21, static_cast<int32_t>(kDumpBytes - 8))).end();
-  p.ls(sw(r12, r21, static_cast<int32_t>(kDumpBytes - 4))).end();
+  p.ls(sw(r11, r21, static_cast<int32_t>(kDumpStatus))).end();
+  p.ls(sw(r12, r21, static_cast<int32_t>(kDumpStatus + 4))).end();
 }
 
 struct KernelS {
@@ -206,7 +207,7 @@ bool check_fresh_dump(Harness& h, uint32_t dump, unsigned slot, const std::strin
     }
   }
   uint32_t jacc_status = 0, fp_status = 0;
-  if (!h.read32(kVmBase + dump + kDumpBytes - 8, jacc_status) || !h.read32(kVmBase + dump + kDumpBytes - 4, fp_status)) {
+  if (!h.read32(kVmBase + dump + kDumpStatus, jacc_status) || !h.read32(kVmBase + dump + kDumpStatus + 4, fp_status)) {
     return false;
   }
   if (jacc_status != 1) return h.fail(what + ": JACC status " + std::to_string(jacc_status) + " after a readout with no block");
