@@ -44,8 +44,9 @@ has not run. A code review of the first landing added DR11.
        is stopped once at every bundle of its loop body while a second
        kernel disturbs registers, streams, the carry and the walk, and y is
        compared with the model, the uninterrupted run and exact integer
-       sums. It fails on the refused ``PREEMPT`` until preemption is built
-       (known issue). The reference model's switch test preempts a kernel
+       sums. With the switch controller merged it stops at 59 of the 60
+       loop-body bundles with y exact, and fails on the one it never stops
+       before (known issue). The reference model's switch test preempts a kernel
        with an SpMV walk at every bundle and compares it with the
        uninterrupted run.
    * - DR3
@@ -158,13 +159,15 @@ has not run. A code review of the first landing added DR11.
      - The context image holds every active configuration group and all
        JACC control state. A fresh kernel starts from reset values with the
        JACC banks cleared before its shadow page is applied.
-     - Not passing yet: a kernel start does not reset the configuration
-       groups, so the top-level tests ``issue_rate``, ``fresh_start_next``
-       and ``fresh_start_same_slot`` fail (README). ``fresh_start_preempted``
-       and ``resume_start`` (a fresh START over a saved image, and a resume)
-       and ``preempt_jacc`` (JACC rows and readouts of one shape stopped at
-       every bundle, the other kernel using two other shapes) fail on the
-       refused ``PREEMPT``, because preemption is not built.
+     - Top-level tests ``fresh_start_next``, ``fresh_start_same_slot``,
+       ``fresh_start_preempted`` (a fresh START over a saved image) and
+       ``resume_start``: every group, the JACC banks, the accumulators and
+       the carry read their reset values after a start by NEXT, by START and
+       by a switch, checked against the specification and in lock-step,
+       passing on the RTL with the switch controller. ``preempt_jacc`` (JACC
+       rows and readouts of one shape stopped at every bundle, the other
+       kernel using two other shapes) had not finished a run when this was
+       written.
    * - R2-3
      - A queued descriptor did not own its window, so a second channel could
        be accepted on the same buffer and the data mixed when the queued one

@@ -16,8 +16,8 @@ constexpr uint32_t kCtxSwitching = 1u << 2;
 // HOST-SIDE KERNEL SWITCHING
 // The two slots' programs sit at disjoint word addresses, so the issue trace
 // tells which kernel a bundle belongs to. The first bundle of the other
-// kernel after a PREEMPT write marks the switch, and the engine is told that
-// the stopped kernel ended after the bundles issued so far.
+// kernel after a PREEMPT write marks the switch. The monitor's switch event,
+// which moves the model to the other slot, must have come before it.
 class KernelSwitch {
  public:
   struct Stop {
@@ -50,6 +50,7 @@ class KernelSwitch {
   // Sends PREEMPT without waiting, so it can be called from the observer.
   void request() {
     if (pending_) return;
+    switch_events_ = h_.switch_events;
     pending_ = h_.host.write(kRegPreempt, 1);
     requested_ = h_.cycle();
   }
@@ -93,12 +94,11 @@ class KernelSwitch {
         h_.fail("switch took " + std::to_string(cycles) + " cycles from the PREEMPT write, limit " +
                 std::to_string(kSwitchLimit));
       }
-      // A harness that reports the switch itself has already moved the
-      // model to the other slot.
-      bool placed = h_.model().running() && h_.model().active_slot() == slot;
-      if (h_.lockstep_enabled && !placed && !h_.lockstep().preempt(h_.lockstep().issues())) {
-        h_.fail("lock-step: " + h_.lockstep().mismatch());
+      if (h_.switch_events != switch_events_ + 1) {
+        h_.fail(std::to_string(h_.switch_events - switch_events_) +
+                " switch events from the monitor before the other kernel's first bundle, expected 1");
       }
+      switch_events_ = h_.switch_events;
       stops_.push_back(stop);
       pending_ = nullptr;
     } else if (slot != running_ && !stops_.empty() && stops_.back().slot == slot && !stops_.back().resumed) {
@@ -117,6 +117,7 @@ class KernelSwitch {
   unsigned running_ = 0;
   uint32_t last_pc_ = 0;
   bool just_resumed_ = false;
+  uint64_t switch_events_ = 0;
   std::shared_ptr<HostAccess> pending_;
   uint64_t requested_ = 0;
   uint64_t worst_ = 0;
@@ -142,8 +143,8 @@ class BodySweep {
   }
   std::string missing() const {
     std::string text;
-    for (unsigned k = 0; k < covered_.size(); ++k)
-      if (!covered_[k]) text += " " + std::to_string(k);
+    for (const auto& [address, k] : body_)
+      if (!covered_[k]) text += " " + std::to_string(k) + " (word " + std::to_string(address) + ")";
     return text;
   }
 

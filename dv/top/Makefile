@@ -44,8 +44,7 @@ RUNS := main_path:1 \
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
-KNOWN_ISSUES := issue_rate fresh_start_next fresh_start_same_slot \
-                preempt_spmv preempt_jacc fresh_start_preempted resume_start \
+KNOWN_ISSUES := preempt_spmv preempt_jacc \
                 stream_pointer_affine preempt_random preempt_sweep \
                 preempt_gather perf_switch switch_pingpong switch_dma switch_dma_staging \
                 switch_next preempt_refused
