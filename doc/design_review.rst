@@ -166,8 +166,9 @@ has not run. A code review of the first landing added DR11.
        by a switch, checked against the specification and in lock-step,
        passing on the RTL with the switch controller. ``preempt_jacc`` (JACC
        rows and readouts of one shape stopped at every bundle, the other
-       kernel using two other shapes) had not finished a run when this was
-       written.
+       kernel using two other shapes) gets every readout right but never
+       stops before the last two ``jacc.rd`` parts of a block fed by
+       ``jacc.row`` (known issue).
    * - R2-3
      - A queued descriptor did not own its window, so a second channel could
        be accepted on the same buffer and the data mixed when the queued one
