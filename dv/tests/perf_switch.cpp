@@ -15,7 +15,7 @@ constexpr uint32_t kOut = 0x14000;
 constexpr uint32_t kOther = 0x20000;
 constexpr uint32_t kDmaWindow = 0x30000;  // host DMA during the measured switch, 16 KiB
 constexpr uint32_t kDmaSource = 0x90000000;
-constexpr unsigned kPasses = 60;
+constexpr unsigned kPasses = 250;
 constexpr unsigned kTypicalSamples = 6;
 constexpr unsigned kHostReads = 24;
 
@@ -37,7 +37,7 @@ WorstKernel build_worst() {
   p.s0(lui(r2, kOut)).end();
   p.bundle().s0(lui(r9, 0x80008000u)).s1(addi(r5, r0, 0)).end();
   unsigned offset = 0;
-  for (V v : {v20, v21, v22, v23, v1, v2, v3, v5, v9}) {
+  for (V v : {v20, v21, v22, v23, v1, v2, v3, v5, v9, v12}) {
     p.ls(vld_ext(v, r3, static_cast<int32_t>(offset))).end();
     offset += 64;
   }
@@ -67,6 +67,7 @@ WorstKernel build_worst() {
     p.ls(vst_ext(v, r2, static_cast<int32_t>(offset))).end();
     offset += 64;
   }
+  fp_epilogue(p);
   p.s0(done()).end();
   p.finish();
   kernel.words = p.words();
@@ -83,7 +84,7 @@ bool fill_inputs(Harness& h, unsigned column) {
     uint32_t high = 64 * static_cast<uint32_t>(h.rng() % 64) + column;
     words.push_back(low | high << 16);
   }
-  for (unsigned k = 0; k < 5 * 16; ++k) {
+  for (unsigned k = 0; k < 6 * 16; ++k) {
     auto half = [&] { return static_cast<uint32_t>((h.rng() & 0x8000) | (10 + h.rng() % 8) << 10 | (h.rng() & 0x3FF)); };
     words.push_back(half() | half() << 16);
   }

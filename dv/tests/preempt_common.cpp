@@ -145,6 +145,30 @@ bool compare_with(Harness& h, pds::Model& reference, uint32_t address, uint32_t 
   return true;
 }
 
+void fp_epilogue(pds::assembler::Program& p) {
+  using namespace pds::assembler;
+  p.s0(rdcfg(r29, 0, 1)).end();
+  p.s0(cfgi(0, 1, 0)).end();
+}
+
+// The generator's last bundle is done alone, so it is replaced by the
+// epilogue and a new done.
+void append_fp_epilogue(std::vector<uint32_t>& words, std::vector<uint32_t>& bundle_pcs) {
+  using namespace pds::assembler;
+  words.pop_back();
+  bundle_pcs.pop_back();
+  uint32_t at = static_cast<uint32_t>(words.size());
+  Syl read = rdcfg(r29, 0, 1);
+  Syl clear = cfgi(0, 1, 0);
+  bundle_pcs.push_back(at);
+  words.push_back(read.word(true));
+  bundle_pcs.push_back(at + 1);
+  words.push_back(clear.word(true));
+  words.push_back(clear.ext);
+  bundle_pcs.push_back(at + 3);
+  words.push_back(done().word(true));
+}
+
 std::vector<uint32_t> background_kernel(uint32_t region, unsigned outer, unsigned inner) {
   using namespace pds::assembler;
   Program p;
@@ -176,6 +200,7 @@ std::vector<uint32_t> background_kernel(uint32_t region, unsigned outer, unsigne
   p.ls(sw(r2, r1, 448)).end();
   p.ls(sw(r3, r1, 452)).end();
   p.ls(sw(r4, r1, 456)).end();
+  fp_epilogue(p);
   p.s0(done()).end();
   p.finish();
   return p.words();
@@ -198,9 +223,13 @@ void report_switches(Harness& h, const char* test) {
     resumes += s.resumed ? 1 : 0;
     late += s.late_bundles;
   }
-  std::printf("%s: %zu switches (%u resumes), longest %llu cycles, mean %.1f, bundles after the PREEMPT response %u\n",
+  unsigned most_late = 0;
+  for (const SwitchRecord& s : h.switch_log) most_late = std::max(most_late, s.late_bundles);
+  std::printf("%s: %zu switches (%u resumes), longest %llu cycles, mean %.1f, up to %u bundles after the PREEMPT "
+              "response (%u in all), %llu write events between a stop and the next issue\n",
               test, h.switch_log.size(), resumes, static_cast<unsigned long long>(longest),
-              h.switch_log.empty() ? 0.0 : static_cast<double>(total) / static_cast<double>(h.switch_log.size()), late);
+              h.switch_log.empty() ? 0.0 : static_cast<double>(total) / static_cast<double>(h.switch_log.size()),
+              most_late, late, static_cast<unsigned long long>(h.quiet_writes));
 }
 
 }  // namespace tb

@@ -61,6 +61,13 @@ std::string hex_text(uint64_t value);
 std::vector<uint32_t> background_kernel(uint32_t region, unsigned outer, unsigned inner);
 constexpr uint32_t kBackgroundBytes = 512;
 
+// Ends a kernel by reading the FP status into r29, which the lock-step
+// engine compares, and clearing it. The engine's own end-of-run FP compare
+// does not follow a kernel resumed by START, so every kernel ends at a known
+// status.
+void fp_epilogue(pds::assembler::Program& program);
+void append_fp_epilogue(std::vector<uint32_t>& words, std::vector<uint32_t>& bundle_pcs);
+
 // Runs the other kernel for about the given cycles and switches back.
 bool visit_other(Harness& harness, uint64_t cycles);
 

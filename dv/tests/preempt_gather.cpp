@@ -59,6 +59,7 @@ Nest build_nest() {
   p.ls(vst_ext(v11, r2, 64)).end();
   p.ls(sw(r5, r2, 128)).end();
   p.ls(sw(r6, r2, 132)).end();
+  fp_epilogue(p);
   p.s0(done()).end();
   p.finish();
   nest.words = p.words();

@@ -52,6 +52,7 @@ SlotProgram make_slot(unsigned slot, uint64_t seed, bool dma, unsigned& patched)
   program.words = image.words;
   program.bundle_pcs = image.bundle_pcs;
   patched += patch_staging_reads(program.words, program.bundle_pcs);
+  append_fp_epilogue(program.words, program.bundle_pcs);
   program.unsafe_pcs = staging_pcs(program.words, program.bundle_pcs);
   return program;
 }

@@ -15,10 +15,10 @@ constexpr uint32_t kTable = 0x12000;      // gathered from, 4 KiB
 constexpr uint32_t kInit = 0x13000;       // index vector and starting registers
 constexpr uint32_t kOut = 0x14000;        // stream 1 stores and final registers, 8 KiB
 constexpr uint32_t kOther = 0x20000;      // the background kernel's region
-constexpr unsigned kOuter = 6;
+constexpr unsigned kOuter = 14;
 constexpr unsigned kInner = 16;
 constexpr unsigned kBody = 8;
-constexpr unsigned kAttempts = 48;
+constexpr unsigned kAttempts = 96;
 
 struct Sweep {
   std::vector<uint32_t> words;
@@ -44,7 +44,7 @@ Sweep build_sweep() {
   }
   p.ls(vld_ext(v20, r3, 0)).end();
   unsigned offset = 64;
-  for (V v : {v1, v2, v6, v8, v9, v11, v13}) {
+  for (V v : {v1, v2, v6, v8, v9, v11, v12, v13}) {
     p.ls(vld_ext(v, r3, static_cast<int32_t>(offset))).end();
     offset += 64;
   }
@@ -84,6 +84,7 @@ Sweep build_sweep() {
   p.ls(sw(r6, r2, 0x204)).end();
   p.ls(sw(r7, r2, 0x208)).end();
   p.ls(sw(r8, r2, 0x20C)).end();
+  fp_epilogue(p);
   p.s0(done()).end();
   p.finish();
   sweep.words = p.words();
@@ -96,7 +97,7 @@ bool fill_inputs(Harness& h) {
   if (!dma_fill_vm(h, kInput, 0x1000) || !dma_fill_vm(h, kTable, 0x1000)) return false;
   std::vector<uint32_t> words;
   for (unsigned k = 0; k < 16; ++k) words.push_back(static_cast<uint32_t>(h.rng() % 2048 | (h.rng() % 2048) << 16));
-  for (unsigned k = 0; k < 7 * 16; ++k) {
+  for (unsigned k = 0; k < 8 * 16; ++k) {
     auto half = [&] { return static_cast<uint32_t>((h.rng() & 0x8000) | (12 + h.rng() % 6) << 10 | (h.rng() & 0x3FF)); };
     words.push_back(half() | half() << 16);
   }
@@ -105,8 +106,9 @@ bool fill_inputs(Harness& h) {
 }
 
 // Preempts the loop nest at every bundle of its innermost body in turn. A
-// request goes out when the bundle a set distance before the wanted stop has
-// issued, and the distance is learnt from the stops seen. Each time the
+// request goes out when a bundle some way before the wanted stop has issued,
+// and the distance is stepped from one attempt to the next, because gather
+// waits make the stop's lag vary. Each time the
 // background kernel runs a while and is preempted in turn, so the loop nest
 // resumes from its image.
 bool preempt_sweep(Harness& h) {
@@ -123,24 +125,20 @@ bool preempt_sweep(Harness& h) {
 
   // SWEEP
   std::set<unsigned> stops;
-  unsigned distance = 2;
   for (unsigned attempt = 0; attempt < kAttempts && stops.size() < kBody; ++attempt) {
     unsigned wanted = 0;
     while (stops.count(wanted)) ++wanted;
-    uint32_t trigger = sweep.body[(wanted + kBody - distance % kBody) % kBody];
+    uint32_t trigger = sweep.body[(wanted + kBody - attempt % kBody) % kBody];
     uint64_t mark = h.issues;
     if (!run_until_or_done(h, [&] { return h.issues > mark && h.last_issue_pc == trigger; }, 20000, "the trigger bundle")) {
       return false;
     }
     if (h.done_events) break;
+    h.run(h.rng() % 4);
     SwitchRecord record;
     if (!h.preempt(&record)) return false;
-    unsigned trigger_index = (wanted + kBody - distance % kBody) % kBody;
-    for (unsigned k = 0; k < kBody; ++k) {
-      if (sweep.body[k] != record.last_pc) continue;
-      stops.insert(k);
-      distance = (k + kBody - trigger_index) % kBody;
-    }
+    for (unsigned k = 0; k < kBody; ++k)
+      if (sweep.body[k] == record.last_pc) stops.insert(k);
     h.note("stop after pc " + hex_text(record.last_pc) + ", " + std::to_string(stops.size()) + " body positions so far");
     if (!visit_other(h, 150 + h.rng() % 200)) return false;
   }

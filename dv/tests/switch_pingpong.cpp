@@ -93,6 +93,7 @@ Kernel build_kernel(const Flavour& f) {
   p.ls(sw(r5, r2, 0x100)).end();
   p.ls(sw(r6, r2, 0x104)).end();
   p.ls(sw(r3, r2, 0x108)).end();
+  fp_epilogue(p);
   p.s0(done()).end();
   p.finish();
   kernel.words = p.words();
