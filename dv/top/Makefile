@@ -46,10 +46,9 @@ RUNS := main_path:1 \
 # bundle, and keeps the value-queue position of a JACC-mode walk at 0.
 # issue_rate starts several kernels in one run, and the core keeps the FP
 # status across START where a fresh start resets every configuration group.
-# The preemption tests fail on the refused PREEMPT until the switch is built.
-KNOWN_ISSUES := csr_spmv_shared_pop csr_jacc_value_position issue_rate preempt_random preempt_sweep \
-                preempt_gather perf_switch switch_pingpong switch_dma switch_dma_staging \
-                switch_next preempt_refused
+# preempt_random fails in lock-step on a segmented op's lane 0 and on a stream
+# store address after switches, not yet traced to the design or the model.
+KNOWN_ISSUES := csr_spmv_shared_pop csr_jacc_value_position issue_rate preempt_random
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
