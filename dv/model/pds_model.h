@@ -170,6 +170,9 @@ struct Jacc {
 
 // Shadow configuration page of one kernel slot.
 struct ShadowPage {
+  ShadowPage() {
+    for (unsigned group = 1; group <= kNumStreams; ++group) field[group][8] = 1;   // circular length B
+  }
   std::array<std::array<uint32_t, 11>, kCfgGroups> field{};
   std::array<uint16_t, kCfgGroups> field_written{};   // per field, in field order
   bool armed = false;
@@ -353,6 +356,7 @@ class Model {
     bool after_end = false;
   };
   Chunk pop_chunk(unsigned queue);
+  Chunk pop_row_chunk();
   uint32_t pop_row_number();
   void check_walk_op(const char* op);
 
@@ -407,6 +411,8 @@ class Model {
   std::array<bool, kDmaChannels> dma_stopped_{};
 
   CsrWalk walk_;
+  Chunk row_chunk_;                  // row-number chunk popped by this bundle
+  bool row_chunk_popped_ = false;
   Jacc jacc_;
   std::array<ShadowPage, 2> page_{};
   uint32_t err_status_ = 0;

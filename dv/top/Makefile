@@ -37,18 +37,18 @@ RUNS := main_path:1 \
         preempt_sweep:1 preempt_gather:1 preempt_gather:2 \
         switch_pingpong:1 switch_pingpong:2 switch_dma:1 switch_dma_staging:1 switch_next:1 \
         preempt_refused:1 \
-        perf_switch:1
+        perf_switch:1 \
+        preempt_spmv:1 preempt_spmv:2 preempt_jacc:1 \
+        fresh_start_next:1 fresh_start_same_slot:1 fresh_start_preempted:1 resume_start:1 \
+        page_random:1 page_random:2 page_random:3 stream_pointer_affine:1
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
-# csr_spmv_shared_pop and csr_jacc_value_position fail in lock-step because the
-# reference model pops two row-number chunks for a scatter and a csr.pop in one
-# bundle, and keeps the value-queue position of a JACC-mode walk at 0.
-# issue_rate starts several kernels in one run, and the core keeps the FP
-# status across START where a fresh start resets every configuration group.
 # preempt_random fails in lock-step on a segmented op's lane 0 and on a stream
-# store address after switches, not yet traced to the design or the model.
-KNOWN_ISSUES := csr_spmv_shared_pop csr_jacc_value_position issue_rate preempt_random
+# address after switches, not yet traced to the design or the model.
+KNOWN_ISSUES := issue_rate fresh_start_next fresh_start_same_slot \
+                preempt_spmv preempt_jacc fresh_start_preempted resume_start \
+                stream_pointer_affine preempt_random
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
