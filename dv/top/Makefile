@@ -44,8 +44,8 @@ RUNS := main_path:1 \
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
-# preempt_random fails in lock-step on a segmented op's lane 0 and on a stream
-# address after switches, not yet traced to the design or the model.
+# preempt_random fails in lock-step on stream accesses after switches, not yet
+# traced to the design or the model.
 KNOWN_ISSUES := issue_rate fresh_start_next fresh_start_same_slot \
                 preempt_spmv preempt_jacc fresh_start_preempted resume_start \
                 stream_pointer_affine preempt_random
