@@ -51,9 +51,11 @@ G   F, DMA request without the reset               788,531   89,157    339,486  
 H   G, two DMA head registers                      790,628   89,300    339,634    -356 ps  -751 ps -7,583,388 ps
 I   H, merged units, bank arbitration              1,143,832 119,626   387,032    +7 ps    -447 ps -1,456,897 ps
 J   I, reduction adder and tree (withdrawn)        1,153,716 119,626   388,275    +3 ps    -767 ps -1,139,738 ps
+K   I, CSR walk engine and JACC in the top         1,376,666 164,671   419,558    +2 ps    -473 ps -1,634,009 ps
+L   K, context engine, switch, context ports       1,436,138 173,228   428,940    +80 ps   -416 ps -424,482 ps
 === ============================================== ========= ========= ========== ======== ======= =============
 
-The clock is missed in runs A to H. Run I meets it by the estimate and is the state of the RTL (see Runs I and J). In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
+The clock is missed in runs A to H. Runs I to L meet it by the estimate, and run L is the state of the RTL (see Runs K and L). In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
 
 No change touched the arbiter, yet its path moved between -305 ps and -407 ps by the estimate from run to run (about 200 ps worse from run A to run B). We have not found why. Synthesis can move a path by several percent with any change of the text, so a difference of a few tens of picoseconds between two runs does not rank them.
 
@@ -102,6 +104,11 @@ u_agu      30      -52 ps  ``u_ctrl.u_page.apply_slot_q``                   a st
 The bank arbitration cone no longer fails. No failing endpoint starts in the DMA's request registers, the vector-memory macro pins meet the report by 467 ps (worst start ``u_ctrl.addr_q``), the client port registers by more than 1 ns, and decode by 66 ps. The worst paths into decode and fetch now start in decode itself. The segmented reduction still fails the report in the first half of its adders (the fp32 tree's first level at -447 ps, the second level of both trees down to -439 ps, and the join's carry loop at -418 ps), and from the join's last adder to the register file through the write data (-204 ps, against -577 ps from ``u_valu.rd_seg_q`` in run H).
 
 In run J the adders of the reduction ordered their operands by exponent alone, and each tree node registered the operand that the level above takes, so that the adder no longer waited on a 31-bit magnitude compare or on the node's end flag. A SAT proof (Yosys, run by hand) showed the new adder equal to the old one in both formats. The tree change was checked by simulation alone, with ``make -C dv valu`` and six further seeds of 8,000 ops of its testbench. It did not pay. By the report the reduction's worst path grew to -767 ps (second tree level), and a unit run on the same RTL (``make synth-unit-valu``) gave -434 ps by the report and +75 ps by the estimate, against -398 ps and +102 ps on the RTL of run I. The change was withdrawn. Between runs I and J the fetch unit, which neither changed, went from -187 ps to -444 ps by the report, which shows how far the report moves from run to run while the estimate is met and synthesis trades the spare time for area.
+Runs K and L
+~~~~~~~~~~~~
+
+Run K was made after the CSR walk engine and JACC were wired into the top level, with no change for timing. Run L added the context engine, the switch sequencer, the arbiter's context port and the context ports of every unit. By the estimate run K meets the clock with 2 ps to spare and run L with 80 ps. By the report both still fail in the ALU slot's segmented reduction (the fp32 tree's first level, ``wide_data_q`` to ``u_add.mid_s``, -473 ps in run K and -416 ps in run L) and in the FMA slot's fp32 lanes (``s3_use_rev`` to ``s4_window``, -468 ps and -365 ps). In run L the fetch unit fails the report by 80 ps, the scalar slots by 76 ps and the load-store unit by 24 ps, while the CSR walk engine (+286 ps), JACC (+107 ps), the host control (+42 ps) and the context engine (+1,898 ps) meet it. Every endpoint in the CSR walk engine, where the pop path from decode's issue decision ends, meets the report in run L. Run K's report put the decode-to-scalar cone at -409 ps and the DMA at -289 ps, which run L meets, with no change of those units in between, so these figures move with the whole design as the notes on run J say.
+
 
 Changes for timing
 ------------------
@@ -150,7 +157,7 @@ pds_vrf    127,240 16,608    17,637     +465 ps  +758 ps   0           met
 Limitations
 -----------
 
-- The clock is met at the top level by the estimate in run I (+7 ps) and missed by the report. The worst paths are listed above with their figures.
+- The clock is met at the top level by the estimate in run L (+80 ps) and missed by the report (-416 ps). The worst paths are listed above with their figures.
 - The unit runs give each port 20 % of the period, which hides the paths that cross units. The top-level run times them, and most of its misses cross units.
 - Hold is not timed, and the design has not been through layout.
 - No equivalence check was run. Synthesis checked its own netlist against the RTL in part, by proof and by simulation.
