@@ -633,6 +633,38 @@ def scenario_context(p, rounds):
     p.shape(0)
 
 
+def scenario_fresh_after_save(p):
+    """A fresh start right after a save. The saved kernel leaves a block in the readout
+    register and rows in its open bank, the cleared state is saved once, and the fresh
+    kernel closes an empty block and then one with rows, one in each bank."""
+    rng = p.rng
+    for shape in (0, 1, 2, 3):
+        for closed in (1, 2):
+            p.shape(shape)
+            for _ in range(closed):
+                p.block(random_rows(rng, rng.randrange(1, 4)))
+            for entries in random_rows(rng, 2 if closed == 1 else rng.randrange(0, 3)):
+                p.row(entries)
+            p.ctx_save(2)
+            p.ctx_clear()
+            p.ctx_save(3)
+            p.check_status()
+            p.rd(0)
+            p.swap()
+            p.read_block(extra=False)
+            p.block(random_rows(rng, rng.randrange(1, 4)))
+            p.read_block(extra=False)
+            p.rd(rng.randrange(4))
+            p.check_status()
+            p.ctx_restore(2)
+            while p.model.closed:
+                p.read_block()
+            p.swap()
+            p.read_block()
+            p.write_status(0)
+    p.shape(0)
+
+
 def scenario_long(p):
     """A full 65536-row block of the largest products, then one row too many."""
     biggest = [FP16_MAX] * ENTRIES
@@ -697,6 +729,7 @@ def main():
         scenario_order(p, 4)
         scenario_reset(p)
         scenario_context(p, 4)
+        scenario_fresh_after_save(p)
         scenario_random_alu(p, 30)
         p.check_status()
     elif args.suite == "long":
