@@ -100,8 +100,10 @@ has not run. A code review of the first landing added DR11.
        cycles.
      - ``make perf-spmv`` on two random matrices: 4.68 and 4.90 nonzeros a
        cycle against 6, a miss listed in the README. ``make perf-gather`` and
-       the scheduler unit test show four ops in flight. The switch target is
-       not measured, because preemption is not built.
+       the scheduler unit test show four ops in flight. ``make perf-switch``
+       measures the switch with four gathers in one bank column in flight,
+       JACC rows entering and DMA and aged host traffic on that bank: 215
+       cycles against the limit of 256.
    * - DR8
      - A JACC bank could be read only after its last row settled, so
        four-row blocks took 7 cycles instead of 4.
