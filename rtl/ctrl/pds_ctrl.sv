@@ -796,7 +796,6 @@ module pds_ctrl
     .walk_live_i          (walk_live_i),
     .apply_req_i          (apply_req),
     .apply_slot_i         (apply_slot),
-    .apply_check_i        (commit_i),
     .apply_done_o         (apply_done),
     .apply_refused_o      (apply_refused),
     .load_fp              (load_fp),

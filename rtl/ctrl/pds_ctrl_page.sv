@@ -25,7 +25,6 @@ module pds_ctrl_page
   // APPLY
   input  logic                 apply_req_i,      // pulse
   input  logic                 apply_slot_i,
-  input  logic                 apply_check_i,    // repeat the live check (commit)
   output logic                 apply_done_o,     // pulse, the cycle after the apply
   output logic                 apply_refused_o,  // pulse, a written group was live
 
@@ -196,7 +195,6 @@ module pds_ctrl_page
   // otherwise it is part of the page when the page is applied.
   logic apply_pending_q;
   logic apply_slot_q;
-  logic apply_check_q;
   logic apply_fire;
 
   assign apply_fire = apply_pending_q && !(host_req_i && host_write_i);
@@ -205,14 +203,12 @@ module pds_ctrl_page
     if (!rst_ni) begin
       apply_pending_q <= 1'b0;
       apply_slot_q    <= 1'b0;
-      apply_check_q   <= 1'b0;
       apply_done_o    <= 1'b0;
     end else begin
       apply_done_o <= apply_fire;
       if (apply_req_i) begin
         apply_pending_q <= 1'b1;
         apply_slot_q    <= apply_slot_i;
-        apply_check_q   <= apply_check_i;
       end else if (apply_fire) begin
         apply_pending_q <= 1'b0;
       end
@@ -220,6 +216,8 @@ module pds_ctrl_page
   end
 
   // APPLY
+  // The live check is made at every apply, not only at a commit, because a
+  // slot that resumes from its image can have live streams or a live walk.
   logic [PAGE_GROUPS-1:0] apply_written;
   logic [PAGE_GROUPS-1:0] apply_refused;
   logic [PAGE_GROUPS-1:0] apply_load;
@@ -227,7 +225,7 @@ module pds_ctrl_page
 
   assign apply_now       = apply_fire && armed_q[apply_slot_q];
   assign apply_written   = group_marks(mark_q[apply_slot_q]);
-  assign apply_refused   = apply_check_q ? (apply_written & group_live) : '0;
+  assign apply_refused   = apply_written & group_live;
   assign apply_load      = apply_now ? (apply_written & ~apply_refused) : '0;
   assign apply_refused_o = apply_now && (apply_refused != '0);
 
