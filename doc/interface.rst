@@ -1602,9 +1602,10 @@ whether the whole setting took effect or none of it did.
   last element. A CSR walk is live while it runs. A host write to a field of a
   group that is live in the active configuration of the running slot is
   refused in the same way, with ``ERR_STATUS`` bit 4 instead of bit 3.
-- The live check is made again when the page is applied at a ``commit``. At a
-  kernel start no group is live. A group that is live at the commit is not
-  applied, its bit is set in ``PAGE_STATUS`` bits 28:20, and
+- The live check is made again whenever the page is applied, at a
+  ``commit`` and at a kernel start. At a fresh start no group is live, but a
+  resumed image can hold live streams and a running walk. A group that is
+  live when the page is applied is not applied, its bit is set in ``PAGE_STATUS`` bits 28:20, and
   ``ERR_STATUS`` bit 4 and ``IRQ_STATUS`` bit 3 are set. The other written
   groups are applied as usual.
 - Applying a group counts as kernel ``cfg`` writes of its written fields, in
