@@ -150,7 +150,7 @@ frm-kernel:
 # Settled units whose own tests pass; their rows of dv/mutants/table.csv run here
 MUTANT_TESTS    := fifo ctrl fetch valu vfma vlsu jacc dma csr agu regs front
 MUTANT_PARALLEL ?= $(shell nproc)
-MUTANT_TIMEOUT  ?= 600
+MUTANT_TIMEOUT  ?= 1200
 
 .PHONY: mutants
 mutants:

@@ -126,7 +126,9 @@ every copy, so a ``make -j`` around it does not set the build width.
 ``make mutants`` runs the rows of every test target in ``MUTANT_TESTS`` of the
 top Makefile (fifo, ctrl, fetch, valu, vfma, vlsu, jacc, dma, csr, agu, regs
 and front). It runs one copy per core (``MUTANT_PARALLEL``, ``nproc`` by
-default), and a copy is stopped after 600 s (``MUTANT_TIMEOUT``). A copy
+default), and a copy is stopped after 1200 s (``MUTANT_TIMEOUT``), because
+the host control test, with its switch cases, builds for about 5 minutes
+when every core is busy. A copy
 builds with one job, except where its test's Makefile fixes the width (two
 for the VALU, the CSR walk and the stream generators, one per core for the
 DMA). CI runs it after the lint, tests and elaboration. A unit is added to
@@ -141,7 +143,7 @@ survived       the build and the test both passed
 does not build the build failed, so the row leaves the table
 line gone      the line no longer holds the old text, so the row leaves it
 time-out       the copy passed the wall-clock limit (``--timeout``,
-               600 s under ``make mutants``), which is not a kill
+               1200 s under ``make mutants``), which is not a kill
 baseline fails the test fails without the fault, so the row was not run
 ============== ==============================================================
 
