@@ -393,6 +393,56 @@ m104 csr   control  andor    csr   killed
 m105 csr   datapath andor    csr   killed
 ==== ===== ======== ======== ===== ========= ==================================
 
+The fast restore of circular streams, the context engine and the switch
+sequencer then moved the lines of m045 to m048 (host control), m058 (bank
+arbiter) and m084, m085, m100 and m101 (stream generators), which left the
+table with ``draw.py --drop``, together with the entries of m046 and m048 in
+``known.csv``. The fifth draw, committed before its rows ran, added m106 to
+m120:
+
+- m106 to m109 for the stream generators (``--units agu --control 1
+  --datapath 1``, then ``--count 2 --sections CONTEXT --matching 'ctx'``).
+- m110 to m112 for the load-store slot (``--units vlsu --control 1
+  --datapath 0``, then ``--count 2`` in the context port).
+- m113 to m116 replace the host control rows in kind (``--units ctrl
+  --control 3 --datapath 1``), and m117 to m120 are drawn from the switch
+  sequencer and the context engine (``--count 4 --sections SEQUENCE
+  COMMANDS REQUESTS ROW CONTEXT ARBITER RESTORED --matching
+  'preempt|ctx|image|save|restore'``).
+
+The rows were run with ``python3 dv/mutants/run.py ... --parallel 3`` (stream
+generators and load-store) and ``--parallel 4 --timeout 900`` (host control).
+Every baseline passed. m117 survived the first run: it keeps the sequencer
+waiting for a stop after the kernel ended at the boundary instead, and no
+case raced a ``PREEMPT`` with ``done`` when no slot was queued. The host
+control test now has that case, in which the ``PREEMPT`` must be answered and
+``START`` taken again, and m117 was run again with ``python3
+dv/mutants/run.py m117``. m113 and m114 survived and are listed in
+``known.csv``: m113 changes the default branch of the host transaction's
+step case, which no enumerated step reaches, and m114 resets the halt
+request to one, which clears in the first cycle after reset. Both look
+equivalent, and since both waivers are in use they wait for a proof.
+
+==== ===== ======== ======== ===== ========= ==================================
+Id   Unit  Class    Operator Test  Result    Action
+==== ===== ======== ======== ===== ========= ==================================
+m106 agu   control  stuck0   agu   killed
+m107 agu   datapath eq       agu   killed
+m108 agu   control  andor    agu   killed
+m109 agu   datapath stuck0   agu   killed
+m110 vlsu  control  andor    vlsu  killed
+m111 vlsu  control  andor    vlsu  killed
+m112 vlsu  datapath stuck0   vlsu  killed
+m113 ctrl  control  const    ctrl  survived  proof planned
+m114 ctrl  control  const    ctrl  survived  proof planned
+m115 ctrl  control  stuck0   ctrl  killed
+m116 ctrl  datapath stuck0   ctrl  killed
+m117 ctrl  control  enum     ctrl  killed    new check, see below
+m118 ctrl  control  const    ctrl  killed
+m119 ctrl  datapath not      ctrl  killed
+m120 ctrl  datapath stuck0   ctrl  killed
+==== ===== ======== ======== ===== ========= ==================================
+
 
 Survivors
 ---------

@@ -1881,6 +1881,28 @@ module tb_pds_ctrl #(
     read_expect(A_CTX_STATUS, 32'h0, OKAY, "CTX_STATUS after the race");
     core_done();
     expected_irq[IRQ_DONE] = 1'b1;
+
+    // The same race with no slot queued: the PREEMPT is answered once the
+    // kernel has ended, nothing is saved or started, and START is taken again.
+    write_expect(A_START, 32'h1, 4'hF, OKAY, "START slot 1 before a lone race");
+    stop_cycles = 8;
+    unit_reads  = unit_rd_count;
+    stops       = preempted_count;
+    starts      = start_count;
+    fork
+      write_expect(A_PREEMPT, 32'h1, 4'hF, OKAY, "PREEMPT racing done, nothing queued");
+      begin
+        repeat (4) @(negedge clk);
+        core_done();
+      end
+    join
+    repeat (20) @(negedge clk);
+    stop_cycles = 2;
+    check(preempted_count == stops && unit_rd_count == unit_reads && start_count == starts,
+          "lone race: nothing saved or started");
+    read_expect(A_CTX_STATUS, 32'h0, OKAY, "CTX_STATUS after the lone race");
+    write_expect(A_START, 32'h0, 4'hF, OKAY, "START after the lone race");
+    core_done();
     write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
     write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
     expected_irq = '0;
