@@ -417,7 +417,8 @@ waiting for a stop after the kernel ended at the boundary instead, and no
 case raced a ``PREEMPT`` with ``done`` when no slot was queued. The host
 control test now has that case, in which the ``PREEMPT`` must be answered and
 ``START`` taken again, and m117 was run again with ``python3
-dv/mutants/run.py m117``. m113 and m114 survived and are listed in
+dv/mutants/run.py m117``: the baseline passed and the row was killed by the
+testbench's cycle watchdog, because the ``PREEMPT`` is never answered. m113 and m114 survived and are listed in
 ``known.csv``: m113 changes the default branch of the host transaction's
 step case, which no enumerated step reaches, and m114 resets the halt
 request to one, which clears in the first cycle after reset. Both look
