@@ -444,6 +444,11 @@ m119 ctrl  datapath not      ctrl  killed
 m120 ctrl  datapath stuck0   ctrl  killed
 ==== ===== ======== ======== ===== ========= ==================================
 
+The full ``make mutants`` of the CI run that followed, on 8 cores with 1200 s
+a copy, killed 64 of the 70 rows. m033 and m078 survived as waived, and m090,
+m103, m113 and m114 as listed. m059, a survivor since the third draw, was
+killed in that run, so it left ``known.csv``.
+
 
 Survivors
 ---------
