@@ -44,6 +44,11 @@ std::string hex_text(uint64_t value) {
   return text;
 }
 
+uint32_t finite_half_pair(Harness& harness) {
+  auto half = [&] { return static_cast<uint32_t>((harness.rng() & 0x8000) | (12 + harness.rng() % 6) << 10 | (harness.rng() & 0x3FF)); };
+  return half() | half() << 16;
+}
+
 std::set<uint32_t> staging_pcs(const std::vector<uint32_t>& words, const std::vector<uint32_t>& bundle_pcs) {
   std::set<uint32_t> unsafe;
   bool open = false;

@@ -54,6 +54,9 @@ void report_switches(Harness& harness, const char* test);
 
 std::string hex_text(uint64_t value);
 
+// Two random finite fp16 values of moderate size (exponents 12 to 17) in one word.
+uint32_t finite_half_pair(Harness& harness);
+
 // The kernel that runs while another is switched out: FMA, ALU and scalar
 // work in a two-level loop, rounding toward plus infinity, with results in
 // 512 bytes at region (whose first 256 bytes it reads). Fill the region

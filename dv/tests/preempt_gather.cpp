@@ -79,10 +79,7 @@ bool fill_inputs(Harness& h) {
       words.push_back(low | high << 16);
     }
   }
-  for (unsigned k = 0; k < 5 * 16; ++k) {
-    auto half = [&] { return static_cast<uint32_t>((h.rng() & 0x8000) | (12 + h.rng() % 6) << 10 | (h.rng() & 0x3FF)); };
-    words.push_back(half() | half() << 16);
-  }
+  for (unsigned k = 0; k < 5 * 16; ++k) words.push_back(finite_half_pair(h));
   if (!h.write_vm(kInit, words)) return false;
   return dma_fill_vm(h, kOut, 0x1000) && dma_fill_vm(h, kOther, kBackgroundBytes);
 }
