@@ -92,13 +92,15 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma regs vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
+.PHONY: ctrl ctrl-sim valu vfma regs scalar vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
 	$(MAKE) -C unit/vfma test
 regs:
 	$(MAKE) -C unit/regs test
+scalar:
+	$(MAKE) -C unit/scalar test
 vlsu:
 	$(MAKE) -C unit/vlsu test
 dma:
