@@ -61,6 +61,14 @@ Tests
        and the FP control group read against the row table, restored in
        reverse order from saved and random images and read back through the
        register ports, and the FP group after a clear
+   * - scalar slots test
+     - unit
+     - every S0 and S1 op against an independent model, in random streams
+       that issue in both slots on most cycles, dependent ops at every bypass
+       distance of the ALU, multiplier, ``dma.go`` and vector-slot writes,
+       corner operands of each op, guards, branches, loop set-up, ``cfg``
+       and ``rdcfg`` of every group, sticky flags, and the scalar context
+       rows saved, disturbed, restored, written at random and cleared
    * - VLSU scheduler
      - unit
      - ordering, nothing lost or duplicated, conflicts, combining, aging
