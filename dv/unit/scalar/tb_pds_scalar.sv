@@ -615,8 +615,10 @@ module tb_pds_scalar;
     dbg.sreg_addr = ridx_t'(draw());
   endfunction
 
+  // A vector slot reads its scalar operand in its execute cycle, so every write is
+  // on the read ports from its landing cycle.
   function automatic bit settled(ridx_t r);
-    return r == 0 || (known[r] && pending_n[r] == 0 && land_cycle[r] < cycle);
+    return r == 0 || (known[r] && pending_n[r] == 0 && land_cycle[r] <= cycle);
   endfunction
 
   function automatic void check_read(string port, ridx_t r, word_t seen);
@@ -803,7 +805,7 @@ module tb_pds_scalar;
       for (int i = 1; i < NUM_SREGS; i++) begin
         regs[i]       = data[32*i +: 32];
         known[i]      = 1'b1;
-        land_cycle[i] = cycle;
+        land_cycle[i] = cycle + 1;
       end
     end else if (row == ROW_CORE) begin
       rm    = data[RMODE_LSB +: 3];
