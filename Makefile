@@ -9,7 +9,7 @@ MACRO_CELLS  := $(basename $(notdir $(MACRO_MODELS)))
 CHECKERS     := $(wildcard rtl/checkers/*.sv)
 
 # Unit tests under dv/, appended to by each unit
-TEST_TARGETS := fifo fifo-sim ram ram-sim ctrl ctrl-sim fetch fetch-sim front front-sim valu vfma regs scalar vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
+TEST_TARGETS := fifo fifo-sim ram ram-sim ctrl ctrl-sim fetch fetch-sim front front-sim valu vfma regs scalar scalar-sim vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
 
 # DESIGN TOPS
 # Until the top module is listed, the common blocks are checked as tops of their own.

@@ -170,6 +170,17 @@ front-sim:
 	done
 .PHONY: front front-sim
 
+# SCALAR SLOTS UNDER THE SECOND SIMULATOR
+SCALAR_LIST  := dv/unit/scalar/files.f
+SCALAR_SEEDS := 1 2 3 4
+
+scalar-sim:
+	@mkdir -p $(ROOT)/$(BUILD)
+	@cd $(ROOT) && for seed in $(SCALAR_SEEDS); do \
+	  $(call sim_run,$(SCALAR_LIST),tb_pds_scalar,$$seed,,$(BUILD)/scalar_sim.seed$$seed) || exit 1; \
+	done
+.PHONY: scalar-sim
+
 # CSR WALK UNDER THE SECOND SIMULATOR
 CSR_LIST  := dv/unit/csr/files.f
 CSR_SEEDS := 1 2

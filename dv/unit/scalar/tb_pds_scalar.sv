@@ -1444,7 +1444,14 @@ module tb_pds_scalar;
     end
     drain();
 
-    // every bypass distance of every writer class was exercised
+    // every op was issued, and every bypass distance of every writer class exercised
+    for (int op = 0; op < 64; op++) begin
+      if (writes_rd(opcode_t'(op)) || is_branch(opcode_t'(op))
+          || opcode_t'(op) inside {S_NOP, S_JR, S_LOOP, S_LOOPI, S_CFG, S_CFGI, S_DONE, S_COMMIT}) begin
+        checks++;
+        if (ops_issued[op] == 0) mismatch($sformatf("op %02h never issued", op));
+      end
+    end
     foreach (distance_n[c, d]) begin
       checks++;
       if (distance_n[c][d] == 0) mismatch($sformatf("no read of writer class %0d at distance %0d", c, d));
