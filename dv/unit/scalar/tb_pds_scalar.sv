@@ -187,7 +187,7 @@ module tb_pds_scalar;
   int unsigned gap_after;
   bit          commit_pending;
   bit          rm_written;       // the rounding mode changed in this cycle
-  bit          fp_event;         // a sticky flag report in this cycle
+  longint      quiet_until;      // writes of ops cut off by a reset may still land until then
 
   int unsigned errors;
   int unsigned checks;
@@ -549,6 +549,7 @@ module tb_pds_scalar;
 
   function automatic void start_cycle();
     cycle++;
+    rst_n = 1'b1;
     idle_inputs();
     e_br       = 1'b0;
     e_loop     = 1'b0;
@@ -557,7 +558,6 @@ module tb_pds_scalar;
     e_go       = 1'b0;
     e_cfg      = 1'b0;
     rm_written = 1'b0;
-    fp_event   = 1'b0;
     flags_before = flags;
 
     // writes landing now
@@ -650,10 +650,10 @@ module tb_pds_scalar;
             found = k;
           end
         end
-        if (found < 0) begin
+        if (found < 0 && cycle > quiet_until) begin
           mismatch($sformatf("port %0d: unexpected write r%0d = %08h tag %02h", port, trace.sreg_addr[port],
                              trace.sreg_data[port], trace.sreg_tag[port]));
-        end else begin
+        end else if (found >= 0) begin
           expect_t want;
           want = expect_q[port][found];
           expect_q[port].delete(found);
@@ -781,7 +781,8 @@ module tb_pds_scalar;
     ACT_CTX_READ,
     ACT_CTX_WRITE,
     ACT_CLEAR,
-    ACT_DEBUG
+    ACT_DEBUG,
+    ACT_RESET
   } act_e;
 
   act_e        act_kind;
@@ -838,6 +839,23 @@ module tb_pds_scalar;
         flags         = '0;
         rm_written    = 1'b1;
         for (int i = 1; i < NUM_SREGS; i++) known[i] = 1'b0;
+      end
+      ACT_RESET: begin
+        rst_n       = 1'b0;
+        rm          = 3'(RM_RNE);
+        flags       = '0;
+        rm_written  = 1'b1;
+        quiet_until = cycle + MAX_LAT;
+        pending_q.delete();
+        drive_q.delete();
+        fp_q.delete();
+        dma_at.delete();
+        dma_code.delete();
+        foreach (expect_q[port]) expect_q[port].delete();
+        for (int i = 1; i < NUM_SREGS; i++) begin
+          known[i]     = 1'b0;
+          pending_n[i] = 0;
+        end
       end
       ACT_DEBUG: begin
         dbg.sreg_req  = 1'b1;
@@ -980,7 +998,6 @@ module tb_pds_scalar;
       fflags_alu.tag   = tag_t'(bundle - 1);
       raised |= fflags_alu.flags;
     end
-    fp_event = fflags_fma.en || fflags_alu.en;
     if ((flags | raised) != flags) begin
       flags = flags | raised;
       expect_fp(flags);
@@ -1400,6 +1417,7 @@ module tb_pds_scalar;
     end
     rm = 3'(RM_RNE);
     flags = '0;
+    quiet_until = 0;
     act_kind = ACT_IDLE;
     started = 1'b0;
     idle_inputs();
@@ -1443,6 +1461,13 @@ module tb_pds_scalar;
       end
     end
     drain();
+
+    // a reset with ops in flight returns the FP group to its reset value
+    run_random(40);
+    repeat (3) tick(ACT_RESET);
+    run_random(300);
+    drain();
+    check_drained();
 
     // every op was issued, and every bypass distance of every writer class exercised
     for (int op = 0; op < 64; op++) begin
