@@ -92,13 +92,15 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma regs vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
+.PHONY: ctrl ctrl-sim valu vfma regs scalar vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
 	$(MAKE) -C unit/vfma test
 regs:
 	$(MAKE) -C unit/regs test
+scalar:
+	$(MAKE) -C unit/scalar test
 vlsu:
 	$(MAKE) -C unit/vlsu test
 dma:
@@ -167,6 +169,17 @@ front-sim:
 	  $(call sim_run,$(FRONT_LIST),tb_pds_front,$$seed,,$(BUILD)/front_sim.seed$$seed) || exit 1; \
 	done
 .PHONY: front front-sim
+
+# SCALAR SLOTS UNDER THE SECOND SIMULATOR
+SCALAR_LIST  := dv/unit/scalar/files.f
+SCALAR_SEEDS := 1 2 3 4
+
+scalar-sim:
+	@mkdir -p $(ROOT)/$(BUILD)
+	@cd $(ROOT) && for seed in $(SCALAR_SEEDS); do \
+	  $(call sim_run,$(SCALAR_LIST),tb_pds_scalar,$$seed,,$(BUILD)/scalar_sim.seed$$seed) || exit 1; \
+	done
+.PHONY: scalar-sim
 
 # CSR WALK UNDER THE SECOND SIMULATOR
 CSR_LIST  := dv/unit/csr/files.f
