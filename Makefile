@@ -148,7 +148,7 @@ frm-kernel:
 
 # MUTANTS
 # Settled units whose own tests pass; their rows of dv/mutants/table.csv run here
-MUTANT_TESTS    := fifo ctrl fetch valu vfma vlsu jacc dma csr agu regs front
+MUTANT_TESTS    := fifo ctrl fetch valu vfma vlsu jacc dma csr agu regs scalar front
 MUTANT_PARALLEL ?= $(shell nproc)
 MUTANT_TIMEOUT  ?= 1200
 

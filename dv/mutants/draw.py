@@ -36,7 +36,8 @@ UNITS = {
     "dma":   (["dma/*.sv"], "dma"),
     "agu":   (["agu/*.sv"], "agu"),
     "csr":   (["csr/*.sv"], "csr"),
-    "regs":  (["vrf/*.sv", "scalar/*.sv"], "regs"),
+    "regs":  (["vrf/*.sv"], "regs"),
+    "scalar": (["scalar/*.sv"], "scalar"),
     "front": (["decode/*.sv"], "front"),
 }
 

@@ -56,6 +56,7 @@ TARGETS = {
     "agu":   ("dv/unit/agu", lambda tree: ["build", f"BUILD={tree}/build/agu"]),
     "csr":   ("dv/unit/csr", lambda tree: ["build", f"BUILD={tree}/build/csr"]),
     "regs":  ("dv/unit/regs", lambda tree: [f"{tree}/build/regs/obj/tb"]),
+    "scalar": ("dv/unit/scalar", lambda tree: [f"{tree}/build/scalar/obj/tb"]),
     "front": ("dv", lambda tree: ["../build/dv/front/tb"]),
 }
 
