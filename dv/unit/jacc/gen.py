@@ -305,9 +305,14 @@ class Program:
         self.model.overflow = bool(value & 2)
         self.op(K_STATUS_WR, data=value)
 
-    def reset(self):
+    def reset(self, shape=None):
+        """A reset, and with a shape a shape write taken at the first edge after it."""
         self.model.reset()
-        self.op(K_RESET)
+        if shape is None:
+            self.op(K_RESET)
+        else:
+            self.model.shape = shape
+            self.op(K_RESET, part=1, data=shape)
 
     # A switch leaves the architectural state alone: a save keeps a copy of the model, a
     # clear starts a fresh kernel and a restore brings the saved kernel back.
@@ -522,6 +527,19 @@ def scenario_reset(p):
     p.reset()
 
 
+def scenario_reset_shape(p):
+    """A shape written at the first edge after reset holds for the blocks that follow."""
+    rng = p.rng
+    for shape in (1, 2):
+        p.reset(shape=shape)
+        p.check_status()
+        for _ in range(2):
+            p.block(random_rows(rng, rng.randrange(1, 5)))
+            p.read_block()
+    p.write_status(0)
+    p.shape(0)
+
+
 def other_kernel(p, image, rows_ok=True):
     """Work of a second kernel between a save and a restore of the first. It reads only the
     blocks it closes, and it may leave rows in its open bank and closed blocks unread, with
@@ -731,6 +749,8 @@ def main():
         scenario_context(p, 4)
         scenario_fresh_after_save(p)
         scenario_random_alu(p, 30)
+        p.check_status()
+        scenario_reset_shape(p)
         p.check_status()
     elif args.suite == "long":
         scenario_long(p)

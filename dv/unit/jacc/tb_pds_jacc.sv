@@ -53,7 +53,7 @@ module tb_pds_jacc;
   localparam logic [3:0] K_STATUS_CHK = 4'd6;
   localparam logic [3:0] K_WALK       = 4'd7;
   localparam logic [3:0] K_WAIT_WALK  = 4'd8;
-  localparam logic [3:0] K_RESET      = 4'd9;
+  localparam logic [3:0] K_RESET      = 4'd9;    // part 1 writes the shape in data at the release edge
   localparam logic [3:0] K_CHECK_HOLD = 4'd10;
   localparam logic [3:0] K_MARK_START = 4'd11;
   localparam logic [3:0] K_MARK_END   = 4'd12;
@@ -116,6 +116,8 @@ module tb_pds_jacc;
   logic        gap_loaded;
   logic        in_reset;
   int unsigned reset_left;
+  logic        reset_shape;
+  word_t       reset_shape_value;
   int unsigned csr_next;
   int unsigned csr_gap_left;
   int unsigned walk_left;
@@ -264,6 +266,13 @@ module tb_pds_jacc;
         rst_n      <= 1'b1;
         in_reset   = 1'b0;
         gap_loaded = 1'b0;
+        // The write reaches JACC at the first edge after reset, the earliest the interface allows.
+        if (reset_shape) begin
+          cfg.wr_en    <= 1'b1;
+          cfg.wr_field <= 5'd0;
+          cfg.wr_data  <= reset_shape_value;
+          reset_shape  = 1'b0;
+        end
         if (cycle > RESET_LEN + 1) pc++;
       end else begin
         reset_left--;
@@ -395,9 +404,11 @@ module tb_pds_jacc;
           end
           K_RESET: begin
             if (pending.size() == 0 && !op.rd_valid && walk_left == 0) begin
-              rst_n      <= 1'b0;
-              in_reset   = 1'b1;
-              reset_left = RESET_LEN;
+              rst_n             <= 1'b0;
+              in_reset          = 1'b1;
+              reset_left        = RESET_LEN;
+              reset_shape       = cur.part[0];
+              reset_shape_value = word_t'(cur.data);
             end
           end
           K_CHECK_HOLD: begin
@@ -517,6 +528,8 @@ module tb_pds_jacc;
 
     in_reset = 1'b1;
     reset_left = RESET_LEN;
+    reset_shape = 1'b0;
+    reset_shape_value = '0;
     rows.valid = 1'b0;
     rows.row = '0;
     rows.block_end = 1'b0;
