@@ -564,9 +564,15 @@ sequential proof planned rather than waived, because both waivers are in use.
 m103 sets the reset value of the JACC's registered context clear to one, so
 the JACC clears its state once more at the first edge after reset, and a
 shape write taken at that edge is lost. At the core nothing reaches the JACC
-that early, but the unit's interface allows it, and the JACC test drives no
-write at that edge. A JACC test step that writes the shape at that edge and
-checks the blocks that follow is planned.
+that early, but the unit's interface allows it. The JACC test now ends with
+two resets whose release cycle also drives a shape write (shapes 1 and 2), so
+that JACC takes the write at the first edge after reset. Each is followed by
+a status check and two blocks that are closed and read out against the
+generator's model, which holds the written shape. ``python3
+dv/mutants/run.py m103 --build-jobs 2 --timeout 900`` on copies of the change
+that adds the step passed the baseline and killed the row in 50 s. The first
+readout after the reset mismatched, because the shape stayed at the full
+layout, so m103 has left ``known.csv``.
 
 Limits
 ------
