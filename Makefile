@@ -156,6 +156,13 @@ MUTANT_TIMEOUT  ?= 1200
 mutants:
 	python3 dv/mutants/run.py --tests $(MUTANT_TESTS) --parallel $(MUTANT_PARALLEL) --timeout $(MUTANT_TIMEOUT)
 
+# One proof per script in dv/mutants/equiv, run one after another; anything but a proof fails
+MUTANT_PROOFS := $(sort $(basename $(notdir $(wildcard dv/mutants/equiv/m*.ys dv/mutants/equiv/m*.sby))))
+
+.PHONY: mutant-proofs
+mutant-proofs:
+	@status=0; for id in $(MUTANT_PROOFS); do python3 dv/mutants/equiv/prove.py $$id || status=1; done; exit $$status
+
 # FORMAL
 # Each entry is an .sby file under formal/ and its task. Two proofs run at a time, and a
 # proof that ends in anything but PASS (a failure, a timeout, an unknown) fails the target.

@@ -13,15 +13,18 @@ import run  # noqa: E402
 
 def main():
     parser = argparse.ArgumentParser(description="Check a survivor against the unmutated RTL with the "
-                                                 "Yosys script equiv/<id>.ys.")
+                                                 "Yosys script equiv/<id>.ys or the SymbiYosys miter "
+                                                 "equiv/<id>.sby.")
     parser.add_argument("id")
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds for the proof")
     args = parser.parse_args()
 
-    script = HERE / f"{args.id}.ys"
+    scripts = [path for path in (HERE / f"{args.id}.ys", HERE / f"{args.id}.sby") if path.exists()]
     rows = [row for row in run.read_csv(run.TABLE) if row["id"] == args.id]
-    if not script.exists() or not rows:
-        print(f"no proof script or no row for {args.id}", file=sys.stderr)
+    if len(scripts) != 1 or not rows:
+        print(f"no single proof script or no row for {args.id}", file=sys.stderr)
         return 2
+    script = scripts[0]
     row = rows[0]
 
     work = run.WORK / f"equiv_{args.id}"
@@ -31,9 +34,8 @@ def main():
     for side in ("gold", "gate"):
         (work / side).mkdir(parents=True)
         shutil.copy(run.ROOT / row["file"], work / side / name)
-    (work / "rtl" / "common").mkdir(parents=True)
-    shutil.copy(run.ROOT / "rtl" / "common" / "pds_pkg.sv", work / "rtl" / "common")
-    for path in HERE.glob(f"{args.id}_*.sv"):
+    shutil.copytree(run.ROOT / "rtl", work / "rtl")
+    for path in list(HERE.glob("*.sv")) + list(HERE.glob("*.v")):
         shutil.copy(path, work)
 
     # apply_row works on a tree that holds the row's file under its own path
@@ -45,9 +47,26 @@ def main():
         return 1
     shutil.copy(tree / row["file"], work / "gate" / name)
 
-    status = subprocess.run(["yosys", "-q", "-l", "equiv.log", str(script)], cwd=work).returncode
-    print(f"{args.id}: {'equivalent' if status == 0 else 'not proved'}, log in {work / 'equiv.log'}")
-    return 0 if status == 0 else 1
+    if script.suffix == ".ys":
+        command = ["yosys", "-q", "-l", "equiv.log", str(script)]
+    else:
+        shutil.copy(script, work)
+        command = ["sby", "-f", "-d", "proof", script.name]
+    log = work / "equiv.log"
+    with open(log, "w") as out:
+        try:
+            status = subprocess.run(command, cwd=work, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=args.timeout).returncode
+        except subprocess.TimeoutExpired:
+            status = None
+
+    # A proof counts only when the tool ends cleanly and, for SymbiYosys, reports PASS.
+    proved = status == 0
+    if proved and script.suffix == ".sby":
+        proved = "DONE (PASS" in log.read_text()
+    outcome = "equivalent" if proved else ("time-out" if status is None else "not proved")
+    print(f"{args.id}: {outcome}, log in {log}")
+    return 0 if proved else 1
 
 
 if __name__ == "__main__":
