@@ -22,7 +22,8 @@ opt_clean
 rename m090_wrap gate
 design -stash gate
 
-# Memories are mapped to registers above, so that every register is compared except the step flag, which is checked through step_live_o.
+# Memories are mapped to registers above, so that every register is compared except the step
+# flag, which is compared through step_live_o while a kernel runs.
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 expose -dff -shared gold/w:* gold/w:u_dut.step_q %d gate/w:* gate/w:u_dut.step_q %d
