@@ -556,10 +556,11 @@ both lanes of each of the 16 output values, which is all 32 bits of
 was read, not proved by a tool.
 
 m090 sets ``step_q`` instead of clearing it when a preempted kernel stops in
-``pds_decode``. We expect it to be equivalent, because ``step_q`` is read only
-while ``running_q`` is set, only a kernel start sets ``running_q``, and the
-start clears ``step_q`` on the same edge. It is listed as a survivor with a
-sequential proof planned rather than waived, because both waivers are in use.
+``pds_decode``. ``step_q`` is read only while ``running_q`` is set, only a
+kernel start sets ``running_q``, and the start clears ``step_q`` on the same
+edge. ``dv/mutants/equiv/m090.sby`` proves the row equivalent (see
+Equivalence proofs below). It compares every register of decode except
+``step_q``, which is compared only while ``running_q`` is set.
 
 m103 sets the reset value of the JACC's registered context clear to one, so
 the JACC clears its state once more at the first edge after reset, and a
@@ -573,6 +574,62 @@ dv/mutants/run.py m103 --build-jobs 2 --timeout 900`` on copies of the change
 that adds the step passed the baseline and killed the row in 50 s. The first
 readout after the reset mismatched, because the shape stayed at the full
 layout, so m103 has left ``known.csv``.
+
+m113 clears ``finish`` in the default branch of the host transaction's step
+case in ``pds_ctrl``. The step register is reset to ``STEP_DECIDE`` and only
+ever takes named steps, so the branch is not taken after reset. It can be
+taken while reset is asserted, though. The response registers (``resp_q``,
+``rdata_q``) have no reset and load on ``finish`` from the state found at
+power-up, so the response fields at the pins can differ from reset until the
+first response. The host does not sample them then, because ``bvalid`` and
+``rvalid`` are low. ``m113.sby`` compares the response fields only while
+their valid is high, compares every other register and output, and asserts
+that the step register holds one of the 12 named steps.
+
+m114 resets the halt request of ``pds_ctrl`` to one. The two copies differ on
+``run.halt_req`` in the cycle after reset, and the request clears at the next
+edge because no kernel runs. Decode clears ``running_q`` with the same reset
+and reads the halt request only while ``running_q`` is set, so the difference
+is never used. ``m114.sby`` assumes that ``run.running`` is low in the cycle
+after reset, compares ``run.halt_req`` in every other cycle, and compares
+every other register and output. The decode side of this argument was read,
+not proved.
+
+Equivalence proofs
+------------------
+
+``make mutant-proofs`` runs every script in ``dv/mutants/equiv`` one after
+another through ``dv/mutants/equiv/prove.py <id>``, and fails unless each one
+ends in a proof. The script copies the RTL to ``build/mutants/equiv_<id>``
+and applies the row's fault to a second copy of the row's file from the
+table's line, old text and new text, as ``run.py`` does. A row whose line has
+moved is refused. m033 is checked by a Yosys equivalence script (``.ys``), and
+the other three rows by SymbiYosys miters (``.sby``), which are built as
+follows.
+
+- A wrapper puts the unit on plain ports (``m090_wrap.sv`` for decode,
+  ``ctrl_wrap.sv`` for host control). It is read twice, once with the
+  original file and once with the faulted copy, and memories are mapped to
+  registers.
+- ``expose -dff`` makes every register of both copies an output, except the
+  few that the script names, and ``miter -equiv`` compares all outputs of the
+  two copies on shared inputs.
+- The top (``<id>_top.v``) holds reset low in the first cycle and assumes
+  that both copies start in the same arbitrary state. From the next cycle on
+  it asserts equal outputs, and so equal registers. The registers left out
+  are compared through wrapper outputs that state their invariant.
+- Since every register is compared, the assertion is inductive, and
+  k-induction with bitwuzla proves it at depth 1 without a bound.
+
+We checked that each miter can fail, on copies with faults that do change
+the behaviour. Keeping ``step_q`` set after a stepped bundle in decode
+(line 610), inverting ``finish`` in ``STEP_WAIT_STOP`` and never setting the
+halt request (line 693) each gave an induction counterexample in the miter of
+m090, m113 and m114 respectively, so none was proved. The m113 miter without
+the response mask also failed, on the power-up case described above. A
+first decode miter that let the two copies start in different states failed
+at step 1 on registers without reset, which is why the top assumes one
+starting state.
 
 Limits
 ------
