@@ -621,6 +621,10 @@ follows.
 - Since every register is compared, the assertion is inductive, and
   k-induction with bitwuzla proves it at depth 1 without a bound.
 
+``make mutant-proofs`` passed all four in 305 s, sharing the machine with
+other builds. The miters of m090, m113 and m114 took 88, 130 and 79 s, and
+m033 took 2.5 s on its own.
+
 We checked that each miter can fail, on copies with faults that do change
 the behaviour. Keeping ``step_q`` set after a stepped bundle in decode
 (line 610), inverting ``finish`` in ``STEP_WAIT_STOP`` and never setting the
