@@ -2,8 +2,8 @@
 
 import argparse
 import shutil
-import subprocess
 import sys
+import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -48,17 +48,13 @@ def main():
     shutil.copy(tree / row["file"], work / "gate" / name)
 
     if script.suffix == ".ys":
-        command = ["yosys", "-q", "-l", "equiv.log", str(script)]
+        command = ["yosys", str(script)]
     else:
         shutil.copy(script, work)
         command = ["sby", "-f", "-d", "proof", script.name]
     log = work / "equiv.log"
-    with open(log, "w") as out:
-        try:
-            status = subprocess.run(command, cwd=work, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout).returncode
-        except subprocess.TimeoutExpired:
-            status = None
+    log.unlink(missing_ok=True)
+    status = run.run_logged(command, work, log, time.monotonic() + args.timeout)
 
     # A proof counts only when the tool ends cleanly and, for SymbiYosys, reports PASS.
     proved = status == 0
