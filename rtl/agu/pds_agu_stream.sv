@@ -235,42 +235,34 @@ module pds_agu_stream
   logic [16:0]             offset_sum;
   logic [16:0]             offset_wrap;
 
-  // A restore resumes a reduction left unfinished at the save. A circular
-  // stream saved in its reduction brings its remainders and divisor along,
-  // while an affine one starts again from the fields as written, because its
-  // pointer is only read back.
+  // A circular stream saved in its reduction brings its remainders and divisor
+  // along, and the restore resumes the reduction from them.
   logic        restore_reduce;
   logic [4:0]  restore_shift;
   logic [47:0] restore_divisor;
   word_t       restore_step_rem;
   word_t       restore_ptr_rem;
 
-  assign restore_reduce = ctx_wr_i && ctx_reducing;
+  assign restore_reduce   = ctx_wr_i && ctx_reducing;
+  assign restore_shift    = ctx_data_i[CB_SHIFT +: 5];
+  assign restore_divisor  = {ctx_data_i[CB_DIV_HIGH +: 16], ctx_data_i[32 * CW_DIVISOR +: 32]};
+  assign restore_step_rem = ctx_data_i[32 * CW_STEP_REM +: 32];
+  assign restore_ptr_rem  = ctx_data_i[32 * CW_PTR_REM +: 32];
 
-  always_comb begin
-    if (ctx_circular) begin
-      restore_shift    = ctx_data_i[CB_SHIFT +: 5];
-      restore_divisor  = {ctx_data_i[CB_DIV_HIGH +: 16], ctx_data_i[32 * CW_DIVISOR +: 32]};
-      restore_step_rem = ctx_data_i[32 * CW_STEP_REM +: 32];
-      restore_ptr_rem  = ctx_data_i[32 * CW_PTR_REM +: 32];
-    end else begin
-      restore_shift    = 5'd31;
-      restore_divisor  = {1'b0, ctx_length, 31'd0};
-      restore_step_rem = ctx_data_i[32 * CW_STEP +: 32];
-      restore_ptr_rem  = ctx_data_i[32 * CW_PTR_CFG +: 32];
-    end
-  end
-
-  // A write starts the engine from the written fields
+  // A write starts the engine from the written fields. An affine stream needs
+  // no set-up, so its write leaves the engine idle and its pointer is taken as
+  // written at once.
   logic        setup;
+  logic        setup_circular;
   logic [15:0] setup_length;
   word_t       setup_step;
   word_t       setup_ptr;
 
-  assign setup        = write || ctx_wr_i;
-  assign setup_length = field_we[F_CLEN] ? field_data[F_CLEN][15:0] : length_q;
-  assign setup_step   = field_we[F_CSTEP] ? field_data[F_CSTEP] : step_cfg_q;
-  assign setup_ptr    = field_we[F_CPTR] ? field_data[F_CPTR] : ptr_cfg_q;
+  assign setup          = write || ctx_wr_i;
+  assign setup_circular = field_we[F_MODE] ? field_data[F_MODE][0] : circular_q;
+  assign setup_length   = field_we[F_CLEN] ? field_data[F_CLEN][15:0] : length_q;
+  assign setup_step     = field_we[F_CSTEP] ? field_data[F_CSTEP] : step_cfg_q;
+  assign setup_ptr      = field_we[F_CPTR] ? field_data[F_CPTR] : ptr_cfg_q;
 
   // The divisor is shifted one place a cycle in a register of its own, and its
   // bits above the remainder only decide the compare, so each step is one 32-bit subtraction.
@@ -313,7 +305,7 @@ module pds_agu_stream
         engine_q <= ENG_IDLE;
       end
     end else if (write) begin
-      engine_q <= ENG_REDUCE;
+      engine_q <= setup_circular ? ENG_REDUCE : ENG_IDLE;
       tree_q   <= 1'b0;
       shift_q  <= 5'd31;
     end else begin
@@ -436,6 +428,8 @@ module pds_agu_stream
       ptr_q <= '0;
     end else if (ctx_wr_i) begin
       ptr_q <= ctx_data_i[CB_PTR +: 16];
+    end else if (write) begin
+      ptr_q <= setup_ptr[15:0];
     end else if (reduce_end) begin
       ptr_q <= ptr_below ? ptr_rem_q[15:0] : ptr_diff[15:0];
     end else if (circular_use) begin
@@ -621,7 +615,7 @@ module pds_agu_stream
       CFG_AGU_STRIDE2: rd_data_o         = stride_q[2];
       CFG_AGU_CLEN:    rd_data_o[15:0]   = length_q;
       CFG_AGU_CSTEP:   rd_data_o         = step_cfg_q;
-      CFG_AGU_CPTR:    rd_data_o[15:0]   = ptr_q;
+      CFG_AGU_CPTR:    rd_data_o         = circular_q ? 32'(ptr_q) : ptr_cfg_q;
       CFG_AGU_ADDR:    rd_data_o[VM_ADDR_W-1:0] = circular_q ? circular_addr : addr_q;
       default:         rd_data_o         = '0;
     endcase

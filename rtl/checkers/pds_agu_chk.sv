@@ -17,6 +17,7 @@ module pds_agu_chk
   input logic [15:0]                length_q,
   input logic [15:0]                step_q,
   input logic [15:0]                ptr_q,
+  input logic [15:0]                ptr_cfg_q,      // pointer as written, low half
   input logic [LANES16-1:0][15:0]   offset_q,
   input logic [LANES16-1:0][15:0]   lane_elem_o,
   input vmaddr_t                    base_q,
@@ -73,6 +74,19 @@ module pds_agu_chk
     @(posedge clk_i) disable iff (!rst_ni)
     ctx_wr_i && !ctx_circular && !ctx_reducing |=> engine_idle
   ) else $error("restored affine stream runs its set-up engine");
+
+  // AFFINE STREAMS
+  // Nothing runs behind an affine stream, so its reads and its saved row hold
+  // every write at once.
+  a_affine_no_setup: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !circular_q |-> engine_idle
+  ) else $error("affine stream runs the set-up engine");
+
+  a_affine_pointer: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !circular_q |-> ptr_q == ptr_cfg_q
+  ) else $error("affine stream pointer %0d differs from the written %0d", ptr_q, ptr_cfg_q);
 
   a_busy_only_circular: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -144,6 +158,7 @@ bind pds_agu_stream pds_agu_chk u_pds_agu_chk (
   .length_q       (length_q),
   .step_q         (step_q),
   .ptr_q          (ptr_q),
+  .ptr_cfg_q      (ptr_cfg_q[15:0]),
   .offset_q       (offset_q),
   .lane_elem_o    (lane_elem_o),
   .base_q         (base_q[VM_ADDR_W-1:0]),

@@ -130,8 +130,11 @@ module tb_pds_agu;
       CFG_AGU_CPTR:    model[k].ptr_cfg = value;
       default: ;
     endcase
-    // any write restarts the pointer from its written value
-    if (model[k].length != 0) begin
+    // Any write restarts the pointer from its written value, which a circular
+    // stream reduces below B and an affine one keeps as written.
+    if (!model[k].circular) begin
+      model[k].ptr = model[k].ptr_cfg;
+    end else if (model[k].length != 0) begin
       model[k].ptr = model[k].ptr_cfg % model[k].length;
     end
   endfunction
@@ -387,12 +390,6 @@ module tb_pds_agu;
     expected[CFG_AGU_CSTEP]   = model[k].step;
     expected[CFG_AGU_CPTR]    = model[k].ptr;
     expected[CFG_AGU_ADDR]    = 32'(model_addr(k));
-    // The pointer of an affine stream settles when the set-up engine ends,
-    // which busy does not show.
-    if (!model[k].circular) begin
-      repeat (66) @(posedge clk);
-      #1;
-    end
     for (int f = 0; f < 12; f++) begin
       logic [31:0] value;
       cfg.rd_group = CFG_GRP_AGU0 + 5'(k);
@@ -612,6 +609,123 @@ module tb_pds_agu;
     end
   endtask
 
+  // AFFINE POINTER WINDOW
+  // An affine stream is rewritten long after its last write, and its pointer
+  // is read in every cycle up to WINDOW cycles later. Its row is also saved at
+  // each gap up to WINDOW, restored over a disturbed stream and read at once.
+  localparam int unsigned WINDOW = 40;
+
+  int unsigned window_reads;
+  int unsigned window_saves;
+
+  task automatic pointer_sweep(int k, string when);
+    for (int n = 0; n <= WINDOW; n++) begin
+      cfg.rd_group = CFG_GRP_AGU0 + 5'(k);
+      cfg.rd_field = CFG_AGU_CPTR;
+      #1;
+      if (cfg.rd_data !== 32'(model[k].ptr)) begin
+        errors++;
+        $error("%s: stream %0d pointer reads %0d %0d cycles later, model %0d", when, k, cfg.rd_data, n,
+               model[k].ptr);
+      end
+      window_reads++;
+      @(posedge clk);
+      #1;
+    end
+    check_fields(k, when);
+  endtask
+
+  task automatic affine_settled(int k, int unsigned length, int unsigned ptr);
+    int unsigned dim_counts [3];
+    int          dim_strides [3];
+    for (int d = 0; d < 3; d++) begin
+      dim_counts[d]  = draw() % 6;
+      dim_strides[d] = int'(draw() % 2048) - 1024;
+    end
+    affine(k, draw(), dim_counts, dim_strides);
+    cfg_write(k, CFG_AGU_CLEN, length);
+    cfg_write(k, CFG_AGU_CPTR, ptr);
+    repeat (2 * WINDOW) @(posedge clk);
+    #1;
+  endtask
+
+  // The write is a pointer write, a group load holding the pointer, a write
+  // of another field, or a load that turns a circular stream affine.
+  task automatic affine_write(int k, int unsigned kind);
+    int unsigned length;
+    int unsigned old_ptr;
+    int unsigned new_ptr;
+    logic [31:0] values [11];
+    length  = 2 + draw() % 63;
+    old_ptr = draw() % length;
+    new_ptr = (draw() % 8 == 0) ? draw() : (old_ptr + 1 + draw() % (length - 1)) % length;
+    affine_settled(k, length, old_ptr);
+    values = '{default: 0};
+    values[CFG_AGU_BASE]    = draw();
+    values[CFG_AGU_COUNT0]  = draw() % 6;
+    values[CFG_AGU_STRIDE0] = 2 * (draw() % 64);
+    values[CFG_AGU_CLEN]    = 1 + draw() % 64;
+    values[CFG_AGU_CSTEP]   = draw() % 100;
+    values[CFG_AGU_CPTR]    = new_ptr;
+    unique case (kind)
+      0: cfg_write(k, CFG_AGU_CPTR, new_ptr);
+      1: group_load(k, 11'h400 | 11'(draw() & 32'h3FF), values);
+      2: cfg_write(k, CFG_AGU_BASE, draw());
+      default: begin
+        circular(k, draw(), length, draw() % 100, old_ptr);
+        group_load(k, 11'h401 | 11'(draw() & 32'h3FE), values);
+      end
+    endcase
+  endtask
+
+  task automatic affine_read_window(int unsigned kind);
+    int k;
+    k = int'(draw() % NUM_STREAMS);
+    affine_write(k, kind);
+    pointer_sweep(k, $sformatf("affine write of kind %0d", kind));
+  endtask
+
+  // The saved row is restored over a clear, a rewritten pointer and length,
+  // or a circular set-up, and then saved again after a random gap.
+  task automatic affine_save_window(int unsigned gap);
+    ctx_row_t    image [2];
+    int unsigned left [NUM_STREAMS];
+    stream_t     kept [NUM_STREAMS];
+    int          k;
+    int unsigned saves;
+    k = int'(draw() % NUM_STREAMS);
+    affine_write(k, draw() % 4);
+    repeat (gap) @(posedge clk);
+    #1;
+    saves = 1 + draw() % 2;
+    for (int n = 0; n < saves; n++) begin
+      kept = model;
+      save_image(image, left);
+      window_saves++;
+      unique case (draw() % 3)
+        0: ctx_clear();
+        1: begin
+          cfg_write(k, CFG_AGU_CLEN, 1 + draw() % 64);
+          cfg_write(k, CFG_AGU_CPTR, draw() % 64);
+          repeat (2 * WINDOW) @(posedge clk);
+          #1;
+        end
+        default: circular(k, draw(), 1 + draw() % 64, draw() % 100, draw() % 64);
+      endcase
+      restore_image(image);
+      model = kept;
+      if (n + 1 < saves) begin
+        repeat (draw() % (WINDOW + 1)) @(posedge clk);
+        #1;
+      end
+    end
+    pointer_sweep(k, $sformatf("restore of a row saved %0d cycles after an affine write", gap));
+    for (int j = 0; j < NUM_STREAMS; j++) begin
+      wait_ready(j);
+      check_fields(j, "other streams after an affine save");
+    end
+  endtask
+
   // SEQUENCE
   int unsigned counts [3];
   int          strides [3];
@@ -651,6 +765,8 @@ module tb_pds_agu;
     early_busy_max = 0;
     early_busy_seen = '0;
     cleared_setups = 0;
+    window_reads = 0;
+    window_saves = 0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       model[k] = '{default: 0};
       model[k].length = 1;
@@ -708,6 +824,14 @@ module tb_pds_agu;
     circular(3, 32'h50, 1, 7, 0);
     run_uses(3, 3, 1'b1);
 
+    // affine pointer read back and saved after a write
+    for (int n = 0; n < 24; n++) begin
+      affine_read_window(n % 4);
+    end
+    for (int gap = 0; gap <= WINDOW; gap++) begin
+      affine_save_window(gap);
+    end
+
     // random configurations, interleaved between streams
     for (int n = 0; n < RANDOM_CONFIGS; n++) begin
       int k;
@@ -762,13 +886,16 @@ module tb_pds_agu;
              ready_restores, ready_busy_max);
     $display("tb_pds_agu: circular streams busy after a restore, saved during the set-up: %0d restores, at most %0d cycles",
              early_restores, early_busy_max);
+    $display("tb_pds_agu: affine pointer %0d reads up to %0d cycles after a write or restore, %0d saves in that window",
+             window_reads, WINDOW, window_saves);
     $write("tb_pds_agu: busy lengths seen after those restores:");
     for (int n = 0; n < 64; n++) begin
       if (early_busy_seen[n]) $write(" %0d", n);
     end
     $write("\n");
     if (uses < 1000 || lane_uses < 50 || wraps < 20 || loads < 50 || restores < 60 || restore_uses < 2000
-        || ready_restores < 40 || early_restores < 10 || cleared_setups < 20) begin
+        || ready_restores < 40 || early_restores < 10 || cleared_setups < 20 || window_reads < 2000
+        || window_saves < 41) begin
       errors++;
       $error("too few uses to judge the streams");
     end
