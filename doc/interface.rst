@@ -769,6 +769,7 @@ Streams
 An affine stream returns the address ``base + i0*s0 + i1*s1 + i2*s2`` and then
 steps ``i0``. When ``i0`` reaches ``count0`` it returns to 0 and ``i1`` steps,
 and so on. After the last element the stream wraps to its first address.
+An affine stream is never busy, and its pointer field reads back as written.
 
 A circular stream keeps a pointer ``p`` in a buffer of ``B`` elements at
 ``base``. A use returns ``base + 2p`` and then sets ``p = p + L`` wrapped by
