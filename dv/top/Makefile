@@ -40,15 +40,15 @@ RUNS := main_path:1 \
         perf_switch:1 \
         preempt_spmv:1 preempt_spmv:2 preempt_jacc:1 \
         fresh_start_next:1 fresh_start_same_slot:1 fresh_start_preempted:1 resume_start:1 \
-        page_random:1 page_random:2 page_random:3 stream_pointer_affine:1
+        page_random:1 page_random:2 page_random:3 page_random:4 page_random:5 \
+        page_random:6 page_random:7 page_random:8 stream_pointer_affine:1
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
 # preempt_random seed 1 fails in lock-step on a vsegmax lane after a resume.
 # preempt_spmv and preempt_jacc find loop-body bundles the core never stops
-# before. stream_pointer_affine reads an affine stream's pointer right after
-# writing it and sees the value from before the write.
-KNOWN_ISSUES := preempt_spmv preempt_jacc stream_pointer_affine preempt_random
+# before.
+KNOWN_ISSUES := preempt_spmv preempt_jacc preempt_random
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
