@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh BINARY LOG_DIR "KNOWN_ISSUES" TEST:SEED...
+# A known issue is TEST:SEED for one run, or TEST for every seed of it.
 # Runs go side by side, TEST_JOBS at a time. The default is half the cores,
 # because the two simulators' suites run at the same time under make -j.
 set -u
@@ -25,9 +26,17 @@ run_one() {
   fi
   "${binary}" --test "${test}" --seed "${seed}" +verilator+seed+"${seed}" +verilator+rand+reset+2 > "${log}" 2>&1
   local status=$?
+  local listed=0
+  if [[ "${known}" == *" ${test} "* || "${known}" == *" ${run} "* ]]; then
+    listed=1
+  fi
   if [ "${status}" -eq 0 ] && grep -q '^PASS$' "${log}" && ! grep -q -E '^(FAIL|%Error)' "${log}"; then
-    echo "pass ${run}" > "${verdict}"
-  elif [[ "${known}" == *" ${test} "* ]]; then
+    if [ "${listed}" -eq 1 ]; then
+      echo "pass ${run} (listed as a known issue)" > "${verdict}"
+    else
+      echo "pass ${run}" > "${verdict}"
+    fi
+  elif [ "${listed}" -eq 1 ]; then
     echo "known issue ${run}: $(grep -m1 -E '^(FAIL|%Error)' "${log}" || echo "exit ${status}")" > "${verdict}"
   else
     echo "FAIL ${run}: $(grep -m1 -E '^(FAIL|%Error)' "${log}" || echo "exit ${status}, no PASS line")" > "${verdict}"

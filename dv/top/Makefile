@@ -135,7 +135,7 @@ test-cov: build-cov
 	  echo $$base.dat >> $(COV)/data.list; \
 	  if [ $$status -eq 0 ] && grep -q '^PASS$$' $$base.log && ! grep -q -E '^(FAIL|%Error)' $$base.log; then \
 	    echo "pass $$run"; \
-	  elif echo " $(KNOWN_ISSUES) " | grep -q " $$test "; then \
+	  elif echo " $(KNOWN_ISSUES) " | grep -q -e " $$test " -e " $$run "; then \
 	    echo "known issue $$run"; \
 	  else \
 	    echo "FAIL $$run, see $$base.log"; failed=1; \
