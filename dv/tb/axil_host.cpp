@@ -1,5 +1,6 @@
 #include "axil_host.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "Vpds_top.h"
@@ -13,6 +14,13 @@ std::shared_ptr<HostAccess> AxilHost::write(uint32_t address, uint32_t data, uin
   access->data = data;
   access->strobe = strobe;
   writes_.push_back({access});
+  return access;
+}
+
+std::shared_ptr<HostAccess> AxilHost::write_at(uint32_t address, uint32_t data, uint64_t cycle) {
+  auto access = write(address, data);
+  writes_.back().timed = true;
+  writes_.back().at = cycle;
   return access;
 }
 
@@ -35,9 +43,10 @@ void AxilHost::drive(Vpds_top& top, uint64_t cycle) {
 
   // new accesses draw their delays once, when they reach the head
   if (!writes_.empty() && !started_write_) {
-    writes_.front().aw_delay = delay();
-    writes_.front().w_delay = delay();
-    writes_.front().access->issued_at = cycle_;
+    WriteState& head = writes_.front();
+    head.aw_delay = head.timed ? 0 : delay();
+    head.w_delay = head.timed ? 0 : delay();
+    head.access->issued_at = head.timed ? std::max(cycle_, head.at) : cycle_;
     started_write_ = true;
   }
   if (!reads_.empty() && !started_read_) {

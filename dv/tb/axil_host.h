@@ -43,6 +43,9 @@ class AxilHost {
   void configure(const HostConfig& config) { config_ = config; }
   std::shared_ptr<HostAccess> write(uint32_t address, uint32_t data, uint8_t strobe = 0xF);
   std::shared_ptr<HostAccess> read(uint32_t address);
+  // A write whose AW and W are both raised at the given cycle, or when it
+  // reaches the head of the queue if that is later, with no random delay.
+  std::shared_ptr<HostAccess> write_at(uint32_t address, uint32_t data, uint64_t cycle);
 
   // CYCLE
   void drive(Vpds_top& top, uint64_t cycle);
@@ -57,6 +60,8 @@ class AxilHost {
     std::shared_ptr<HostAccess> access;
     unsigned aw_delay = 0, w_delay = 0;
     bool aw_done = false, w_done = false;
+    bool timed = false;
+    uint64_t at = 0;
   };
   struct ReadState {
     std::shared_ptr<HostAccess> access;

@@ -402,6 +402,10 @@ uint64_t Harness::issues_after_response(const SwitchRecord& record) const {
   return late;
 }
 
+std::shared_ptr<HostAccess> Harness::preempt_at(uint64_t cycle) {
+  return host.write_at(kRegPreempt, 1, cycle);
+}
+
 bool Harness::preempt_refused() {
   if (!write32(kRegErrStatus, kErrRunControl)) return false;
   uint64_t switches_before = switch_events;
@@ -510,6 +514,7 @@ void Harness::on_issue(unsigned tag, unsigned pc, unsigned nwords) {
   if (issue_cycles_.size() > 64) issue_cycles_.pop_front();
   last_issue_cycle = cycle_;
   last_issue_pc = pc;
+  if (trace_issues) issue_trace.push_back({cycle_, pc});
   if (issue_observer) issue_observer(pc);
   if (!lockstep_enabled) return;
   lockstep_result(lockstep_->issue(uint8_t(tag), pc, nwords));
@@ -561,6 +566,7 @@ void Harness::on_fpstat(unsigned tag, uint32_t value) {
 }
 
 void Harness::on_store(unsigned tag, uint32_t address, const pds::VReg& data, uint64_t bytes) {
+  if (store_observer) store_observer(address, data, bytes);
   if (quiet_) {
     ++quiet_writes;
     return;

@@ -80,6 +80,12 @@ struct SwitchOptions {
   std::function<void()> after_request;   // called once the PREEMPT write is queued, to queue more host traffic
 };
 
+// One bundle of the issue trace.
+struct IssueEvent {
+  uint64_t cycle = 0;
+  uint32_t pc = 0;
+};
+
 struct Options {
   std::string test;
   uint64_t seed = 1;
@@ -150,6 +156,10 @@ class Harness {
   // bundle. The stop point is the issue count when run control reports the
   // stop, and the lock-step engine switches the model there.
   bool preempt(SwitchRecord* record = nullptr, const SwitchOptions& options = SwitchOptions());
+  // Queues a PREEMPT write whose AW and W are raised together at the given
+  // cycle, so that a test can place the request on any bundle boundary. The
+  // caller follows the switch itself.
+  std::shared_ptr<HostAccess> preempt_at(uint64_t cycle);
   // PREEMPT where the specification refuses it: SLVERR and ERR_STATUS bit 1.
   bool preempt_refused();
   // finish_kernel for a run with the given number of kernel ends.
@@ -206,6 +216,10 @@ class Harness {
   uint32_t last_fault_pc = 0;
   std::function<void(unsigned, unsigned, uint32_t)> sreg_observer;   // port, index, data
   std::function<void(unsigned)> issue_observer;                       // pc
+  std::function<void(uint32_t, const pds::VReg&, uint64_t)> store_observer;   // address, data, byte enables
+  // Every issue while trace_issues is set.
+  bool trace_issues = false;
+  std::vector<IssueEvent> issue_trace;
 
   // With the lock-step engine off, events are only counted and the test
   // checks the results itself. Used where the model does not cover a case.
