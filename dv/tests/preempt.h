@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <functional>
 #include <map>
@@ -26,6 +27,7 @@ class KernelSwitch {
     bool resumed = false;
     uint64_t requested = 0;     // cycle of the PREEMPT write
     uint64_t switched = 0;      // cycle of the other kernel's first issue
+    uint64_t accepted = 0;      // AW and W handshakes of the write done
   };
 
   // PCs at or above split belong to slot 1.
@@ -53,6 +55,15 @@ class KernelSwitch {
     switch_events_ = h_.switch_events;
     pending_ = h_.host.write(kRegPreempt, 1);
     requested_ = h_.cycle();
+  }
+
+  // Sends PREEMPT with AW and W raised at the given cycle.
+  void request_at(uint64_t cycle) {
+    if (pending_) return;
+    switch_events_ = h_.switch_events;
+    pending_ = h_.preempt_at(cycle);
+    requested_ = cycle;
+    timed_ = true;
   }
 
   // Waits until the switch requested last has been seen in the issue trace.
@@ -86,7 +97,8 @@ class KernelSwitch {
       stop.slot = running_;
       // The host raises the write's valid up to max_valid_delay cycles
       // after it starts, so the count begins there.
-      stop.requested = pending_->issued_at + HostConfig().max_valid_delay;
+      stop.requested = pending_->issued_at + (timed_ ? 0 : HostConfig().max_valid_delay);
+      stop.accepted = pending_->accepted_at;
       stop.switched = h_.cycle();
       uint64_t cycles = stop.switched > stop.requested ? stop.switched - stop.requested : 0;
       if (cycles > worst_) worst_ = cycles;
@@ -101,6 +113,7 @@ class KernelSwitch {
       switch_events_ = h_.switch_events;
       stops_.push_back(stop);
       pending_ = nullptr;
+      timed_ = false;
     } else if (slot != running_ && !stops_.empty() && stops_.back().slot == slot && !stops_.back().resumed) {
       stops_.back().next_pc = pc;
       stops_.back().resumed = true;
@@ -119,84 +132,10 @@ class KernelSwitch {
   bool just_resumed_ = false;
   uint64_t switch_events_ = 0;
   std::shared_ptr<HostAccess> pending_;
+  bool timed_ = false;
   uint64_t requested_ = 0;
   uint64_t worst_ = 0;
   std::vector<Stop> stops_;
-};
-
-// SWEEP OVER A LOOP BODY
-// Stops kernel A once at every bundle of a loop body. Each PREEMPT is sent
-// when the body bundle chosen as trigger issues, aimed at the nearest
-// position not yet stopped at, using the distance from trigger to stop seen
-// last. The body is keyed by word address.
-class BodySweep {
- public:
-  explicit BodySweep(std::map<uint32_t, unsigned> body)
-      : body_(std::move(body)), covered_(body_.size(), false) {}
-
-  unsigned length() const { return static_cast<unsigned>(body_.size()); }
-  bool contains(uint32_t pc) const { return body_.count(pc) != 0; }
-  bool complete() const {
-    for (bool c : covered_)
-      if (!c) return false;
-    return true;
-  }
-  std::string missing() const {
-    std::string text;
-    for (const auto& [address, k] : body_)
-      if (!covered_[k]) text += " " + std::to_string(k) + " (word " + std::to_string(address) + ")";
-    return text;
-  }
-
-  // True when the issued bundle is the armed trigger.
-  bool fires(uint32_t pc) {
-    auto it = body_.find(pc);
-    if (!armed_ || it == body_.end() || it->second != trigger_) return false;
-    armed_ = false;
-    fired_ = true;
-    return true;
-  }
-
-  // Takes a stop of kernel A. Returns false when it is outside this body.
-  bool note_stop(uint32_t next_pc) {
-    auto it = body_.find(next_pc);
-    if (it == body_.end()) {
-      if (fired_) arm(trigger_);
-      fired_ = false;
-      return false;
-    }
-    unsigned at = it->second;
-    if (fired_) lead_ = (at + length() - trigger_) % length();
-    fired_ = false;
-    covered_[at] = true;
-    arm(at);
-    return true;
-  }
-
-  void arm(unsigned from) {
-    armed_ = false;
-    for (unsigned d = 0; d < length(); ++d) {
-      if (!covered_[(from + lead_ + d) % length()]) {
-        trigger_ = (from + d) % length();
-        armed_ = true;
-        return;
-      }
-    }
-  }
-
-  // A new round starts from the top of the kernel.
-  void restart() {
-    fired_ = false;
-    arm(trigger_);
-  }
-
- private:
-  std::map<uint32_t, unsigned> body_;
-  std::vector<bool> covered_;
-  unsigned lead_ = 2;
-  unsigned trigger_ = 0;
-  bool armed_ = false;
-  bool fired_ = false;
 };
 
 // Word addresses of the bundles that a Schedule folded into its loop.
@@ -261,71 +200,6 @@ inline bool finish_lockstep(Harness& h) {
   return true;
 }
 
-// Runs kernel A (slot 0, entry 0) to done once a round, until every sweep
-// is complete or the rounds run out. Every switch goes to slot 1's kernel,
-// which runs fresh to done, after which START resumes kernel A. After each
-// round the test's own checks run.
-struct SweepCount {
-  unsigned switches = 0;
-  unsigned outside = 0;          // stops outside every swept body
-  unsigned rounds = 0;
-};
-
-inline bool sweep_rounds(Harness& h, KernelSwitch& kernel_switch, const std::vector<BodySweep*>& sweeps, unsigned rounds,
-                         const std::function<bool(unsigned)>& after_round, SweepCount& count) {
-  kernel_switch.observer = [&](uint32_t pc) {
-    if (kernel_switch.just_resumed()) {
-      bool inside = false;
-      for (BodySweep* sweep : sweeps) inside = sweep->note_stop(pc) || inside;
-      if (!inside) ++count.outside;
-    }
-    if (kernel_switch.running() != 0 || kernel_switch.pending()) return;
-    for (BodySweep* sweep : sweeps) {
-      if (sweep->fires(pc)) {
-        kernel_switch.request();
-        return;
-      }
-    }
-  };
-  for (BodySweep* sweep : sweeps) sweep->arm(0);
-  if (!h.write32(kRegIrqStatus, 0x1FF)) return false;
-  for (unsigned round = 0; round < rounds; ++round) {
-    bool complete = true;
-    for (BodySweep* sweep : sweeps) complete = complete && sweep->complete();
-    if (complete) break;
-    if (round) for (BodySweep* sweep : sweeps) sweep->restart();
-    if (!h.start_kernel(0, 0)) return false;
-    uint64_t dones = h.done_events;
-    for (;;) {
-      if (!wait_done(h, dones, 2000000, "a kernel's done")) return false;
-      dones = h.done_events;
-      if (kernel_switch.running() == 0) break;
-
-      // kernel B has ended: resume A, whose first bundle is where it stopped
-      ++count.switches;
-      if (!expect_images(h, 1, "while kernel A is stopped") || !take_switch_irq(h, "after the switch to kernel B")) return false;
-      if (!h.start_kernel(0, 0)) return false;
-    }
-    if (!kernel_switch.idle_check() || !finish_lockstep(h)) return false;
-    if (!expect_images(h, 0, "after kernel A ended")) return false;
-    ++count.rounds;
-    if (!after_round(round)) return false;
-  }
-  for (unsigned k = 0; k < sweeps.size(); ++k) {
-    if (!sweeps[k]->complete()) {
-      return h.fail("loop body " + std::to_string(k) + " positions never stopped at:" + sweeps[k]->missing());
-    }
-  }
-  return true;
-}
-
-inline bool run_sweeps(Harness& h, KernelSwitch& kernel_switch, const std::vector<BodySweep*>& sweeps, unsigned rounds,
-                       const std::function<bool(unsigned)>& after_round, SweepCount& count) {
-  bool ok = sweep_rounds(h, kernel_switch, sweeps, rounds, after_round, count);
-  kernel_switch.observer = nullptr;
-  return ok;
-}
-
 // Compares vector memory with a model run that was never switched.
 inline bool compare_with_run(Harness& h, pds::Model& run, uint32_t address, uint32_t bytes, const std::string& what) {
   for (uint32_t offset = 0; offset < bytes; offset += 4) {
@@ -339,6 +213,254 @@ inline bool compare_with_run(Harness& h, pds::Model& run, uint32_t address, uint
   }
   return true;
 }
+
+// Bytes that the design's store events wrote, so that a run's results can
+// be compared without host reads.
+class StoreCapture {
+ public:
+  explicit StoreCapture(Harness& h) : h_(h) {
+    h_.store_observer = [this](uint32_t address, const pds::VReg& data, uint64_t enables) {
+      for (unsigned k = 0; k < pds::kVectorBytes; ++k)
+        if (enables >> k & 1) bytes_[(address + k) % pds::kVmBytes] = data[k];
+    };
+  }
+  ~StoreCapture() { h_.store_observer = nullptr; }
+
+  void clear() { bytes_.clear(); }
+
+  // The bytes of the range stored since the last clear must be those that
+  // the first compare of the range saw stored, each last written with the
+  // reference's value.
+  bool compare(pds::Model& reference, uint32_t address, uint32_t bytes, const std::string& what) {
+    std::vector<uint32_t> stored;
+    for (auto it = bytes_.lower_bound(address); it != bytes_.end() && it->first < address + bytes; ++it) {
+      if (it->second != reference.vm(it->first)) {
+        return h_.fail(what + ": byte " + std::to_string(it->first) + " stored as " + std::to_string(it->second) +
+                       ", the uninterrupted run has " + std::to_string(reference.vm(it->first)));
+      }
+      stored.push_back(it->first);
+    }
+    auto first = footprints_.emplace(address, stored).first;
+    if (first->second != stored) {
+      auto [seen, expected] = std::mismatch(stored.begin(), stored.end(), first->second.begin(), first->second.end());
+      uint32_t at = seen != stored.end() ? *seen : *expected;
+      return h_.fail(what + ": " + std::to_string(stored.size()) + " bytes stored, " +
+                     std::to_string(first->second.size()) + " in the first run, first difference at byte " +
+                     std::to_string(at));
+    }
+    return true;
+  }
+
+ private:
+  Harness& h_;
+  std::map<uint32_t, uint8_t> bytes_;
+  std::map<uint32_t, std::vector<uint32_t>> footprints_;   // by range start
+};
+
+// TIMED SWEEP OVER LOOP BODIES
+// Kernel A first runs alone and the issue cycle of each of its bundles is
+// recorded, counted from its first bundle. Every later run stops it once:
+// the PREEMPT write is raised a lead of a few cycles before the recorded
+// issue cycle of one loop-body bundle, so that the request takes effect in
+// that cycle, and the stop point is A's first bundle after the resume. In a
+// run, kernel A is slot 0 at entry 0, kernel B in slot 1 runs fresh to done
+// and START resumes A. The test's checks follow every run. The lead that
+// reached its bundle
+// last is tried first, then its neighbours, until the bundle has been a stop
+// point or the leads are used up.
+struct TimedBody {
+  std::string name;
+  std::map<uint32_t, unsigned> positions;   // word address to position in the body
+};
+
+struct TimedAttempt {
+  unsigned body = 0;
+  unsigned position = 0;
+  uint64_t target = 0;         // recorded issue cycle of the aimed bundle
+  uint64_t request = 0;        // cycle AW and W were raised
+  uint64_t accepted = 0;       // cycle both were accepted
+  int lead = 0;
+  uint32_t stop_pc = ~0u;      // A's first bundle after the resume
+  bool diverged = false;       // A issued off its recorded cycles before the stop
+  size_t before_stop = 0;      // A's bundles before the stop
+  size_t same = 0;             // of those, issued in their recorded cycle before the first that was not
+};
+
+class TimedSweep {
+ public:
+  static constexpr unsigned kLeads = 7;
+
+  TimedSweep(Harness& h, KernelSwitch& kernel_switch, std::vector<TimedBody> bodies)
+      : h_(h), switch_(kernel_switch), bodies_(std::move(bodies)) {
+    for (const TimedBody& body : bodies_) covered_.emplace_back(body.positions.size(), false);
+  }
+
+  // after_run takes the run number, 0 for the recorded run.
+  bool run(const std::function<bool(unsigned)>& after_run) {
+    switch_.observer = [this](uint32_t pc) { observe(pc); };
+    bool ok = sweep(after_run);
+    switch_.observer = nullptr;
+    return ok;
+  }
+
+  const std::vector<TimedAttempt>& attempts() const { return attempts_; }
+  unsigned diverged() const {
+    unsigned count = 0;
+    for (const TimedAttempt& attempt : attempts_) count += attempt.diverged;
+    return count;
+  }
+  // The most bundles before a stop that left their recorded cycle.
+  size_t most_off_timing() const {
+    size_t most = 0;
+    for (const TimedAttempt& attempt : attempts_) most = std::max(most, attempt.before_stop - attempt.same);
+    return most;
+  }
+  unsigned hits() const { return hits_; }
+  unsigned switches() const { return switches_; }
+  uint64_t recorded_cycles() const { return recorded_.empty() ? 0 : recorded_.back().cycle; }
+  int lead() const { return lead_; }
+
+  std::string where(uint32_t pc) const {
+    for (unsigned b = 0; b < bodies_.size(); ++b) {
+      auto it = bodies_[b].positions.find(pc);
+      if (it != bodies_[b].positions.end()) return bodies_[b].name + " " + std::to_string(it->second);
+    }
+    return pc == ~0u ? "no stop" : "word " + std::to_string(pc);
+  }
+
+ private:
+  void observe(uint32_t) {
+    if (started_ || switch_.running() != 0) return;
+    started_ = true;
+    first_ = h_.cycle();
+    if (aimed_) switch_.request_at(first_ + request_);
+  }
+
+  // One run of A from START to done, with at most one stop.
+  bool round(bool aimed, uint64_t request) {
+    trace_.clear();
+    started_ = false;
+    aimed_ = aimed;
+    request_ = request;
+    stops_before_ = switch_.stops().size();
+    h_.issue_trace.clear();
+    h_.trace_issues = true;
+    if (!h_.start_kernel(0, 0)) return false;
+    uint64_t dones = h_.done_events;
+    for (;;) {
+      if (!wait_done(h_, dones, 2000000, "a kernel's done")) return false;
+      dones = h_.done_events;
+      if (switch_.running() == 0) break;
+      ++switches_;
+      if (!expect_images(h_, 1, "while kernel A is stopped") || !take_switch_irq(h_, "after the switch to kernel B")) return false;
+      if (!h_.start_kernel(0, 0)) return false;
+    }
+    h_.trace_issues = false;
+    for (const IssueEvent& event : h_.issue_trace) {
+      if (switch_.slot_of(event.pc) != 0) break;
+      trace_.push_back({event.cycle - first_, event.pc});
+    }
+    if (!switch_.idle_check() || !finish_lockstep(h_)) return false;
+    if (!expect_images(h_, 0, "after kernel A ended")) return false;
+    size_t stops = switch_.stops().size() - stops_before_;
+    if (stops != (aimed ? 1u : 0u)) return h_.fail(std::to_string(stops) + " stops in a run of kernel A");
+    return true;
+  }
+
+  bool sweep(const std::function<bool(unsigned)>& after_run) {
+    if (!h_.write32(kRegIrqStatus, 0x1FF)) return false;
+    if (!round(false, 0)) return false;
+    recorded_ = trace_;
+    if (!after_run(0)) return false;
+
+    // the middle loop pass of each body bundle
+    std::vector<std::vector<uint64_t>> targets;
+    for (const TimedBody& body : bodies_) {
+      std::vector<uint64_t> cycles(body.positions.size());
+      for (const auto& [address, position] : body.positions) {
+        std::vector<uint64_t> seen;
+        for (const IssueEvent& event : recorded_)
+          if (event.pc == address) seen.push_back(event.cycle);
+        if (seen.empty()) return h_.fail(body.name + " bundle " + std::to_string(position) + " never issued alone");
+        cycles[position] = seen[seen.size() / 2];
+      }
+      targets.push_back(cycles);
+    }
+
+    unsigned runs = 1;
+    for (unsigned b = 0; b < bodies_.size(); ++b) {
+      for (unsigned position = 0; position < covered_[b].size(); ++position) {
+        for (unsigned k = 0; k < kLeads && !covered_[b][position]; ++k) {
+          int lead = lead_ + (k % 2 ? -static_cast<int>(k + 1) / 2 : static_cast<int>(k) / 2);
+          int64_t request = static_cast<int64_t>(targets[b][position]) - lead;
+          if (request < 1) continue;
+          TimedAttempt attempt;
+          attempt.body = b;
+          attempt.position = position;
+          attempt.target = targets[b][position];
+          attempt.request = static_cast<uint64_t>(request);
+          attempt.lead = lead;
+          if (!round(true, attempt.request)) return false;
+          attempt.stop_pc = switch_.stops().back().next_pc;
+          attempt.accepted = switch_.stops().back().accepted - first_;
+          attempt.before_stop = trace_.size();
+          while (attempt.same < trace_.size() && attempt.same < recorded_.size() &&
+                 trace_[attempt.same].pc == recorded_[attempt.same].pc &&
+                 trace_[attempt.same].cycle == recorded_[attempt.same].cycle) {
+            ++attempt.same;
+          }
+          attempt.diverged = attempt.same != trace_.size();
+          attempts_.push_back(attempt);
+          if (!after_run(runs++)) return false;
+          for (unsigned c = 0; c < bodies_.size(); ++c) {
+            auto it = bodies_[c].positions.find(attempt.stop_pc);
+            if (it != bodies_[c].positions.end()) covered_[c][it->second] = true;
+          }
+          if (covered_[b][position] && where(attempt.stop_pc) == bodies_[b].name + " " + std::to_string(position)) {
+            lead_ = lead;
+            ++hits_;
+          }
+        }
+      }
+    }
+    return complete_or_case();
+  }
+
+  // A bundle never stopped before fails the test, with the runs aimed at it.
+  bool complete_or_case() {
+    std::string text;
+    for (unsigned b = 0; b < bodies_.size(); ++b) {
+      for (unsigned position = 0; position < covered_[b].size(); ++position) {
+        if (covered_[b][position]) continue;
+        text += " [" + bodies_[b].name + " " + std::to_string(position) + ":";
+        for (const TimedAttempt& attempt : attempts_) {
+          if (attempt.body != b || attempt.position != position) continue;
+          text += " request at " + std::to_string(attempt.request) + " (accepted at " + std::to_string(attempt.accepted) +
+                  ") for issue at " + std::to_string(attempt.target) +
+                  " stopped before " + where(attempt.stop_pc) + (attempt.diverged ? " (timing differed)" : "") + ",";
+        }
+        text.back() = ']';
+      }
+    }
+    if (text.empty()) return true;
+    return h_.fail("loop-body bundles never stopped before, cycles counted from A's first bundle:" + text);
+  }
+
+  Harness& h_;
+  KernelSwitch& switch_;
+  std::vector<TimedBody> bodies_;
+  std::vector<std::vector<bool>> covered_;
+  std::vector<IssueEvent> recorded_, trace_;
+  std::vector<TimedAttempt> attempts_;
+  size_t stops_before_ = 0;   // stops seen before the current run
+  bool started_ = false;
+  bool aimed_ = false;
+  uint64_t first_ = 0;
+  uint64_t request_ = 0;
+  int lead_ = 4;
+  unsigned hits_ = 0;
+  unsigned switches_ = 0;
+};
 
 // fp16 of a small integer (|n| up to 2048), exact.
 inline uint16_t half_of(int n) {

@@ -16,7 +16,7 @@ namespace {
 // KERNEL A
 constexpr uint32_t kFedRows = 0x00000;       // six 64-byte rows a block
 constexpr uint32_t kFedOut = 0x04000;        // 256 bytes a block
-constexpr uint32_t kFedBlocks = 40;
+constexpr uint32_t kFedBlocks = 6;
 constexpr uint32_t kWalkRows = 0x08000;      // 20-byte JACC rows of the walk
 constexpr uint32_t kWalkRowPtr = 0x0E000;
 constexpr uint32_t kWalkOut = 0x10000;       // 256 bytes a CSR row
@@ -32,7 +32,7 @@ constexpr uint32_t kOtherWalk = 0x30800;
 constexpr uint32_t kOtherOut = 0x31000;
 constexpr uint32_t kOtherBlocks = 3;
 
-constexpr unsigned kRounds = 4;
+constexpr uint32_t kWalkBlocks = 32;          // four passes of the readout loop
 
 uint16_t random_entry(std::mt19937_64& rng) {
   switch (rng() % 6) {
@@ -196,7 +196,7 @@ std::vector<uint32_t> build_other() {
 
 bool preempt_jacc(Harness& h) {
   h.set_base_core(false);
-  std::vector<uint32_t> lengths = walk_lengths(120);
+  std::vector<uint32_t> lengths = walk_lengths(kWalkBlocks);
   if (!load_image(h, make_image(h, lengths))) return false;
   Schedule schedule;
   Label fed_last;
@@ -210,22 +210,34 @@ bool preempt_jacc(Harness& h) {
   if (!run_model_copy(h, copy, 400000)) return false;
   if (!check_program(h, 400000) || !check_program(h, 10000, 1, kEntryB)) return false;
 
-  BodySweep fed(body_between(kernel.fed_body));
-  BodySweep walk(folded_body(schedule));
+  // Readouts are taken from the design's stores in every run and compared
+  // with the uninterrupted run, as the lock-step engine compares each store
+  // with the model. Vector memory itself is read back after the first and
+  // the last run.
   KernelSwitch kernel_switch(h, kEntryB);
-  SweepCount count;
-  auto check_round = [&](unsigned) {
-    if (!h.compare_vm(kFedOut, 256 * kFedBlocks) || !h.compare_vm(kWalkOut, walk_out_bytes) ||
-        !h.compare_vm(kResults, 24) || !h.compare_vm(kOtherOut, 0x110)) {
+  StoreCapture stores(h);
+  TimedSweep sweep(h, kernel_switch, {{"fed", body_between(kernel.fed_body)}, {"walk", folded_body(schedule)}});
+  auto read_back = [&] {
+    return h.compare_vm(kFedOut, 256 * kFedBlocks) && h.compare_vm(kWalkOut, walk_out_bytes) &&
+           compare_with_run(h, copy, kFedOut, 256 * kFedBlocks, "blocks fed by jacc.row") &&
+           compare_with_run(h, copy, kWalkOut, walk_out_bytes, "blocks of the walk");
+  };
+  auto check_run = [&](unsigned run) {
+    std::string what = "run " + std::to_string(run);
+    if (!stores.compare(copy, kFedOut, 256 * kFedBlocks, what + ", blocks fed by jacc.row") ||
+        !stores.compare(copy, kWalkOut, walk_out_bytes, what + ", blocks of the walk")) {
       return false;
     }
-    return compare_with_run(h, copy, kFedOut, 256 * kFedBlocks, "blocks fed by jacc.row") &&
-           compare_with_run(h, copy, kWalkOut, walk_out_bytes, "blocks of the walk") &&
-           compare_with_run(h, copy, kResults, 24, "walk positions and status");
+    stores.clear();
+    if (!h.compare_vm(kResults, 24) || !h.compare_vm(kOtherOut, 0x110)) return false;
+    if (!compare_with_run(h, copy, kResults, 24, what + ", walk positions and status")) return false;
+    return run != 0 || read_back();
   };
-  bool ok = run_sweeps(h, kernel_switch, {&fed, &walk}, kRounds, check_round, count);
-  std::printf("preempt_jacc: %u switches in %u rounds, %u outside the loop bodies (%u and %u bundles), worst switch %llu cycles\n",
-              count.switches, count.rounds, count.outside, fed.length(), walk.length(),
+  bool ok = sweep.run(check_run) && read_back();
+  std::printf("preempt_jacc: %zu aimed runs, %u on their bundle, %u switches, %u runs off the recorded timing (at most %zu bundles before the stop), "
+              "kernel A alone %llu cycles, lead %d cycles, worst switch %llu cycles\n",
+              sweep.attempts().size(), sweep.hits(), sweep.switches(), sweep.diverged(), sweep.most_off_timing(),
+              static_cast<unsigned long long>(sweep.recorded_cycles()), sweep.lead(),
               static_cast<unsigned long long>(kernel_switch.worst_switch()));
   return ok;
 }

@@ -37,7 +37,6 @@ constexpr uint32_t kOtherRows = 4;
 
 constexpr unsigned kPeriod = 5;
 constexpr unsigned kBodyChunks = 24;
-constexpr unsigned kRounds = 4;
 
 // Values and x are small positive integers, so every product and every
 // partial sum is exact in fp16. A nonzero counted twice or dropped changes
@@ -241,8 +240,10 @@ bool preempt_spmv(Harness& h) {
   if (!h.write32(kRegEntry1, kEntryB)) return false;
   h.model().set_entry(1, kEntryB);
 
-  BodySweep sweep(folded_body(schedule));
-  if (sweep.length() != kPeriod * kBodyChunks / 2) return h.fail("loop body of " + std::to_string(sweep.length()) + " bundles");
+  TimedBody body{"body", folded_body(schedule)};
+  if (body.positions.size() != kPeriod * kBodyChunks / 2) {
+    return h.fail("loop body of " + std::to_string(body.positions.size()) + " bundles");
+  }
 
   // uninterrupted run of the model, checked against the exact sums
   pds::Model copy = h.model();
@@ -252,15 +253,23 @@ bool preempt_spmv(Harness& h) {
   }
   if (!check_program(h, 400000) || !check_program(h, 10000, 1, kEntryB)) return false;
 
+  // Each run's y goes against the model, the uninterrupted run and the
+  // exact sums, and the walk's queue positions against the uninterrupted
+  // run, so a chunk gathered twice or dropped is seen.
   KernelSwitch kernel_switch(h, kEntryB);
-  SweepCount count;
-  auto check_round = [&](unsigned round) {
+  TimedSweep sweep(h, kernel_switch, {body});
+  auto check_run = [&](unsigned run) {
+    std::string what = "run " + std::to_string(run);
     if (!h.compare_vm(kY, 2 * kRows) || !h.compare_vm(kResults, 20) || !h.compare_vm(kOtherOut, 0x48)) return false;
-    return compare_y(h, m, "round " + std::to_string(round));
+    if (!compare_with_run(h, copy, kResults, 20, what + ", walk positions")) return false;
+    return compare_y(h, m, what);
   };
-  bool ok = run_sweeps(h, kernel_switch, {&sweep}, kRounds, check_round, count);
-  std::printf("preempt_spmv: %u switches in %u rounds, %u outside the loop body, worst switch %llu cycles\n",
-              count.switches, count.rounds, count.outside, static_cast<unsigned long long>(kernel_switch.worst_switch()));
+  bool ok = sweep.run(check_run);
+  std::printf("preempt_spmv: %zu aimed runs, %u on their bundle, %u switches, %u runs off the recorded timing (at most %zu bundles before the stop), "
+              "kernel A alone %llu cycles, lead %d cycles, worst switch %llu cycles\n",
+              sweep.attempts().size(), sweep.hits(), sweep.switches(), sweep.diverged(), sweep.most_off_timing(),
+              static_cast<unsigned long long>(sweep.recorded_cycles()), sweep.lead(),
+              static_cast<unsigned long long>(kernel_switch.worst_switch()));
   return ok;
 }
 
