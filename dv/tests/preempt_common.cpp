@@ -8,33 +8,7 @@ namespace tb {
 
 namespace {
 
-constexpr unsigned kSlotS0 = 0;
-constexpr unsigned kOpCfg = 0x34;
-constexpr unsigned kOpCfgi = 0x35;
-constexpr unsigned kOpRdcfg = 0x36;
-constexpr unsigned kOpDmaWait = 0x39;
-constexpr unsigned kGroupStaging = 5;
 constexpr uint32_t kStagingCopy = 0xA0000000;
-
-struct Syllable {
-  uint32_t address;
-  unsigned slot;
-  unsigned op;
-  unsigned group;
-};
-
-// Syllables of the bundle at a word address, from the word format of the
-// specification (end bit 31, extension bit 30, slot 29:27, opcode 26:21).
-std::vector<Syllable> syllables(const std::vector<uint32_t>& words, uint32_t pc) {
-  std::vector<Syllable> list;
-  for (uint32_t at = pc; at < words.size() && list.size() < 5;) {
-    uint32_t word = words[at];
-    list.push_back({at, word >> 27 & 7, word >> 21 & 0x3F, word >> 12 & 0x1F});
-    at += (word >> 30 & 1) ? 2 : 1;
-    if (word >> 31) break;
-  }
-  return list;
-}
 
 }  // namespace
 
@@ -47,32 +21,6 @@ std::string hex_text(uint64_t value) {
 uint32_t finite_half_pair(Harness& harness) {
   auto half = [&] { return static_cast<uint32_t>((harness.rng() & 0x8000) | (12 + harness.rng() % 6) << 10 | (harness.rng() & 0x3FF)); };
   return half() | half() << 16;
-}
-
-std::set<uint32_t> staging_pcs(const std::vector<uint32_t>& words, const std::vector<uint32_t>& bundle_pcs) {
-  std::set<uint32_t> unsafe;
-  bool open = false;
-  for (uint32_t pc : bundle_pcs) {
-    for (const Syllable& s : syllables(words, pc)) {
-      if (s.slot != kSlotS0) continue;
-      if ((s.op == kOpCfg || s.op == kOpCfgi) && s.group == kGroupStaging) open = true;
-      if (s.op == kOpDmaWait) open = false;
-    }
-    if (open) unsafe.insert(pc);
-  }
-  return unsafe;
-}
-
-unsigned patch_staging_reads(std::vector<uint32_t>& words, const std::vector<uint32_t>& bundle_pcs) {
-  unsigned patched = 0;
-  for (uint32_t pc : bundle_pcs) {
-    for (const Syllable& s : syllables(words, pc)) {
-      if (s.slot != kSlotS0 || s.op != kOpRdcfg || s.group != kGroupStaging) continue;
-      words[s.address] &= ~(0x1Fu << 12 | 0x1Fu << 2);
-      ++patched;
-    }
-  }
-  return patched;
 }
 
 bool load_slot(Harness& h, const SlotProgram& program) {

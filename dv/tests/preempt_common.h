@@ -21,16 +21,6 @@ struct SlotProgram {
   std::set<uint32_t> unsafe_pcs;           // no stop is requested after these
 };
 
-// Bundles from a staging write (cfg of group 5) to the dma.wait that closes
-// its block. The reference model does not keep the staged descriptor across
-// a switch, so a stop there would be a model mismatch rather than a test of
-// the design.
-std::set<uint32_t> staging_pcs(const std::vector<uint32_t>& words, const std::vector<uint32_t>& bundle_pcs);
-
-// Turns every rdcfg of the staging group into a read of the rounding mode,
-// for the same reason. The bundle keeps its length and destination.
-unsigned patch_staging_reads(std::vector<uint32_t>& words, const std::vector<uint32_t>& bundle_pcs);
-
 bool load_slot(Harness& harness, const SlotProgram& program);
 
 // Loads the generator's vector-memory and AXI images, with the DMA windows

@@ -42,7 +42,9 @@ bool inject_page(Harness& h, unsigned& armed) {
   return true;
 }
 
-SlotProgram make_slot(unsigned slot, uint64_t seed, bool dma, unsigned& patched) {
+// A PREEMPT that the kernel's done wins is refused, so no request is made
+// from the last bundles of a kernel.
+SlotProgram make_slot(unsigned slot, uint64_t seed, bool dma) {
   pds::gen::Options options;
   options.bundles = kBundles;
   options.dma = dma;
@@ -51,34 +53,24 @@ SlotProgram make_slot(unsigned slot, uint64_t seed, bool dma, unsigned& patched)
   program.slot = slot;
   program.words = image.words;
   program.bundle_pcs = image.bundle_pcs;
-  patched += patch_staging_reads(program.words, program.bundle_pcs);
   append_fp_epilogue(program.words, program.bundle_pcs);
-  program.unsafe_pcs = staging_pcs(program.words, program.bundle_pcs);
+  size_t tail = program.bundle_pcs.size() > kTailBundles ? program.bundle_pcs.size() - kTailBundles : 0;
+  program.unsafe_pcs.insert(program.bundle_pcs.begin() + static_cast<std::ptrdiff_t>(tail), program.bundle_pcs.end());
   return program;
 }
 
-// A request may go out when the kernel's latest bundle is neither near a
-// staging block nor near its end, in program order.
 bool request_allowed(const SlotProgram& program, uint32_t last_pc) {
-  const auto& pcs = program.bundle_pcs;
-  auto it = std::lower_bound(pcs.begin(), pcs.end(), last_pc);
-  if (it == pcs.end() || *it != last_pc) return false;
-  size_t index = static_cast<size_t>(it - pcs.begin());
-  if (index + kTailBundles >= pcs.size()) return false;
-  for (size_t k = index; k < std::min(pcs.size(), index + 16); ++k)
-    if (program.unsafe_pcs.count(pcs[k])) return false;
-  return true;
+  return std::binary_search(program.bundle_pcs.begin(), program.bundle_pcs.end(), last_pc) &&
+         !program.unsafe_pcs.count(last_pc);
 }
 
 // Two generated kernels, one of them with DMA, switched back and forth at
-// random bundles. The model switches at the stop point that the design
+// random bundles, staging blocks included. The model switches at the stop point that the design
 // reports, so every bundle of both kernels is compared with the model.
 bool preempt_random(Harness& h) {
   uint64_t seed = h.options().seed;
   unsigned dma_slot = static_cast<unsigned>(seed % 2);
-  unsigned patched = 0;
-  SlotProgram programs[2] = {make_slot(0, seed, dma_slot == 0, patched),
-                             make_slot(1, seed * 7919 + 13, dma_slot == 1, patched)};
+  SlotProgram programs[2] = {make_slot(0, seed, dma_slot == 0), make_slot(1, seed * 7919 + 13, dma_slot == 1)};
 
   AxiMemoryConfig config;
   config.ar_ready_percent = 50;
@@ -140,8 +132,8 @@ bool preempt_random(Harness& h) {
   if (!h.finish_kernels(2)) return false;
   if (h.switch_log.size() < 2) return h.fail("only " + std::to_string(h.switch_log.size()) + " switches took place");
   report_switches(h, "preempt_random");
-  std::printf("preempt_random: DMA in slot %u, %u page injections (%u armed), %u staging reads patched, %llu quiet writes\n",
-              dma_slot, pages, armed, patched, static_cast<unsigned long long>(h.quiet_writes));
+  std::printf("preempt_random: DMA in slot %u, %u page injections (%u armed), %llu quiet writes\n", dma_slot, pages,
+              armed, static_cast<unsigned long long>(h.quiet_writes));
   if (!h.compare_vm(pds::gen::kDataBase, pds::gen::kDataBytes)) return false;
   if (!h.compare_vm(pds::gen::kDmaVmBase, 0x5000)) return false;
   return h.compare_axi();
