@@ -44,9 +44,9 @@ has not run. A code review of the first landing added DR11.
        is stopped once at every bundle of its loop body while a second
        kernel disturbs registers, streams, the carry and the walk, and y is
        compared with the model, the uninterrupted run and exact integer
-       sums. With the switch controller merged it stops at 59 of the 60
-       loop-body bundles with y exact, and fails on the one it never stops
-       before (known issue). The reference model's switch test preempts a kernel
+       sums. The ``PREEMPT`` write is timed from the issue cycles of a run
+       without a switch, and the test passes only if each of the 60
+       loop-body bundles has been a stop point. The reference model's switch test preempts a kernel
        with an SpMV walk at every bundle and compares it with the
        uninterrupted run.
    * - DR3
@@ -167,10 +167,11 @@ has not run. A code review of the first landing added DR11.
        the carry read their reset values after a start by NEXT, by START and
        by a switch, checked against the specification and in lock-step,
        passing on the RTL with the switch controller. ``preempt_jacc`` (JACC
-       rows and readouts of one shape stopped at every bundle, the other
-       kernel using two other shapes) gets every readout right but never
-       stops before the last two ``jacc.rd`` parts of a block fed by
-       ``jacc.row`` (known issue).
+       rows and readouts of one shape stopped before every loop-body bundle,
+       the other kernel using two other shapes) and ``switch_jacc_shape``
+       (a fresh kernel reads the reset shape while the preempted one holds
+       shape 2, and each resumes in its own shape) compare every readout with
+       the model and with uninterrupted runs.
    * - R2-3
      - A queued descriptor did not own its window, so a second channel could
        be accepted on the same buffer and the data mixed when the queued one

@@ -33,22 +33,24 @@ RUNS := main_path:1 \
         loop_nesting:1 loop_nesting:2 \
         sched_credit:1 \
         preempt_random:1 preempt_random:2 preempt_random:3 preempt_random:4 \
-        preempt_random:5 preempt_random:6 \
+        preempt_random:5 preempt_random:6 preempt_random:7 preempt_random:8 \
+        preempt_random:9 preempt_random:10 preempt_random:11 preempt_random:12 \
         preempt_sweep:1 preempt_gather:1 preempt_gather:2 \
         switch_pingpong:1 switch_pingpong:2 switch_dma:1 switch_dma_staging:1 switch_next:1 \
+        switch_jacc_shape:1 \
         preempt_refused:1 \
         perf_switch:1 \
         preempt_spmv:1 preempt_spmv:2 preempt_jacc:1 \
         fresh_start_next:1 fresh_start_same_slot:1 fresh_start_preempted:1 resume_start:1 \
         page_random:1 page_random:2 page_random:3 stream_pointer_affine:1
 
-# Tests that fail because of the design stay in the list and are reported
+# Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
+# An entry is TEST:SEED, or TEST for every seed.
 # preempt_random seed 1 fails in lock-step on a vsegmax lane after a resume.
-# preempt_spmv and preempt_jacc find loop-body bundles the core never stops
-# before. stream_pointer_affine reads an affine stream's pointer right after
-# writing it and sees the value from before the write.
-KNOWN_ISSUES := preempt_spmv preempt_jacc stream_pointer_affine preempt_random
+# stream_pointer_affine reads an affine stream's pointer right after writing
+# it and sees the value from before the write.
+KNOWN_ISSUES := stream_pointer_affine:1 preempt_random:1
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
