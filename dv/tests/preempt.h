@@ -295,7 +295,7 @@ class TimedSweep {
     for (const TimedBody& body : bodies_) covered_.emplace_back(body.positions.size(), false);
   }
 
-  // after_run takes the run number, 0 for the recorded run.
+  // after_run takes the run number, 0 and 1 for the runs without a switch.
   bool run(const std::function<bool(unsigned)>& after_run) {
     switch_.observer = [this](uint32_t pc) { observe(pc); };
     bool ok = sweep(after_run);
@@ -316,6 +316,8 @@ class TimedSweep {
     return most;
   }
   unsigned hits() const { return hits_; }
+  // The two runs without a switch differed in their timing.
+  bool unrepeated() const { return unrepeated_; }
   unsigned switches() const { return switches_; }
   uint64_t recorded_cycles() const { return recorded_.empty() ? 0 : recorded_.back().cycle; }
   int lead() const { return lead_; }
@@ -369,9 +371,16 @@ class TimedSweep {
 
   bool sweep(const std::function<bool(unsigned)>& after_run) {
     if (!h_.write32(kRegIrqStatus, 0x1FF)) return false;
+    // Two runs without a switch, the second giving the timing, because the
+    // first run after loading does not repeat.
+    if (!round(false, 0) || !after_run(0)) return false;
+    std::vector<IssueEvent> first_run = trace_;
     if (!round(false, 0)) return false;
     recorded_ = trace_;
-    if (!after_run(0)) return false;
+    unrepeated_ = first_run.size() != recorded_.size() ||
+                  !std::equal(first_run.begin(), first_run.end(), recorded_.begin(),
+                              [](const IssueEvent& a, const IssueEvent& b) { return a.pc == b.pc && a.cycle == b.cycle; });
+    if (!after_run(1)) return false;
 
     // the middle loop pass of each body bundle
     std::vector<std::vector<uint64_t>> targets;
@@ -387,7 +396,7 @@ class TimedSweep {
       targets.push_back(cycles);
     }
 
-    unsigned runs = 1;
+    unsigned runs = 2;
     for (unsigned b = 0; b < bodies_.size(); ++b) {
       for (unsigned position = 0; position < covered_[b].size(); ++position) {
         for (unsigned k = 0; k < kLeads && !covered_[b][position]; ++k) {
@@ -460,6 +469,7 @@ class TimedSweep {
   int lead_ = 4;
   unsigned hits_ = 0;
   unsigned switches_ = 0;
+  bool unrepeated_ = false;
 };
 
 // fp16 of a small integer (|n| up to 2048), exact.

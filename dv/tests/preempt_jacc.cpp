@@ -234,9 +234,10 @@ bool preempt_jacc(Harness& h) {
     return run != 0 || read_back();
   };
   bool ok = sweep.run(check_run) && read_back();
-  std::printf("preempt_jacc: %zu aimed runs, %u on their bundle, %u switches, %u runs off the recorded timing (at most %zu bundles before the stop), "
+  std::printf("preempt_jacc: %zu aimed runs, %u on their bundle, %u switches, %u runs off the recorded timing (at most %zu bundles before the stop, %s), "
               "kernel A alone %llu cycles, lead %d cycles, worst switch %llu cycles\n",
               sweep.attempts().size(), sweep.hits(), sweep.switches(), sweep.diverged(), sweep.most_off_timing(),
+              sweep.unrepeated() ? "first two runs differ" : "first two runs alike",
               static_cast<unsigned long long>(sweep.recorded_cycles()), sweep.lead(),
               static_cast<unsigned long long>(kernel_switch.worst_switch()));
   return ok;

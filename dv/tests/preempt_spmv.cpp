@@ -265,9 +265,10 @@ bool preempt_spmv(Harness& h) {
     return compare_y(h, m, what);
   };
   bool ok = sweep.run(check_run);
-  std::printf("preempt_spmv: %zu aimed runs, %u on their bundle, %u switches, %u runs off the recorded timing (at most %zu bundles before the stop), "
+  std::printf("preempt_spmv: %zu aimed runs, %u on their bundle, %u switches, %u runs off the recorded timing (at most %zu bundles before the stop, %s), "
               "kernel A alone %llu cycles, lead %d cycles, worst switch %llu cycles\n",
               sweep.attempts().size(), sweep.hits(), sweep.switches(), sweep.diverged(), sweep.most_off_timing(),
+              sweep.unrepeated() ? "first two runs differ" : "first two runs alike",
               static_cast<unsigned long long>(sweep.recorded_cycles()), sweep.lead(),
               static_cast<unsigned long long>(kernel_switch.worst_switch()));
   return ok;
