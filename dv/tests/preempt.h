@@ -258,16 +258,15 @@ class StoreCapture {
 };
 
 // TIMED SWEEP OVER LOOP BODIES
-// Kernel A first runs alone and the issue cycle of each of its bundles is
+// Kernel A first runs alone, and the issue cycle of each of its bundles is
 // recorded, counted from its first bundle. Every later run stops it once:
 // the PREEMPT write is raised a lead of a few cycles before the recorded
 // issue cycle of one loop-body bundle, so that the request takes effect in
 // that cycle, and the stop point is A's first bundle after the resume. In a
 // run, kernel A is slot 0 at entry 0, kernel B in slot 1 runs fresh to done
 // and START resumes A. The test's checks follow every run. The lead that
-// reached its bundle
-// last is tried first, then its neighbours, until the bundle has been a stop
-// point or the leads are used up.
+// reached its bundle last is tried first, then its neighbours, until the
+// bundle has been a stop point or the leads are used up.
 struct TimedBody {
   std::string name;
   std::map<uint32_t, unsigned> positions;   // word address to position in the body
