@@ -54,6 +54,14 @@ bool Lockstep::fail(const Record* record, const std::string& op, const std::stri
   if (!mismatch_.empty()) return false;
   mismatch_ = (record ? where(*record) : std::string("no bundle")) + ", op " + op +
               ": expected " + expected + ", seen " + seen;
+
+  // A result the program left undefined may differ later on, so the first
+  // program error goes with the mismatch.
+  if (!model_.program_errors().empty()) {
+    const ProgramError& error = model_.program_errors().front();
+    mismatch_ += " (after a program error, rule " + std::to_string(error.rule) + " at pc " + hex(error.pc) + ": " +
+                 error.text + ")";
+  }
   return false;
 }
 

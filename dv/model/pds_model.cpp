@@ -1623,6 +1623,14 @@ StepResult Model::step() {
         level = up;
       }
 
+      // The specification leaves the result undefined when the carry holds
+      // values of another element type, so the program is at fault.
+      bool mixed = (carry_valid_[0] || carry_valid_[1]) && carry_type_ != type;
+      if (mixed) {
+        note_error(5, "segmented op of element type " + std::to_string(type) + " on a carry of element type " +
+                          std::to_string(carry_type_));
+      }
+
       // carry
       const Node& root = level[0];
       Part first{carry_valid_[0], carry_value_[0], 0};
@@ -1647,11 +1655,13 @@ StepResult Model::step() {
         flags |= closed[e].flags;
         if (w32) set32(out, e, closed[e].value); else set16(out, e, closed[e].value);
       }
-      b.commits_.push_back([this, new_first, new_second] {
+      b.commits_.push_back([this, new_first, new_second, type] {
         carry_valid_ = {new_first.has, new_second.has};
         carry_value_ = {new_first.value, new_second.value};
+        carry_type_ = type;
       });
       b.write_v(Port::alu, vd, out, w32 ? wide_lanes(written) : written, lat);
+      if (mixed && written && !r.writes.empty()) r.writes.back().any_data = true;
       if (fp) b.raise(flags, lat);
       continue;
     }

@@ -399,6 +399,7 @@ class Model {
   // segmented carry: first and second value, each empty or a running value
   std::array<bool, 2> carry_valid_{};
   std::array<uint32_t, 2> carry_value_{};
+  unsigned carry_type_ = 0;        // element type of the op that left the carry
 
   struct DmaJob {
     DmaDescriptor desc;

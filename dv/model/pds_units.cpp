@@ -450,6 +450,7 @@ struct Model::Context {
   uint8_t staging_defined;
   std::array<bool, 2> carry_valid;
   std::array<uint32_t, 2> carry_value;
+  unsigned carry_type;
   CsrWalk walk;
   Jacc jacc;
   uint32_t pc;
@@ -469,6 +470,7 @@ void Model::save_context(Context& context) const {
   context.staging_defined = staging_defined_;
   context.carry_valid = carry_valid_;
   context.carry_value = carry_value_;
+  context.carry_type = carry_type_;
   context.walk = walk_;
   context.jacc = jacc_;
   context.pc = pc_;
@@ -488,6 +490,7 @@ void Model::load_context(const Context& context) {
   staging_defined_ = context.staging_defined;
   carry_valid_ = context.carry_valid;
   carry_value_ = context.carry_value;
+  carry_type_ = context.carry_type;
   walk_ = context.walk;
   jacc_ = context.jacc;
   pc_ = context.pc;

@@ -567,6 +567,42 @@ void segmented_chain_cases() {
   check_eq(m.fp_status() & 1u, 1u, "segsum chain: the rounded carry add raises inexact");
 }
 
+// SEGMENTED OPS OF TWO ELEMENT TYPES
+// An fp32 op with no end lane leaves a carry, and an fp16 op then meets it
+// unless a vsegclr runs between them. A taken branch over the clear leaves
+// the carry in place.
+void segmented_type_cases() {
+  auto program = [](bool clear, bool skip, uint32_t fp32_ends) {
+    Model m;
+    m.set_vreg(1, vector_of([](unsigned) { return 0x3C00; }));
+    m.set_preg(1, 1u << 3);
+    m.set_preg(2, fp32_ends);
+    Program p;
+    Label over;
+    p.alu(vsegclr()).end();
+    nops(p, 1);
+    p.alu(vsegmin(v2, v1, p2, 3)).end();
+    nops(p, 15);
+    if (skip) p.s0(beq(r0, r0, over)).end();
+    if (clear) p.alu(vsegclr()).end();
+    p.bind(over);
+    nops(p, 2);
+    p.alu(vsegmax(v3, v1, p1, 2)).end();
+    nops(p, 15);
+    run(m, p);
+    return m;
+  };
+  Model mixed = program(false, false, 0);
+  check(has_rule(mixed, 5), "segmented types: an fp16 op on an fp32 carry is flagged");
+  Model cleared = program(true, false, 0);
+  check(cleared.program_errors().empty(), "segmented types: a vsegclr between them is legal", errors(cleared));
+  Model skipped = program(true, true, 0);
+  check(has_rule(skipped, 5), "segmented types: a clear skipped by a branch is flagged");
+  Model empty = program(false, false, 0x8000);
+  check(empty.program_errors().empty(), "segmented types: an fp32 op that ends at its last element leaves no carry",
+        errors(empty));
+}
+
 // FAULT PRIORITY
 unsigned cause_of(const std::function<void(Program&)>& build) {
   Model m;
@@ -688,6 +724,7 @@ int main() {
   rounding_cases();
   segmented_cases();
   segmented_chain_cases();
+  segmented_type_cases();
   fault_priority_cases();
   start_cases();
   dma_error_cases();
