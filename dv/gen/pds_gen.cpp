@@ -201,6 +201,7 @@ class Generator {
   Tracker t_;
   unsigned emitted_ = 0;
   unsigned active_levels_ = 0;     // loop levels of the enclosing bodies
+  unsigned conditional_ = 0;       // enclosing loop bodies and blocks a branch may skip
   uint32_t circular_length_[4] = {1, 1, 1, 1};   // B of the circular streams, so a pointer write stays inside it
   std::vector<std::unique_ptr<Label>> labels_;
   Label& label() {
@@ -464,9 +465,11 @@ Candidate Generator::alu_op() {
       break;
     }
     default:
+      // A clear that may be skipped or repeated leaves the element type in
+      // force, because another path reaches the next segmented op without it.
       c.syl = vsegclr();
       c.dests.push_back({kKeyCarry, 2, kNoPort, false});
-      c.clears_carry = true;
+      c.clears_carry = conditional_ == 0;
       return c;
   }
   (void)rdv;
@@ -757,6 +760,7 @@ void Generator::loop_block(unsigned depth) {
   } else {
     control(guarded(loopi(level, count, last)));
   }
+  ++conditional_;
   open_body();
   block(1 + pick(6), depth + 1);
   if (nested) {
@@ -781,6 +785,7 @@ void Generator::loop_block(unsigned depth) {
   scalar_bundle();
   if (nested && shared_end) close_body();
   close_body();
+  --conditional_;
   active_levels_ = saved_levels;
 }
 
@@ -801,8 +806,10 @@ void Generator::branch_block(unsigned depth) {
   } else {
     control(s);
   }
+  ++conditional_;
   if (near) random_bundle();
   else block(1 + pick(4), depth + 1);
+  --conditional_;
   drain();
   program_.bind(target);
   scalar_bundle();

@@ -70,6 +70,24 @@ int main(int argc, char** argv) {
     }
   }
 
+  // A kernel of preempt_random (seed 1, slot 1) branches over a vsegclr and
+  // then meets an fp32 carry with an fp16 segmented op.
+  {
+    gen::Options options;
+    options.bundles = 700;
+    gen::Image image = gen::generate(1 * 7919 + 13, options);
+    Model m;
+    load(m, image);
+    m.load_bank(0, 0, image.words);
+    m.start(0, 0);
+    for (unsigned steps = 0; !m.stopped() && steps < 500000; ++steps)
+      if (m.step().status == StepResult::Status::fault) break;
+    check(m.stopped() && m.fault() == Fault::none, "preempt_random slot 1 kernel: reaches done");
+    check(m.program_errors().empty(), "preempt_random slot 1 kernel: one element type on a carry",
+          m.program_errors().empty() ? "" : "rule " + std::to_string(m.program_errors()[0].rule) + " at pc " +
+              std::to_string(m.program_errors()[0].pc) + ": " + m.program_errors()[0].text);
+  }
+
   // every release-1 op of every slot issued at least once
   std::set<std::string> missing;
   for (unsigned slot = 0; slot < 5; ++slot)
