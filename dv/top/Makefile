@@ -44,11 +44,10 @@ RUNS := main_path:1 \
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
-# preempt_random seed 1 fails in lock-step on a vsegmax lane after a resume.
 # preempt_spmv and preempt_jacc find loop-body bundles the core never stops
 # before. stream_pointer_affine reads an affine stream's pointer right after
 # writing it and sees the value from before the write.
-KNOWN_ISSUES := preempt_spmv preempt_jacc stream_pointer_affine preempt_random
+KNOWN_ISSUES := preempt_spmv preempt_jacc stream_pointer_affine
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
