@@ -33,7 +33,7 @@ RUNS := main_path:1 \
         loop_nesting:1 loop_nesting:2 \
         sched_credit:1 \
         preempt_random:1 preempt_random:2 preempt_random:3 preempt_random:4 \
-        preempt_random:5 preempt_random:6 \
+        preempt_random:5 preempt_random:6 preempt_random:7 preempt_random:8 \
         preempt_sweep:1 preempt_gather:1 preempt_gather:2 \
         switch_pingpong:1 switch_pingpong:2 switch_dma:1 switch_dma_staging:1 switch_next:1 \
         preempt_refused:1 \
