@@ -48,8 +48,7 @@ RUNS := main_path:1 \
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
-# preempt_random seed 1 fails in lock-step on a vsegmax lane after a resume.
-KNOWN_ISSUES := preempt_random:1
+KNOWN_ISSUES :=
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
