@@ -775,7 +775,9 @@ A circular stream keeps a pointer ``p`` in a buffer of ``B`` elements at
 ``base``. A use returns ``base + 2p`` and then sets ``p = p + L`` wrapped by
 one compare and subtract. The step is first reduced below ``B`` at
 configuration time (``L mod B``, computed by repeated subtraction), so any
-``L`` is allowed, including one that does not divide ``B`` or exceeds it. A
+``L`` is allowed, including one that does not divide ``B`` or exceeds it.
+The written pointer is reduced the same way, so a pointer at or above ``B``
+starts at ``p mod B``, and field 10 reads back the reduced value. A
 per-lane use (``vldc``) gives lane ``i`` the element at
 ``(p + i*L) mod B``, from offsets computed serially after each configuration
 write, during which the stream is busy and decode holds its users.

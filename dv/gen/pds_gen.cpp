@@ -202,7 +202,7 @@ class Generator {
   unsigned emitted_ = 0;
   unsigned active_levels_ = 0;     // loop levels of the enclosing bodies
   unsigned conditional_ = 0;       // enclosing loop bodies and blocks a branch may skip
-  uint32_t circular_length_[4] = {1, 1, 1, 1};   // B of the circular streams, so a pointer write stays inside it
+  uint32_t circular_length_[4] = {1, 1, 1, 1};   // B of the circular streams, for pointer writes
   std::vector<std::unique_ptr<Label>> labels_;
   Label& label() {
     labels_.push_back(std::make_unique<Label>());
@@ -994,7 +994,8 @@ void Generator::config_block() {
     default: {
       drain();
       unsigned stream = chance(50) ? 1 : 3;
-      control(cfgi(1 + stream, 10, pick(circular_length_[stream])));
+      unsigned limit = chance(20) ? 3 * circular_length_[stream] + 5 : circular_length_[stream];
+      control(cfgi(1 + stream, 10, pick(limit)));
       break;
     }
   }

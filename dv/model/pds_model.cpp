@@ -617,8 +617,8 @@ void stream_step(Stream& st) {
 
 void stream_restart(Stream& st, uint32_t pointer) {
   st.index = {};
-  st.pointer = pointer;
   uint32_t b = st.length ? st.length : 1;
+  st.pointer = st.mode == 1 ? pointer % b : pointer;
   uint32_t l = st.step;
   while (l >= b) l -= b;   // repeated subtraction, as at configuration time
   st.step_reduced = l;
