@@ -240,6 +240,17 @@ SLVERR (no status bit). A write to the other bank reads the 256-bit line,
 merges the word and writes it back before the response. A ``START`` and a
 program write cannot overlap, because the slave serves one at a time.
 
+During a kernel switch the same rule covers the two slots as follows:
+
+- The incoming slot's bank is refused from the accepted ``PREEMPT`` on.
+- The outgoing slot's bank is refused until that kernel has stopped issuing
+  and its fetch has drained, which is when the ``PREEMPT`` is answered. It can
+  be read and written from then on, also while the switch saves its image.
+- When a kernel ends with ``done`` and a slot is queued in ``NEXT``, the
+  queued slot's bank is refused from that ``done`` on. A write to it that was
+  accepted before is completed, line merge included, before the queued
+  kernel fetches its first bundle.
+
 Vector-memory window
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1679,6 +1690,17 @@ that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
 
 ``IRQ_STATUS`` bit 8 is set when a switch ends with the other kernel's first
 bundle.
+
+A halt request (``DBG_CTRL`` bit 0) written during a switch is kept, and the
+incoming kernel halts at its first bundle boundary, before its first bundle
+issues. The debugger then finds the switch complete: ``STATUS`` shows the
+core halted in the incoming slot at its entry PC or resumed PC,
+``CTX_STATUS`` bit 2 is clear and ``IRQ_STATUS`` bit 2 is set. ``IRQ_STATUS``
+bit 8 is not set by the halt. It is set when the first bundle issues after a
+resume or step, and it is never set for that switch if the kernel is aborted
+first. The same holds for a halt request written while a queued slot is being
+started at ``done``, or pending when the kernel reaches ``done`` with a slot
+queued. A halt request written while the core is idle has no effect.
 
 Context image
 -------------

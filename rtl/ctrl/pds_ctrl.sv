@@ -204,14 +204,12 @@ module pds_ctrl
   assign in_vmem   = (addr_q >= HOST_VMEM_BASE)   && (addr_q < HOST_VMEM_BASE + VMEM_SIZE);
 
   // CORE STATE
-  // A kernel start that is being launched counts as running, so the slot's
-  // bank stays refused and START and NEXT see a busy core. A preemption
-  // refuses both banks until the other kernel runs.
+  // A kernel start that is being launched counts as running, so START and
+  // NEXT see a busy core. The switch sequencer decides which banks are refused.
   logic    core_active;
   logic    core_busy;
   logic    busy_slot;
   logic    bank_busy;
-  logic    halt_req_q;
   logic    faulted_q;
   logic    halted_prev_q;
   logic    next_queued;
@@ -224,11 +222,12 @@ module pds_ctrl
   logic    switch_done;
   logic    preempt_ok;
   logic [NUM_KSLOTS-1:0] image_valid;
+  logic [NUM_KSLOTS-1:0] bank_refused;
 
   assign core_active = run.running || run.halted;
   assign core_busy   = core_active || switch_busy || (run.done && next_queued);
   assign busy_slot   = switch_busy ? switch_slot : run.active_slot;
-  assign bank_busy   = core_busy && (addr_q[BANK_BIT] == busy_slot || switching);
+  assign bank_busy   = bank_refused[addr_q[BANK_BIT]];
 
   // CONTROL REGISTERS
   pc_t  [NUM_KSLOTS-1:0]  entry_q;
@@ -356,7 +355,7 @@ module pds_ctrl
   logic             resume_pulse;
   logic             step_pulse;
   logic             abort_pulse;
-  logic             halt_set;
+  logic             halt_write;
 
   always_comb begin
     step_next         = step_q;
@@ -378,7 +377,7 @@ module pds_ctrl
     resume_pulse      = 1'b0;
     step_pulse        = 1'b0;
     abort_pulse       = 1'b0;
-    halt_set          = 1'b0;
+    halt_write        = 1'b0;
 
     if (state_q == ST_EXEC) begin
       unique case (step_q)
@@ -421,7 +420,7 @@ module pds_ctrl
                 abort_pulse = 1'b1;
                 step_next   = STEP_WAIT_IDLE;
               end else begin
-                halt_set     = wdata_q[DBG_HALT] && run.running && !run.halted && !switch_busy;
+                halt_write   = wdata_q[DBG_HALT];
                 step_pulse   = wdata_q[DBG_STEP] && run.halted && !faulted_q;
                 resume_pulse = wdata_q[DBG_RESUME] && !wdata_q[DBG_STEP] && run.halted && !faulted_q;
                 finish       = 1'b1;
@@ -683,17 +682,10 @@ module pds_ctrl
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      halt_req_q    <= 1'b0;
       faulted_q     <= 1'b0;
       halted_prev_q <= 1'b0;
     end else begin
       halted_prev_q <= run.halted;
-
-      if (halt_set) begin
-        halt_req_q <= 1'b1;
-      end else if (run.halted || !run.running) begin
-        halt_req_q <= 1'b0;
-      end
 
       if (run.fault) begin
         faulted_q <= 1'b1;
@@ -723,7 +715,7 @@ module pds_ctrl
     .next_queued_i  (wdata_q[NEXT_QUEUED]),
     .next_slot_i    (wdata_q[NEXT_SLOT]),
     .abort_i        (abort_pulse),
-    .halt_pending_i (halt_req_q),
+    .halt_write_i   (halt_write),
     .entry_i        (entry_q),
     .prog_busy_i    (prog_busy),
     .prog_bank_i    (addr_q[BANK_BIT]),
@@ -736,6 +728,7 @@ module pds_ctrl
     .preempted_i    (run.preempted),
     .issue_i        (issue_i),
     .preempt_req_o  (run.preempt_req),
+    .halt_req_o     (run.halt_req),
     .start_o        (run.start),
     .start_slot_o   (run.start_slot),
     .start_pc_o     (run.start_pc),
@@ -761,10 +754,10 @@ module pds_ctrl
     .image_valid_o  (image_valid),
     .next_queued_o  (next_queued),
     .next_slot_o    (next_slot),
-    .switch_done_o  (switch_done)
+    .switch_done_o  (switch_done),
+    .bank_busy_o    (bank_refused)
   );
 
-  assign run.halt_req   = halt_req_q;
   assign run.resume     = resume_pulse;
   assign run.step       = step_pulse;
   assign run.abort      = abort_pulse;

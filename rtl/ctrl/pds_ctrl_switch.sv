@@ -15,7 +15,7 @@ module pds_ctrl_switch
   input  logic                   next_queued_i,
   input  logic                   next_slot_i,
   input  logic                   abort_i,
-  input  logic                   halt_pending_i,   // a halt request waits for the core to halt
+  input  logic                   halt_write_i,     // DBG_CTRL write with the halt bit set
   input  pc_t [NUM_KSLOTS-1:0]   entry_i,
   input  logic                   prog_busy_i,      // a program access is in progress
   input  logic                   prog_bank_i,
@@ -30,6 +30,7 @@ module pds_ctrl_switch
   input  logic                   preempted_i,
   input  logic                   issue_i,          // a bundle issues
   output logic                   preempt_req_o,
+  output logic                   halt_req_o,
   output logic                   start_o,
   output logic                   start_slot_o,
   output pc_t                    start_pc_o,
@@ -63,7 +64,8 @@ module pds_ctrl_switch
   output logic [NUM_KSLOTS-1:0]  image_valid_o,
   output logic                   next_queued_o,
   output logic                   next_slot_o,
-  output logic                   switch_done_o     // pulse: first bundle after a switch
+  output logic                   switch_done_o,    // pulse: first bundle after a switch
+  output logic [NUM_KSLOTS-1:0]  bank_busy_o       // host access to the bank is refused
 );
 
   typedef enum logic [2:0] {
@@ -88,6 +90,7 @@ module pds_ctrl_switch
   logic                   next_queued_q;
   logic                   next_slot_q;
   logic                   irq_armed_q;
+  logic                   halt_q;
 
   // REQUESTS
   // A preemption needs a running kernel that is not halted or about to halt,
@@ -96,7 +99,7 @@ module pds_ctrl_switch
   logic preempt_take;
   logic start_take;
 
-  assign preempt_ok_o = running_i && !halted_i && !halt_pending_i && !done_i && state_q == SW_IDLE;
+  assign preempt_ok_o = running_i && !halted_i && !halt_q && !done_i && state_q == SW_IDLE;
   assign preempt_take = preempt_i && preempt_ok_o;
   assign next_due     = done_i && next_queued_q && (state_q == SW_IDLE || state_q == SW_STOP);
   assign start_take   = start_i && state_q == SW_IDLE && !next_due;
@@ -274,5 +277,40 @@ module pds_ctrl_switch
   assign image_valid_o = image_valid_q;
   assign next_queued_o = next_queued_q;
   assign next_slot_o   = next_slot_q;
+
+  // HALT REQUEST
+  // A halt written during a launch or switch is kept and reaches the core
+  // only once the hold drops, so the sequence is never cut short and the
+  // incoming kernel halts before its first bundle. A kernel that ends
+  // before it halts, with nothing launched after it, drops the request.
+  logic halt_set;
+  logic halt_drop;
+
+  assign halt_set  = halt_write_i && !halted_i && (running_i || state_q != SW_IDLE || next_due);
+  assign halt_drop = halted_i || (!running_i && state_q == SW_IDLE && !next_due);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      halt_q <= 1'b0;
+    end else if (halt_set) begin
+      halt_q <= 1'b1;
+    end else if (halt_drop) begin
+      halt_q <= 1'b0;
+    end
+  end
+
+  assign halt_req_o = halt_q && !switch_hold_o;
+
+  // PROGRAM BANKS
+  // Refused for the kernel that runs, is halted or is stopping for a switch,
+  // for the slot being launched from the accepted PREEMPT or START on, and
+  // for the queued slot in the cycle its kernel is due at done.
+  always_comb begin
+    for (int k = 0; k < NUM_KSLOTS; k++) begin
+      bank_busy_o[k] = ((running_i || halted_i) && active_slot_i == 1'(k))
+                    || (state_q != SW_IDLE && slot_q == 1'(k))
+                    || (next_due && next_slot_q == 1'(k));
+    end
+  end
 
 endmodule

@@ -12,5 +12,6 @@ rtl/ctrl/pds_ctrl.sv
 rtl/ctrl/pds_ctx.sv
 rtl/checkers/pds_hs_chk.sv
 rtl/checkers/pds_ctrl_chk.sv
+rtl/checkers/pds_ctrl_switch_chk.sv
 rtl/checkers/pds_ctx_chk.sv
 dv/unit/ctrl/tb_pds_ctrl.sv

@@ -1,7 +1,7 @@
 // AXI4-Lite testbench for pds_ctrl and the context engine with stand-ins for the core, units, fetch, vector memory, DMA and debug ports.
 module tb_pds_ctrl #(
   parameter int unsigned RANDOM_OPS = 600,
-  parameter int unsigned WATCHDOG   = 200000
+  parameter int unsigned WATCHDOG   = 1000000
 );
   import pds_pkg::*;
 
@@ -283,10 +283,11 @@ module tb_pds_ctrl #(
       end
 
       // A bundle a cycle from the sixth cycle after the start, until a stop.
+      // A halt request holds issue at once, as decode does.
       if (issue_wait > 0) begin
         issue_wait <= issue_wait - 1;
       end else if (issue_wait == 0 && run.running && !run.halted && !done_request && stop_delay < 0
-                   && !run.preempt_req) begin
+                   && !run.preempt_req && !run.halt_req && (step_delay < 0 || step_delay == 2)) begin
         core_issue <= 1'b1;
         if (pc_advance) run.pc <= run.pc + 1;
       end
@@ -1910,6 +1911,311 @@ module tb_pds_ctrl #(
     check_irq_state("after the switch tests");
   endtask
 
+  // HALT AND BANK WRITES DURING A SWITCH
+  // A halt request and a write to each program bank are sent at every cycle
+  // offset from the PREEMPT response to the other kernel's first bundle, so
+  // they land in each phase of the switch. The phase is tracked here from
+  // the stand-ins' own events. The host cannot reach the stop itself, because
+  // the PREEMPT is answered only after it.
+  typedef enum int {
+    PH_NONE,
+    PH_STOP,
+    PH_DRAIN,
+    PH_SAVE,
+    PH_RESTORE,
+    PH_CLEAR,
+    PH_APPLY,
+    PH_STARTED,
+    PH_COUNT
+  } phase_e;
+
+  phase_e      phase;
+  logic        load_open;
+  logic        save_open;
+  int unsigned halt_phase_hits [PH_COUNT];
+  int unsigned bank_phase_hits [PH_COUNT];
+  int          drain_quiet;        // cycles csr_quiet stays low after the stop
+  int          drain_jacc;         // the same for jacc_idle
+  int          quiet_left;
+  int          jacc_left;
+  logic        quiet_seen;         // both high in one cycle since the stop
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase     <= PH_NONE;
+      load_open <= 1'b0;
+      save_open <= 1'b0;
+    end else begin
+      if (awvalid && awready && awaddr == A_PREEMPT && wdata[0] && phase == PH_NONE && run.running && !run.halted) begin
+        phase <= PH_STOP;
+      end
+      if (run.preempted) phase <= PH_DRAIN;
+      if (ctx_save) begin
+        phase     <= PH_SAVE;
+        save_open <= 1'b1;
+      end
+      if (ctx_restore || ctx_clear) begin
+        phase     <= ctx_restore ? PH_RESTORE : PH_CLEAR;
+        load_open <= 1'b1;
+      end
+      if (ctx_done && load_open) begin
+        phase     <= PH_APPLY;
+        load_open <= 1'b0;
+      end else if (ctx_done) begin
+        save_open <= 1'b0;
+      end
+      if (run.start && phase != PH_NONE) phase <= PH_STARTED;
+
+      // The stand-in takes its issue decision a cycle ahead of the bundle,
+      // where decode gates issue in the same cycle, so a halt decided in
+      // that cycle counts as after the first bundle.
+      if (core_issue || run.done || (phase == PH_STARTED && issue_wait == 1)) phase <= PH_NONE;
+    end
+  end
+
+  // DRAIN STRETCH
+  // csr_quiet and jacc_idle drop at the stop and rise again after their own
+  // delays, and stay high under the hold, as the units guarantee.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_left = 0;
+      jacc_left  = 0;
+      quiet_seen = 1'b0;
+    end else begin
+      if (run.preempted) begin
+        quiet_left = drain_quiet;
+        jacc_left  = drain_jacc;
+        quiet_seen = 1'b0;
+      end else begin
+        if (quiet_left > 0) quiet_left--;
+        if (jacc_left > 0) jacc_left--;
+      end
+      csr_quiet <= quiet_left == 0;
+      jacc_idle <= jacc_left == 0;
+      if (csr_quiet && jacc_idle) quiet_seen = 1'b1;
+      if (ctx_save) begin
+        check(quiet_seen && csr_quiet && jacc_idle,
+              $sformatf("save begun with csr_quiet %b jacc_idle %b, both high since the stop %b", csr_quiet,
+                        jacc_idle, quiet_seen));
+      end
+    end
+  end
+
+  // Expected refusal of a bank from the stand-ins' state: the bank of the
+  // kernel that runs, is halted or is stopping, and the incoming slot's bank
+  // from the accepted PREEMPT on.
+  logic incoming_slot;
+
+  function automatic logic bank_expected_refused(input logic bank, input phase_e at);
+    return ((run.running || run.halted) && run.active_slot == bank) || (at != PH_NONE && bank == incoming_slot);
+  endfunction
+
+  // Phase and expected bank refusals in the decide cycle of the latest
+  // write, the cycle after its handshake.
+  phase_e                written_phase;
+  logic [NUM_KSLOTS-1:0] written_refused;
+  logic                  write_taken;
+
+  always @(posedge clk) begin
+    write_taken <= rst_n && awvalid && awready;
+    if (write_taken) begin
+      written_phase   <= phase;
+      written_refused <= {bank_expected_refused(1'b1, phase), bank_expected_refused(1'b0, phase)};
+    end
+  end
+
+  // A write with no random delays, so that the sweep moves a cycle at a time.
+  task automatic write_now(input logic [19:0] addr, input logic [31:0] data, output logic [1:0] resp,
+                           output phase_e landed);
+    fork
+      send_aw(addr, 0);
+      send_w(data, 4'hF, 0);
+      take_b(resp, 0);
+    join
+    landed = written_phase;
+  endtask
+
+  logic [NUM_KSLOTS-1:0] images_model;
+  pc_t                   saved_pc [NUM_KSLOTS];
+
+  // Brings the core to a kernel in some slot whose other slot has an image
+  // (resume) or none (fresh), from any state the sweep leaves.
+  task automatic setup_switch(input bit resume);
+    if (run.halted) write_ok(A_DBG_CTRL, 32'h8);
+    if (run.running) core_done();
+    repeat (3) @(negedge clk);
+    if (resume) begin
+      if (images_model == '0) begin
+        write_ok(A_START, 32'h2);
+        write_expect(A_PREEMPT, 32'h1, 4'hF, OKAY, "set-up PREEMPT");
+        wait_switch("set-up switch");
+        images_model[0] = 1'b1;
+        saved_pc[0]     = stopped_pc;
+        core_done();
+      end
+      for (int k = 0; k < NUM_KSLOTS; k++) begin
+        if (images_model[k]) begin
+          write_ok(A_START, 32'(!k[0]) | 32'h2);
+          break;
+        end
+      end
+    end else if (images_model[0] || images_model[1]) begin
+      int slot;
+      slot = images_model[0] ? 0 : 1;
+      write_ok(A_START, 32'(slot));
+      images_model[slot] = 1'b0;
+    end else begin
+      write_ok(A_START, 32'h2);
+    end
+    repeat (8) @(negedge clk);
+    check(run.running && !run.halted, "set-up: kernel running");
+  endtask
+
+  task automatic halt_in_switch(input bit resume, input int offset, input int ending, output bit late);
+    logic [1:0]  resp;
+    phase_e      landed;
+    logic        from;
+    logic        to;
+    pc_t         expected_pc;
+    logic [8:0]  irq_model;
+    logic [11:0] err_model;
+    logic [19:0] refused_address;
+    int unsigned starts;
+    string       what;
+
+    setup_switch(resume);
+    from          = run.active_slot;
+    to            = !from;
+    incoming_slot = to;
+    check(images_model[to] == resume, $sformatf("set-up: slot %0d image %b, wanted %b", to, images_model[to], resume));
+    write_ok(A_IRQ_STATUS, 32'h1FF);
+    write_ok(A_ERR_STATUS, 32'hFFF);
+    irq_model     = '0;
+    err_model     = '0;
+    refused_address = '0;
+    drain_quiet   = 8 + pick(8);
+    drain_jacc    = pick(16);
+    starts        = start_count;
+    what          = $sformatf("%s switch from slot %0d, halt %0d cycles after the PREEMPT response",
+                              resume ? "resume" : "fresh", from, offset);
+
+    write_now(A_PREEMPT, 32'h1, resp, landed);
+    check(resp === OKAY, {what, ": PREEMPT refused"});
+    images_model[from] = 1'b1;
+    images_model[to]   = 1'b0;
+    expected_pc        = resume ? saved_pc[to] : (to ? 13'h0400 : 13'h0300);
+    saved_pc[from]     = stopped_pc;
+    repeat (offset) @(negedge clk);
+    write_now(A_DBG_CTRL, 32'h1, resp, landed);
+    check(resp === OKAY, {what, ": halt refused"});
+    halt_phase_hits[landed]++;
+    late = landed == PH_NONE;
+
+    // One write to each bank, checked against the refusal in its decide cycle
+    for (int k = 0; k < 2; k++) begin
+      logic        bank;
+      logic [31:0] value;
+      phase_e      bank_landed;
+      bank  = k[0] ? to : from;
+      value = draw();
+      write_now((bank ? A_BANK1 : A_BANK0) + 20'h1F00, value, resp, bank_landed);
+      bank_phase_hits[bank_landed]++;
+      check(resp === (written_refused[bank] ? SLVERR : OKAY),
+            $sformatf("%s: bank %0d write in phase %s, resp %b", what, bank, bank_landed.name(), resp));
+      if (written_refused[bank]) begin
+        irq_model[IRQ_REFUSED] = 1'b1;
+        err_model[ERR_BANK]    = 1'b1;
+        refused_address          = (bank ? A_BANK1 : A_BANK0) + 20'h1F00;
+      end else begin
+        prog_model[{bank, 13'h07C0}] = value;
+      end
+    end
+
+    if (late) begin
+      wait_halted(50, {what, ", late halt"});
+    end else begin
+      wait_halted(300, what);
+      irq_model[IRQ_HALTED] = 1'b1;
+      check(start_count == starts + 1 && last_start_slot === to && last_start_pc === expected_pc
+            && last_start_resume === resume,
+            $sformatf("%s (phase %s): start of slot %b at %h resume %b, expected slot %b at %h", what, landed.name(),
+                      last_start_slot, last_start_pc, last_start_resume, to, expected_pc));
+      check(first_issue_pending === 1'b1,
+            $sformatf("%s (phase %s): a bundle issued before the halt", what, landed.name()));
+      read_expect(A_STATUS, {3'b000, expected_pc, 12'h0, 1'b0, to, 2'b11}, OKAY, {what, ": STATUS halted"});
+      read_expect(A_CTX_STATUS, 32'(images_model), OKAY, {what, ": CTX_STATUS"});
+      read_expect(A_IRQ_STATUS, 32'(irq_model), OKAY, {what, ": IRQ_STATUS halted, no switch done yet"});
+      read_expect(A_ERR_STATUS, 32'(err_model), OKAY, {what, ": ERR_STATUS"});
+      if (err_model[ERR_BANK]) begin
+        read_expect(A_REFUSED_ADDR, 32'(refused_address), OKAY, {what, ": REFUSED_ADDR"});
+      end
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      read_expect((bank[0] ? A_BANK1 : A_BANK0) + 20'h1F00, prog_expected(bank[0], 13'h07C0),
+                  (bank[0] == to) ? SLVERR : OKAY, {what, ": bank read back while the incoming kernel is halted"});
+    end
+    write_ok(A_IRQ_STATUS, 32'h1FF);
+    write_ok(A_ERR_STATUS, 32'hFFF);
+
+    // Release: the first bundle raises the switch bit, an abort never does.
+    unique case (ending)
+      0: write_ok(A_DBG_CTRL, 32'h4);
+      1: write_ok(A_DBG_CTRL, 32'h2);
+      default: write_ok(A_DBG_CTRL, 32'h8);
+    endcase
+    repeat (12) @(negedge clk);
+    if (!late) begin
+      // a step halts again
+      read_expect(A_IRQ_STATUS, (ending == 0) ? 32'h104 : (ending == 1) ? 32'h100 : 32'h0, OKAY,
+                  $sformatf("%s: IRQ_STATUS after %s", what,
+                            ending == 0 ? "a step" : ending == 1 ? "a resume" : "an abort"));
+      write_ok(A_IRQ_STATUS, 32'h1FF);
+    end
+  endtask
+
+  task automatic test_switch_halt_bank();
+    int last_offset [2];
+    bit late;
+    // from reset, so that no slot has an image and no page is armed
+    apply_reset(3);
+    page_model_reset();
+    expected_irq = '0;
+    images_model = '0;
+    pc_advance   = 1'b1;
+    write_ok(A_ENTRY0, 32'h0000_0300);
+    write_ok(A_ENTRY1, 32'h0000_0400);
+    for (int p = 0; p < PH_COUNT; p++) begin
+      halt_phase_hits[p] = 0;
+      bank_phase_hits[p] = 0;
+    end
+
+    // Offsets run until the halt lands after the first bundle.
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int offset = 0; offset < 200; offset++) begin
+        halt_in_switch(kind[0], offset, offset % 3, late);
+        last_offset[kind] = offset;
+        if (late) break;
+      end
+    end
+    $display("  halt during a switch: offsets 0 to %0d (fresh) and 0 to %0d (resume)", last_offset[0], last_offset[1]);
+    for (int p = int'(PH_DRAIN); p <= int'(PH_STARTED); p++) begin
+      phase_e named;
+      named = phase_e'(p);
+      $display("  phase %s: %0d halts, %0d bank writes", named.name(), halt_phase_hits[p], bank_phase_hits[p]);
+      check(halt_phase_hits[p] > 0 && bank_phase_hits[p] > 0,
+            $sformatf("no halt or bank write landed in phase %s", named.name()));
+    end
+
+    if (run.halted) write_ok(A_DBG_CTRL, 32'h8);
+    if (run.running) core_done();
+    drain_quiet = 0;
+    drain_jacc  = 0;
+    pc_advance  = 1'b0;
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -1948,6 +2254,7 @@ module tb_pds_ctrl #(
     test_next();
     test_page_random();
     test_switch();
+    test_switch_halt_bank();
     test_reset_mid_transfer();
 
     $display("tb_pds_ctrl: %0d passed, %0d failed", passed, failed);
