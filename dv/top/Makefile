@@ -36,6 +36,7 @@ RUNS := main_path:1 \
         preempt_random:5 preempt_random:6 \
         preempt_sweep:1 preempt_gather:1 preempt_gather:2 \
         switch_pingpong:1 switch_pingpong:2 switch_dma:1 switch_dma_staging:1 switch_next:1 \
+        switch_halt_bank:1 switch_halt_bank:2 \
         preempt_refused:1 \
         perf_switch:1 \
         preempt_spmv:1 preempt_spmv:2 preempt_jacc:1 \
