@@ -1673,7 +1673,8 @@ that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
      - ``NEXT``
      - RW
      - bit 0 slot, bit 1 queued. Refused (SLVERR, ``ERR_STATUS`` bit 1) when
-       it queues the running slot or the core is idle. A write with bit 1
+       it queues the running slot, the slot being started or the core is
+       idle. A write with bit 1
        clear removes the queued start, and an abort clears ``NEXT``.
    * - 0x01C
      - ``PREEMPT``

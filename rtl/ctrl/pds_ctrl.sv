@@ -205,7 +205,9 @@ module pds_ctrl
 
   // CORE STATE
   // A kernel start that is being launched counts as running, so START and
-  // NEXT see a busy core. The switch sequencer decides which banks are refused.
+  // NEXT see a busy core. A NEXT in the cycle of a done that starts the
+  // queued slot must not name that slot again. The switch sequencer decides
+  // which banks are refused.
   logic    core_active;
   logic    core_busy;
   logic    busy_slot;
@@ -226,7 +228,7 @@ module pds_ctrl
 
   assign core_active = run.running || run.halted;
   assign core_busy   = core_active || switch_busy || (run.done && next_queued);
-  assign busy_slot   = switch_busy ? switch_slot : run.active_slot;
+  assign busy_slot   = switch_busy ? switch_slot : (run.done && next_queued) ? next_slot : run.active_slot;
   assign bank_busy   = bank_refused[addr_q[BANK_BIT]];
 
   // CONTROL REGISTERS
