@@ -15,7 +15,7 @@ that the unit tests run them under both simulators.
 ``make formal`` runs every proof, two at a time, and fails when any of them
 ends in anything but a pass. A failed, timed-out or undecided proof, or a
 cover statement that is not reached, is a failure. The logs and
-counterexample traces are placed in ``build/formal``. The target took 409
+counterexample traces are placed in ``build/formal``. The target took 413
 seconds, which is longer than the few minutes we aim for, and the
 cursor proofs take most of it.
 
@@ -98,9 +98,25 @@ Proofs
        that cycle. Every launch and switch ends within 40 cycles.
      - prove, abc pdr (unbounded)
      - abstract core, engine and page apply
+   * - ``switch`` prove task, drain, halt and banks
+     - No save begins before the CSR walk is quiet and JACC idle, both seen
+       high together after the stop (``a_save_after_quiet``). The switch hold
+       stays up from the stop until the other kernel starts
+       (``a_hold_until_start``). The halt request reaches the core exactly
+       when the specification keeps one and no launch or switch holds the
+       core (``a_halt_req_exact``), so a kernel started with a kept request
+       sees it from its first cycle (``a_halt_first_bundle``), and
+       ``PREEMPT`` is refused while one is kept. The switch interrupt comes
+       only with a bundle. The active kernel's bank and the incoming slot's
+       bank from the accepted ``PREEMPT`` on are refused, the outgoing slot's
+       bank is free once its kernel has stopped, and an idle core refuses no
+       bank.
+     - prove, abc pdr (unbounded)
+     - as above
    * - ``switch`` cover task
-     - A switch to a fresh slot, a switch that resumes a saved slot, and a
-       ``START`` that resumes an image are reached.
+     - A switch to a fresh slot, a switch that resumes a saved slot, a
+       ``START`` that resumes an image, and a switch that starts its kernel
+       with a halt request kept are reached.
      - cover, depth 40
      - as above
 
@@ -133,11 +149,21 @@ task passes at depth 24, so there an index chunk is handed out by cycle 20.
 The switch harness models the core as idle, running or halted. A start runs
 the kernel from the next cycle. The kernel may end, halt or fault in any
 cycle, and it stops for a switch within three cycles of the request unless
-one of those comes first. The context engine and the page apply finish each
-command within three cycles, and the waits on the CSR walk, JACC and a
-program access to the bank end within three cycles. The host writes one
-register at a time, with ``START`` only on an idle core and an abort only
-while halted, and the entry PCs, PC, restored PC and issue strobe are free.
+one of those comes first. It halts in the cycle after it sees a halt
+request. The context engine and the page apply finish each command within
+three cycles, and the waits on the CSR walk, JACC and a program access to the
+bank end within three cycles. After the stop, ``csr_quiet`` and ``jacc_idle``
+are free inputs that stay high from the cycle they rise until the start,
+because the walk is held and JACC gets no rows once the core has stopped. The
+host writes one register at a time, with ``START`` only on an idle core and
+an abort only while halted. ``NEXT`` is written only while a kernel runs or
+a launch is under way, never during the stop (the ``PREEMPT`` is answered
+only after it), and never naming the running slot, the slot being launched
+or the slot that a ``done`` starts in that cycle, as the transaction FSM
+refuses these. The kernel never ends in the cycle after its start. A halt
+request may be written in any cycle, also during the stop, which the host
+bus itself cannot reach. The entry PCs, PC, restored PC and issue strobe are
+free.
 
 The engine needs six cycles of configuration writes and about 22 cycles to
 its first chunk, so at depth 19 its chunk checks are not reached. Its proof
@@ -150,13 +176,28 @@ bound of 11 cycles failed for the row-number queue, which handed out its
 first chunk 12 cycles after go. A planted fault in a copy of the switch
 sequencer (every engine command named the saved slot) failed
 ``a_apply_after_load`` at step 6. A copy of the arbiter that accepted readers
-during a hold failed ``a_no_accept_hd``. These runs were made by hand and are
-not part of the target. The two switch tasks took 10 and 30 seconds when run
+during a hold failed ``a_no_accept_hd``. Three more copies of the switch
+sequencer failed as follows: a halt request passed to the core during the
+hold failed ``a_halt_req_exact`` at step 4, a launched slot's bank refused
+only in the start state failed ``a_bank_incoming`` at step 11, and a drain
+that waited for the CSR walk alone failed ``a_save_after_quiet`` at step 13.
+These runs were made by hand and are not part of the target.
+
+The first runs of the bank properties found a race in the design. A
+``NEXT`` written in the cycle of a ``done`` that starts the queued slot could
+queue that same slot again, which then restarted instead of the incoming
+slot at the next switch. The transaction FSM now refuses such a write, and
+the harness assumes the refusal. The two switch tasks took 8 and 35 seconds when run
 alone. The arbiter also passed with four reads in flight, in a run of about
 three minutes that the target leaves out.
 
 Simulation counterparts
 -----------------------
+
+The switch checker (``pds_ctrl_switch_chk``) holds the properties of the
+``switch`` prove task on drain, halt and banks under the same names, and they
+run in ``make -C dv ctrl`` and in the top-level tests. It takes the incoming
+slot from the sequencer's launch slot rather than from the ``PREEMPT``.
 
 The CSR checker holds the same rules as concurrent assertions, and they run
 in ``make -C dv csr`` and ``make -C dv csr-sim``:
@@ -195,8 +236,9 @@ Left out
   only the commands it is given, so the row order, the addresses in the
   context areas and the PC field are left to the engine's checker and the
   ctrl unit test.
-- The wait for the CSR walk and JACC to go quiet before a save is not a
-  property of the switch proof.
+- The decode rule that a halt request holds issue in the cycle it is seen,
+  which turns ``a_halt_first_bundle`` into a halt before the first bundle.
+  The ctrl unit test and ``switch_halt_bank`` check that end to end.
 - The DMA window ownership. A proof that an accepted descriptor moves no
   byte of another channel's window or of the context areas was written for
   the push check, and it was undecided after 300 seconds (it relates two

@@ -17,7 +17,7 @@ module pds_ctrl_switch_fv
   input  logic                   next_queued_i,
   input  logic                   next_slot_i,
   input  logic                   abort_i,
-  input  logic                   halt_pending_i,
+  input  logic                   halt_write_i,   // DBG_CTRL write with the halt bit
   input  pc_t [NUM_KSLOTS-1:0]   entry_i,
   input  logic                   prog_busy_i,
   input  logic                   prog_bank_i,
@@ -47,8 +47,10 @@ module pds_ctrl_switch_fv
 
   // CORE MODEL
   // Idle, running or halted. A start runs the kernel from the next cycle.
-  // The kernel may end, halt or fault at any time, and stops for a switch
-  // within STOP_MAX cycles of the request unless one of those comes first.
+  // The kernel may end, halt or fault at any time, halts in the cycle after
+  // a halt request, and stops for a switch within STOP_MAX cycles of the
+  // request unless one of those comes first. It never ends in the cycle
+  // after its start, because fetch alone takes longer.
   logic             run_q;
   logic             halt_q;
   logic             slot_q;
@@ -57,12 +59,14 @@ module pds_ctrl_switch_fv
   logic             fault;
   logic             preempted;
   logic             preempt_req;
+  logic             halt_req;
+  logic             busy;
   logic             start;
   logic             start_slot;
   logic             start_resume;
   pc_t              start_pc;
 
-  assign done      = rst_n && run_q && !halt_q && ev_done_i;
+  assign done      = rst_n && run_q && !halt_q && ev_done_i && !(busy && !preempt_req);
   assign fault     = rst_n && run_q && !halt_q && !done && ev_fault_i;
   assign preempted = rst_n && run_q && !halt_q && !done && !fault && preempt_req
                      && (ev_stop_i || stop_count_q == CNT_W'(STOP_MAX));
@@ -82,7 +86,7 @@ module pds_ctrl_switch_fv
       end else if (done || preempted || (abort_i && halt_q)) begin
         run_q  <= 1'b0;
         halt_q <= 1'b0;
-      end else if (fault || (ev_halt_i && run_q)) begin
+      end else if (fault || ((ev_halt_i || halt_req) && run_q)) begin
         halt_q <= 1'b1;
       end
     end
@@ -144,37 +148,53 @@ module pds_ctrl_switch_fv
 
   // HOST AND UNIT ASSUMPTIONS
   // The transaction FSM serves one register write at a time and refuses a
-  // START on a busy core and an abort unless halted. Waits on the units and
+  // START on a busy core, an abort unless halted, and a NEXT on an idle
+  // core or naming the running or launched slot. The core shows no kernel
+  // running in the cycle of its done. No NEXT arrives during the stop,
+  // because the PREEMPT write is answered only after it. Waits on the units and
   // on a program access end within WAIT_MAX cycles.
-  logic             busy;
+  logic             busy_slot;
+  logic             next_slot;
+  logic             core_busy;
   logic             next_queued;
   logic [CNT_W-1:0] unit_wait_q;
   logic [CNT_W-1:0] prog_wait_q;
   logic             hold;
+  logic             after_stop_q;   // the core has stopped for the switch, which has not started the other kernel
+  logic             csr_quiet_q;
+  logic             jacc_idle_q;
 
   always_ff @(posedge clk_i) begin
     unit_wait_q <= (hold && !(csr_quiet_i && jacc_idle_i)) ? unit_wait_q + CNT_W'(1) : '0;
     prog_wait_q <= prog_busy_i ? prog_wait_q + CNT_W'(1) : '0;
+    csr_quiet_q <= csr_quiet_i;
+    jacc_idle_q <= jacc_idle_i;
   end
 
+  // Once the core has stopped, the walk is held and JACC gets no rows, so
+  // either signal stays high from the cycle it rises until the start.
   always_comb begin
-    assume (32'(start_i) + 32'(preempt_i) + 32'(next_write_i) + 32'(abort_i) <= 32'd1);
+    assume (32'(start_i) + 32'(preempt_i) + 32'(next_write_i) + 32'(abort_i) + 32'(halt_write_i) <= 32'd1);
     assume (!start_i || !(run_q || busy || (done && next_queued)));
     assume (!abort_i || halt_q);
-    assume (!halt_pending_i || (run_q && !halt_q));
+    assume (!next_write_i || (run_q && !done) || busy || (done && next_queued));
+    assume (!(next_write_i && preempt_req));
+    assume (!(next_write_i && next_queued_i
+              && next_slot_i == (busy ? busy_slot : (done && next_queued) ? next_slot : slot_q)));
     assume (unit_wait_q < CNT_W'(WAIT_MAX));
     assume (prog_wait_q < CNT_W'(WAIT_MAX));
+    assume (!(after_stop_q && csr_quiet_q && !start) || csr_quiet_i || !rst_n);
+    assume (!(after_stop_q && jacc_idle_q && !start) || jacc_idle_i || !rst_n);
   end
 
   // DUT
   logic                  preempt_ok;
-  logic                  busy_slot;
   logic                  applying;
   logic                  switching;
   logic [NUM_KSLOTS-1:0] image_valid;
-  logic                  next_slot;
   logic                  switch_done;
   pc_t                   save_pc;
+  logic [NUM_KSLOTS-1:0] bank_busy;
 
   pds_ctrl_switch u_dut (
     .clk_i          (clk_i),
@@ -188,7 +208,7 @@ module pds_ctrl_switch_fv
     .next_queued_i  (next_queued_i),
     .next_slot_i    (next_slot_i),
     .abort_i        (abort_i),
-    .halt_pending_i (halt_pending_i),
+    .halt_write_i   (halt_write_i),
     .entry_i        (entry_i),
     .prog_busy_i    (prog_busy_i),
     .prog_bank_i    (prog_bank_i),
@@ -201,6 +221,7 @@ module pds_ctrl_switch_fv
     .preempted_i    (preempted),
     .issue_i        (issue_i),
     .preempt_req_o  (preempt_req),
+    .halt_req_o     (halt_req),
     .start_o        (start),
     .start_slot_o   (start_slot),
     .start_pc_o     (start_pc),
@@ -225,7 +246,8 @@ module pds_ctrl_switch_fv
     .image_valid_o  (image_valid),
     .next_queued_o  (next_queued),
     .next_slot_o    (next_slot),
-    .switch_done_o  (switch_done)
+    .switch_done_o  (switch_done),
+    .bank_busy_o    (bank_busy)
   );
 
   // REFERENCE STATE
@@ -239,6 +261,16 @@ module pds_ctrl_switch_fv
   logic                  saved_slot_q;
   logic [NUM_KSLOTS-1:0] image_q;
   logic [CNT_W-1:0]      busy_count_q;
+  logic                  quiet_seen_q;    // both unit signals high together since the stop
+  logic                  halt_ref_q;      // a halt request the specification keeps
+  logic                  halt_start_q;    // the kernel started with a halt request kept
+  logic                  open_q;          // an accepted PREEMPT has not started the other kernel
+  logic                  to_slot_q;
+  logic                  from_slot_q;
+
+  // A halt request is kept when written while a kernel runs, or a launch or
+  // switch is under way, until the core halts or goes idle.
+  assign core_busy = run_q || busy || (done && next_queued);
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -250,7 +282,39 @@ module pds_ctrl_switch_fv
       saved_slot_q   <= 1'b0;
       image_q        <= '0;
       busy_count_q   <= '0;
+      quiet_seen_q   <= 1'b0;
+      halt_ref_q     <= 1'b0;
+      halt_start_q   <= 1'b0;
+      open_q         <= 1'b0;
+      after_stop_q   <= 1'b0;
+      to_slot_q      <= 1'b0;
+      from_slot_q    <= 1'b0;
     end else begin
+      if (preempted) begin
+        after_stop_q <= 1'b1;
+        from_slot_q  <= slot_q;
+        quiet_seen_q <= 1'b0;
+      end else if (start) begin
+        after_stop_q <= 1'b0;
+      end else if (after_stop_q && csr_quiet_i && jacc_idle_i) begin
+        quiet_seen_q <= 1'b1;
+      end
+      if (halt_write_i && !halt_q && core_busy) begin
+        halt_ref_q <= 1'b1;
+      end else if (halt_q || !core_busy) begin
+        halt_ref_q <= 1'b0;
+      end
+      if (start) begin
+        halt_start_q <= halt_ref_q;
+      end else if (halt_q || !run_q) begin
+        halt_start_q <= 1'b0;
+      end
+      if (preempt_i && preempt_ok) begin
+        open_q    <= 1'b1;
+        to_slot_q <= !slot_q;
+      end else if (start || !busy) begin
+        open_q <= 1'b0;
+      end
       busy_count_q <= busy ? busy_count_q + CNT_W'(1) : '0;
       if (ctx_restore || ctx_clear) begin
         loaded_q       <= 1'b0;
@@ -319,7 +383,46 @@ module pds_ctrl_switch_fv
     !preempt_ok || (run_q && !halt_q && !busy));
 
   a_preempt_accepted: assert property (@(posedge clk_i) disable iff (!rst_n)
-    !(run_q && !halt_q && !busy && !halt_pending_i && !done) || preempt_ok);
+    !(run_q && !halt_q && !busy && !halt_ref_q && !done) || preempt_ok);
+
+  // No save begins before the CSR walk is quiet and JACC idle after the stop,
+  // and the hold stays up from the stop until the other kernel starts.
+  a_save_after_quiet: assert property (@(posedge clk_i) disable iff (!rst_n)
+    !ctx_save || (after_stop_q && quiet_seen_q && csr_quiet_i && jacc_idle_i));
+
+  a_hold_until_start: assert property (@(posedge clk_i) disable iff (!rst_n)
+    !after_stop_q || hold);
+
+  // A halt request reaches the core exactly when it is kept and no launch or
+  // switch holds the core, so a kernel started with one halts before its
+  // first bundle. PREEMPT is refused while one is kept.
+  a_halt_req_exact: assert property (@(posedge clk_i) disable iff (!rst_n)
+    halt_req == (halt_ref_q && !hold));
+
+  a_halt_first_bundle: assert property (@(posedge clk_i) disable iff (!rst_n)
+    !(halt_start_q && run_q && !halt_q) || halt_req);
+
+  a_preempt_halt_refused: assert property (@(posedge clk_i) disable iff (!rst_n)
+    !preempt_ok || !halt_ref_q);
+
+  // The switch interrupt comes only with a bundle.
+  a_switch_done_issue: assert property (@(posedge clk_i) disable iff (!rst_n)
+    !switch_done || issue_i);
+
+  // Program banks: the kernel's own bank while it runs, is halted or stops,
+  // the incoming slot's bank from the accepted PREEMPT on, and the outgoing
+  // slot's bank free once the kernel has stopped. An idle core refuses none.
+  a_bank_active: assert property (@(posedge clk_i) disable iff (!rst_n)
+    !(run_q || halt_q) || bank_busy[slot_q]);
+
+  a_bank_incoming: assert property (@(posedge clk_i) disable iff (!rst_n)
+    !(open_q && busy) || bank_busy[to_slot_q]);
+
+  a_bank_outgoing_free: assert property (@(posedge clk_i) disable iff (!rst_n)
+    !(after_stop_q && !run_q && !halt_q) || !bank_busy[from_slot_q]);
+
+  a_bank_idle_free: assert property (@(posedge clk_i) disable iff (!rst_n)
+    core_busy || bank_busy == '0);
 
   // Every launch and switch ends within the bound.
   a_busy_bound: assert property (@(posedge clk_i) disable iff (!rst_n)
@@ -331,9 +434,10 @@ module pds_ctrl_switch_fv
   c_switch_fresh:  cover property (@(posedge clk_i) rst_n && start && switching && !start_resume);
   c_switch_resume: cover property (@(posedge clk_i) rst_n && start && switching && start_resume);
   c_start_resume:  cover property (@(posedge clk_i) rst_n && start && !switching && start_resume);
+  c_switch_halted: cover property (@(posedge clk_i) rst_n && start && switching && halt_ref_q);
 
   logic unused;
 
-  assign unused = ^{start_pc, save_pc, busy_slot, applying, next_slot, switch_done};
+  assign unused = ^{start_pc, save_pc, applying};
 
 endmodule
