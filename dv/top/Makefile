@@ -37,7 +37,7 @@ RUNS := main_path:1 \
         preempt_random:9 preempt_random:10 preempt_random:11 preempt_random:12 \
         preempt_sweep:1 preempt_gather:1 preempt_gather:2 \
         switch_pingpong:1 switch_pingpong:2 switch_dma:1 switch_dma_staging:1 switch_next:1 \
-        switch_jacc_shape:1 \
+        switch_jacc_shape:1 switch_halt_bank:1 switch_halt_bank:2 \
         preempt_refused:1 \
         perf_switch:1 \
         preempt_spmv:1 preempt_spmv:2 preempt_jacc:1 \
