@@ -136,7 +136,10 @@ uint32_t special32(std::mt19937_64& rng) {
 
 class Generator {
  public:
-  Generator(uint64_t seed, const Options& options) : rng_(seed), options_(options) { image_.seed = seed; }
+  Generator(uint64_t seed, const Options& options)
+      : rng_(seed), guard_rng_(seed * 0x9E3779B97F4A7C15ull + 1), options_(options) {
+    image_.seed = seed;
+  }
 
   Image run();
 
@@ -158,6 +161,8 @@ class Generator {
   Candidate alu_op();
   void guard(Candidate& c);
   void vpred(Candidate& c);
+  Syl control_guard(Syl syl, unsigned percent);
+  void sync_pred(Candidate& c);
 
   bool fits(const Candidate& c, const std::vector<Candidate>& chosen) const;
   void emit(std::vector<Candidate>& chosen);
@@ -195,6 +200,10 @@ class Generator {
   std::vector<Body> bodies_;
 
   std::mt19937_64 rng_;
+  // Guards and predicates on control ops, vsync and vsegclr draw from a stream of
+  // their own, so that the ops of a seed stay those of the generator before them.
+  std::mt19937_64 guard_rng_;
+  bool guard_chance(unsigned percent) { return guard_rng_() % 100 < percent; }
   Options options_;
   Image image_;
   Program program_;
@@ -220,6 +229,27 @@ void Generator::guard(Candidate& c) {
 void Generator::vpred(Candidate& c) {
   if (!chance(40)) return;
   unsigned p = psrc();
+  c.syl.pred(P{static_cast<uint8_t>(p)});
+  c.reads.push_back(kKeyP + p);
+}
+
+// A guard on a control op. A third of the guards is never true (not p0), so that
+// every guarded op is also seen with a false guard. The caller has drained.
+Syl Generator::control_guard(Syl syl, unsigned percent) {
+  if (!guard_chance(percent)) return syl;
+  unsigned form = guard_rng_() % 3;
+  P p{static_cast<uint8_t>(guard_rng_() % 8)};
+  if (form == 0) syl.unless(p0);
+  else if (form == 1) syl.when(p);
+  else syl.unless(p);
+  return syl;
+}
+
+// A predicate on vsync or vsegclr, which write no lanes, when its register is readable
+void Generator::sync_pred(Candidate& c) {
+  if (!guard_chance(40)) return;
+  unsigned p = guard_rng_() % 8;
+  if (!t_.readable(kKeyP + p)) return;
   c.syl.pred(P{static_cast<uint8_t>(p)});
   c.reads.push_back(kKeyP + p);
 }
@@ -467,6 +497,7 @@ Candidate Generator::alu_op() {
       c.syl = vsegclr();
       c.dests.push_back({kKeyCarry, 2, kNoPort, false});
       c.clears_carry = true;
+      sync_pred(c);
       return c;
   }
   (void)rdv;
@@ -551,6 +582,7 @@ void Generator::random_bundle() {
         c.slot = LS;
         c.syl = vsync();
         c.memory = kNone;
+        sync_pred(c);
         chosen.push_back(c);
         t_.sched_load = t_.sched_store = false;
         break;
@@ -588,6 +620,7 @@ void Generator::drain() {
     Candidate c;
     c.slot = LS;
     c.syl = vsync();
+    sync_pred(c);
     chosen.push_back(c);
     emit(chosen);
     t_.sched_load = t_.sched_store = false;
@@ -656,8 +689,11 @@ void Generator::prologue() {
   control(cfgi(0, 0, pick(5)));
 
   // scalars, vectors by loads, predicates from scalars
+  // Half of the programs start with one predicate all off.
+  unsigned zero_pred = guard_chance(50) ? 1 + guard_rng_() % 7 : 0;
   for (unsigned r = 3; r < 32; ++r) {
     uint32_t value = chance(50) ? static_cast<uint32_t>(rng_()) : pick(64);
+    if (zero_pred && r == 3 + zero_pred) value = 0;
     control(lui(R{static_cast<uint8_t>(r)}, value), static_cast<int>(r));
   }
   for (unsigned v = 0; v < 32; ++v) {
@@ -797,7 +833,7 @@ void Generator::branch_block(unsigned depth) {
   if (!near) s.far();
   if (chance(10)) {
     unsigned link = scratch();
-    control(jal(R{static_cast<uint8_t>(link)}, target), static_cast<int>(link));
+    control(control_guard(jal(R{static_cast<uint8_t>(link)}, target), 50), static_cast<int>(link));
   } else {
     control(s);
   }
@@ -862,8 +898,14 @@ void Generator::push(unsigned channel, unsigned result, bool guarded) {
   control(go, static_cast<int>(result), 4, reads);
 }
 
+// A wait that is never true comes first now and then. The real wait follows, because the
+// model moves the data of an accepted descriptor at the wait on its channel.
 void Generator::wait(unsigned channel) {
   drain();
+  if (guard_chance(25)) {
+    control(dma_wait(R{31}, channel).unless(p0), 31);
+    drain();
+  }
   control(dma_wait(R{31}, channel), 31);
   drain();
 }
@@ -939,7 +981,7 @@ void Generator::config_block() {
     }
     case 5:
       drain();
-      control(cfg(0, 0, R{static_cast<uint8_t>(any_sreg())}));
+      control(control_guard(cfg(0, 0, R{static_cast<uint8_t>(any_sreg())}), 40));
       break;
     case 6: {
       // jr over a few bundles to an address known when it is emitted
@@ -948,7 +990,7 @@ void Generator::config_block() {
       R target{static_cast<uint8_t>(scratch())};
       uint32_t address = program_.here() + 2 + 1 + skipped;
       control(lui(target, 0).with_ext(address), target.n);
-      control(jr(target));
+      control(control_guard(jr(target), 50));
       for (unsigned i = 0; i < skipped; ++i) control(nop());
       break;
     }
@@ -957,7 +999,7 @@ void Generator::config_block() {
       unsigned rd = scratch();
       static const unsigned fields[][2] = {{0, 0}, {0, 1}, {5, 0}, {5, 1}, {5, 2}, {5, 3}, {5, 4}, {5, 5}, {5, 6}, {6, 0}};
       const unsigned* field = fields[pick(10)];
-      control(rdcfg(R{static_cast<uint8_t>(rd)}, field[0], field[1]), static_cast<int>(rd));
+      control(control_guard(rdcfg(R{static_cast<uint8_t>(rd)}, field[0], field[1]), 30), static_cast<int>(rd));
       break;
     }
     case 2:
@@ -967,7 +1009,7 @@ void Generator::config_block() {
     case 3: {
       drain();
       unsigned rd = scratch();
-      control(rdcfg(R{static_cast<uint8_t>(rd)}, 1 + pick(4), pick(12)), static_cast<int>(rd));
+      control(control_guard(rdcfg(R{static_cast<uint8_t>(rd)}, 1 + pick(4), pick(12)), 30), static_cast<int>(rd));
       break;
     }
     case 7: {
