@@ -2,6 +2,8 @@
 # usage: run_tests.sh BINARY LOG_DIR "KNOWN_ISSUES" TEST:SEED...
 # Runs go side by side, TEST_JOBS at a time. The default is half the cores,
 # because the two simulators' suites run at the same time under make -j.
+# With COVERAGE_DIR set, a coverage build writes each run's data there as
+# TEST.seedN.dat, known issues included.
 set -u
 binary=$1
 logs=$2
@@ -9,7 +11,7 @@ known=" $3 "
 shift 3
 jobs=${TEST_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
 
-mkdir -p "${logs}"
+mkdir -p "${logs}" ${COVERAGE_DIR:+"${COVERAGE_DIR}"}
 
 # ONE RUN
 # Writes the verdict line to LOG_DIR/TEST.seedN.verdict.
@@ -23,8 +25,15 @@ run_one() {
     echo "FAIL ${run}: no test binary ${binary}" > "${verdict}"
     return
   fi
-  "${binary}" --test "${test}" --seed "${seed}" +verilator+seed+"${seed}" +verilator+rand+reset+2 > "${log}" 2>&1
+  local start=${SECONDS}
+  local coverage=()
+  if [ -n "${COVERAGE_DIR:-}" ]; then
+    rm -f "${COVERAGE_DIR}/${test}.seed${seed}.dat"
+    coverage=(+verilator+coverage+file+"${COVERAGE_DIR}/${test}.seed${seed}.dat")
+  fi
+  "${binary}" --test "${test}" --seed "${seed}" +verilator+seed+"${seed}" +verilator+rand+reset+2 "${coverage[@]}" > "${log}" 2>&1
   local status=$?
+  echo $(( SECONDS - start )) > "${logs}/${test}.seed${seed}.seconds"
   if [ "${status}" -eq 0 ] && grep -q '^PASS$' "${log}" && ! grep -q -E '^(FAIL|%Error)' "${log}"; then
     echo "pass ${run}" > "${verdict}"
   elif [[ "${known}" == *" ${test} "* ]]; then

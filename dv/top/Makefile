@@ -40,7 +40,8 @@ RUNS := main_path:1 \
         perf_switch:1 \
         preempt_spmv:1 preempt_spmv:2 preempt_jacc:1 \
         fresh_start_next:1 fresh_start_same_slot:1 fresh_start_preempted:1 resume_start:1 \
-        page_random:1 page_random:2 page_random:3 stream_pointer_affine:1
+        page_random:1 page_random:2 page_random:3 stream_pointer_affine:1 \
+        resume_held_wait:1
 
 # Tests that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
@@ -52,6 +53,10 @@ KNOWN_ISSUES := preempt_spmv preempt_jacc stream_pointer_affine preempt_random
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
+
+# Runs of several minutes start first, so that none of them is left running alone at the end.
+FIRST_RUNS   := preempt_jacc:1 jacc_batch:1 preempt_random:2 preempt_random:3 page_random:1 page_random:2
+ORDERED_RUNS := $(filter $(FIRST_RUNS),$(RUNS)) $(filter-out $(FIRST_RUNS),$(RUNS))
 
 # SOURCES
 # Until the shipped list names the top, the units are taken from their folders.
@@ -83,10 +88,10 @@ VL_ARGS := --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-in
 .PHONY: test test-sim build build-sim build-trace
 
 test: build
-	@cd $(ROOT) && dv/tb/run_tests.sh $(BUILD)/vl/$(TB_BIN) $(BUILD)/logs "$(KNOWN_ISSUES)" $(RUNS)
+	@cd $(ROOT) && dv/tb/run_tests.sh $(BUILD)/vl/$(TB_BIN) $(BUILD)/logs "$(KNOWN_ISSUES)" $(ORDERED_RUNS)
 
 test-sim: build-sim
-	@cd $(ROOT) && dv/tb/run_tests.sh $(BUILD)/sim/$(TB_BIN) $(BUILD)/logs_sim "$(KNOWN_ISSUES_SIM)" $(RUNS)
+	@cd $(ROOT) && dv/tb/run_tests.sh $(BUILD)/sim/$(TB_BIN) $(BUILD)/logs_sim "$(KNOWN_ISSUES_SIM)" $(ORDERED_RUNS)
 
 HEADERS := $(wildcard $(addsuffix /*.h,$(addprefix $(ROOT)/dv/,tb tests model asm gen)))
 
@@ -110,9 +115,9 @@ build-trace:
 
 # COVERAGE
 # A separate build with line and user coverage. The coverage set-up function is split, as
-# the compiler takes many minutes over it in one piece. Every run writes its own data file, listed
-# in data.list for dv/cov/report.py. Known issues run as in the test target and their data
-# is kept.
+# the compiler takes many minutes over it in one piece. The runs are those of the test target,
+# with the same verdicts and known issues, and each also writes its data file, listed in
+# data.list for dv/cov/report.py. CI takes its Verilator verdicts from here.
 COV := build/cov/top
 
 .PHONY: build-cov test-cov
@@ -125,20 +130,6 @@ $(ROOT)/$(COV)/vl/$(TB_BIN): $(addprefix $(ROOT)/,$(SV_SRCS) $(CPP_SRCS)) $(HEAD
 	  > $(COV)/build.log 2>&1 || { tail -n 40 $(COV)/build.log; exit 1; }
 
 test-cov: build-cov
-	@cd $(ROOT) && rm -f $(COV)/data.list && failed=0; \
-	for run in $(RUNS); do \
-	  test=$${run%%:*}; seed=$${run##*:}; base=$(COV)/$$test.seed$$seed; \
-	  rm -f $$base.dat; \
-	  $(COV)/vl/$(TB_BIN) --test $$test --seed $$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    +verilator+coverage+file+$$base.dat > $$base.log 2>&1; \
-	  status=$$?; \
-	  echo $$base.dat >> $(COV)/data.list; \
-	  if [ $$status -eq 0 ] && grep -q '^PASS$$' $$base.log && ! grep -q -E '^(FAIL|%Error)' $$base.log; then \
-	    echo "pass $$run"; \
-	  elif echo " $(KNOWN_ISSUES) " | grep -q " $$test "; then \
-	    echo "known issue $$run"; \
-	  else \
-	    echo "FAIL $$run, see $$base.log"; failed=1; \
-	  fi; \
-	done; \
-	exit $$failed
+	@cd $(ROOT) && rm -f $(COV)/data.list && \
+	  printf '$(COV)/data/%s.dat\n' $(subst :,.seed,$(RUNS)) > $(COV)/data.list && \
+	  COVERAGE_DIR=$(COV)/data dv/tb/run_tests.sh $(COV)/vl/$(TB_BIN) $(COV)/logs "$(KNOWN_ISSUES)" $(ORDERED_RUNS)
