@@ -145,9 +145,14 @@ def read_plan_points(path):
             if not line.strip() or line.lstrip().startswith("#"):
                 continue
             parts = [part.strip() for part in line.split("|")]
-            if len(parts) != 3 or parts[1] not in ("cover", "not measured"):
-                raise CheckError(f"{path}:{number}: expected POINT | cover | PATTERNS, or POINT | not measured | REASON")
-            points.append(tuple(parts))
+            known = ""
+            if len(parts) == 4 and parts[1] == "cover" and parts[3].startswith("known issue:"):
+                known = parts.pop()[len("known issue:"):].strip()
+            if len(parts) != 3 or parts[1] not in ("cover", "not measured") or not all(parts) or \
+                    (len(line.split("|")) == 4 and not known):
+                raise CheckError(f"{path}:{number}: expected POINT | cover | PATTERNS [| known issue: REASON], "
+                                 "or POINT | not measured | REASON")
+            points.append((*parts, known))
     return points
 
 
@@ -228,7 +233,8 @@ def main():
     # COVER POINTS
     plan_rows = []
     plan_ok = True
-    for name, kind, detail in plan:
+    known_missed = 0
+    for name, kind, detail, known in plan:
         if kind == "not measured":
             plan_rows.append((name, "not measured", detail))
             continue
@@ -240,8 +246,15 @@ def main():
                 raise CheckError(f"cover pattern {pattern} of '{name}' matches no cover point in the data")
             matched += len(names)
             missed += sorted(point for point in names if user[point] == 0)
-        plan_ok &= not missed
-        state = f"hit ({matched} covers)" if not missed else f"MISSED {len(missed)} of {matched}"
+        if missed and known:
+            known_missed += 1
+            state = f"missed {len(missed)} of {matched}, known issue"
+            missed.append(f"({known})")
+        else:
+            plan_ok &= not missed
+            state = f"hit ({matched} covers)" if not missed else f"MISSED {len(missed)} of {matched}"
+            if known:
+                state += ", listed as a known issue"
         plan_rows.append((name, state, " ".join(missed)))
 
     # REPORT
@@ -261,7 +274,8 @@ def main():
     out.append("")
     out.append("cover points of the verification plan")
     for name, state, detail in plan_rows:
-        out.append(f"  {state:22} {name}" + (f"\n      {detail}" if detail else ""))
+        out.append(f"  {state:32} {name}" + (f"\n      {detail}" if detail else ""))
+    out.append(f"plan items missed as known issues: {known_missed}")
     out.append("")
     below = [row[0] for row in rows if (row[2] and percent(row[1], row[2]) < TARGET)
              or (row[4] and percent(row[3], row[4]) < TARGET)]
