@@ -38,7 +38,7 @@ UNIT_SOURCES  = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv))
                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
 UNIT_COMMON_jacc := rtl/common/pds_fifo.sv
 
-.PHONY: lint lint-verilator lint-slang test elab synth synth-units perf-gather perf-spmv perf-jacc perf-switch formal clean
+.PHONY: lint lint-verilator lint-slang test test-units elab synth synth-units perf-gather perf-spmv perf-jacc perf-switch formal clean
 
 lint: lint-verilator lint-slang
 
@@ -54,6 +54,10 @@ lint-slang:
 
 test:
 	$(MAKE) -C dv $(TEST_TARGETS)
+
+# Every test but the top-level Verilator runs, which CI takes from the coverage build
+test-units:
+	$(MAKE) -C dv $(filter-out top,$(TEST_TARGETS))
 
 # The front end of synthesis refuses latches, loops, and undriven or multiply driven nets.
 elab:
@@ -157,7 +161,7 @@ mutants:
 	python3 dv/mutants/run.py --tests $(MUTANT_TESTS) --parallel $(MUTANT_PARALLEL) --timeout $(MUTANT_TIMEOUT)
 
 # FORMAL
-# Each entry is an .sby file under formal/ and its task. Two proofs run at a time, and a
+# Each entry is an .sby file under formal/ and its task. FORMAL_JOBS proofs run at a time, and a
 # proof that ends in anything but PASS (a failure, a timeout, an unknown) fails the target.
 FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc \
                csr/csr_cursor.sby:row_content \
@@ -167,11 +171,13 @@ FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_c
                fifo/fifo.sby:depth2 fifo/fifo.sby:depth4 \
                switch/switch.sby:prove switch/switch.sby:cover
 
+FORMAL_JOBS ?= 2
+
 formal:
 	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
 	@start=$$(date +%s); \
 	printf '%s\n' $(addprefix formal/,$(FORMAL_RUNS)) \
-	  | xargs -P 2 -I{} formal/run_proof.sh {} $(abspath $(BUILD))/formal > /dev/null; \
+	  | xargs -P $(FORMAL_JOBS) -I{} formal/run_proof.sh {} $(abspath $(BUILD))/formal > /dev/null; \
 	cat $(BUILD)/formal/*.status; \
 	echo "formal: $$(( $$(date +%s) - start ))s"; \
 	test $$(cat $(BUILD)/formal/*.status | wc -l) -eq $(words $(FORMAL_RUNS)) \
