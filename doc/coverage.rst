@@ -33,7 +33,9 @@ The check fails when a data file is missing, a line of it cannot be parsed, a
 waiver matches no line or no point, a cover pattern matches no cover, or a
 shipped file with processes has no points at all (no testbench simulated it).
 A failing test also fails the target, except a known issue of the top-level
-list, whose data is kept. The report is ``build/cov/report.txt`` and the
+list, whose data is kept. A plan item whose line in ``dv/cov/points.txt``
+ends in a known-issue reason is reported as missed without failing the
+check, and it has its line among the known issues of the README. The report is ``build/cov/report.txt`` and the
 unreached points are listed in ``build/cov/report_missed.txt``.
 
 What was run
@@ -59,12 +61,15 @@ What was run
    * - JACC
      - seeds 1 to 3, the rate set and the long set
    * - top level
-     - every run of the test list of ``dv/top/Makefile``, 25 runs
+     - every run of the test list of ``dv/top/Makefile``, 84 runs
 
-The unit runs and their seeds are repeated in ``dv/Makefile`` under the
-coverage section, so a change to a unit's test list must be made there too.
-JACC is not in ``pds_top`` yet, so its RTL is measured by its unit test only.
-The cover modules for opcodes and the DMA channel are bound in the top-level
+The top-level runs go through the same script as ``make test``, with the
+same verdicts and known issues, several at a time (``TEST_JOBS``, half the
+cores unless set), and CI takes its Verilator verdicts of the top level from
+them. The unit runs and their seeds are repeated in ``dv/Makefile`` under
+the coverage section, so a change to a unit's test list must be made there
+too. The CSR walk, the register files and fetch with decode have no unit
+coverage build, and their RTL is measured by the top-level runs. The cover modules for opcodes and the DMA channel are bound in the top-level
 build and are added to the coverage builds of the VALU, VFMA, VLSU and DMA
 unit tests.
 
@@ -186,11 +191,11 @@ also counts as partial. The FP classes of the FMA slot are FMA, multiply and
 add for each format. In the ALU slot they are the conversions that round and
 the fp segmented sums. The FP status has four flags (NV, OF, UF, NX), and each must be raised by the FMA slot.
 
-The cases planned for later releases are listed in the report as not
-measured: the CSR queues (R2-1), the kernel switch (R2-2), shadow pages
-(R2-5), preemption (DR2), commits against live streams (DR3), JACC batches
-(DR6) and the performance targets (DR7, DR8). Their units are not in
-``pds_top`` yet.
+The cases of the design review that are run as directed top-level tests are
+listed in the report as not measured, because no checker holds a cover
+property for them: the CSR queues (R2-1), the kernel switch (R2-2), shadow
+pages (R2-5), preemption (DR2), commits against live streams (DR3), JACC
+batches (DR6) and the performance targets (DR7, DR8).
 
 Waivers
 -------

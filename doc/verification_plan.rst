@@ -147,6 +147,15 @@ unreached parts are given in the coverage notes.
 - Halt, single step, each breakpoint, and resume from a breakpoint inside a
   loop and while an interlock waits.
 
+The random generator puts false guards on the control ops (a guard on p0
+negated, or a predicate register whose bit 0 is clear) and predicates on
+``vsync`` and ``vsegclr``, and ``resume_held_wait`` resumes from a
+breakpoint into a ``dma.wait`` whose channel is still busy. The VLSU
+checker also covers an aged client held by a scheduler op. That cannot
+happen, because an aged client keeps the scheduler off every column from
+the cycle it ages, so the report lists those two covers as a known issue
+rather than failing on them.
+
 Cases planned for later releases
 --------------------------------
 
