@@ -55,9 +55,10 @@ lint-slang:
 test:
 	$(MAKE) -C dv $(TEST_TARGETS)
 
-# Every test but the top-level Verilator runs, which CI takes from the coverage build
+# Every test but the top-level Verilator runs, which CI takes from the coverage build. The
+# second simulator's top-level runs take longest, so they are started first under make -j.
 test-units:
-	$(MAKE) -C dv $(filter-out top,$(TEST_TARGETS))
+	$(MAKE) -C dv $(filter top-sim,$(TEST_TARGETS)) $(filter-out top top-sim,$(TEST_TARGETS))
 
 # The front end of synthesis refuses latches, loops, and undriven or multiply driven nets.
 elab:

@@ -220,7 +220,8 @@ COV_UNITS := $(addprefix cov-fifo-,$(FIFO_CONFIGS)) $(addprefix cov-,ram ctrl fe
 
 .PHONY: coverage coverage-units cov-top $(COV_UNITS)
 
-coverage: coverage-units cov-top
+# The top-level build and runs take longest, so they are started first under make -j.
+coverage: cov-top coverage-units
 	@cd $(ROOT) && python3 dv/cov/report.py --list rtl/pds_top.f --waivers dv/cov/waivers.txt \
 	  --points dv/cov/points.txt --out $(COV)/report.txt \
 	  $(addprefix $(COV)/,$(COV_DATA)) $(COV)/top/data.list
