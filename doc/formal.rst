@@ -12,12 +12,20 @@ expression, because the proof flow does not read implications or sequences.
 The same rules also stand as concurrent assertions in the bound checkers, so
 that the unit tests run them under both simulators.
 
-``make formal`` runs every proof, two at a time, and fails when any of them
-ends in anything but a pass. A failed, timed-out or undecided proof, or a
-cover statement that is not reached, is a failure. The logs and
-counterexample traces are placed in ``build/formal``. The target took 409
-seconds, which is longer than the few minutes we aim for, and the
-cursor proofs take most of it.
+``make formal`` runs every proof, ``FORMAL_JOBS`` at a time (two unless set,
+half the cores in CI), and fails when any of them ends in anything but a
+pass. A failed, timed-out or undecided proof, or a cover statement that is
+not reached, is a failure. A missing ``sby`` or solver fails the proof, and
+CI checks for the tools before it starts. The logs and counterexample traces
+are placed in ``build/formal``.
+
+With two at a time, on a shared eight-core machine with a load average of
+about 10, ``make formal`` took 670 seconds and every proof passed. The proofs
+took 1,332 seconds between them, and the row-number cursor's bounded proof
+alone took 328 seconds, close to its limit of 400. In one CI run with a proof
+on every core and a load average of about 20, six cursor proofs and the
+engine proof passed their time limits (the row-number proof had reached step
+13 of 14), so CI now runs them on half the cores.
 
 Proofs
 ------
