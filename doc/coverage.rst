@@ -9,7 +9,7 @@ second time with ``--coverage-line --coverage-user`` (toggle coverage off)
 under ``build/cov``, apart from the test builds, runs the Verilator tests of
 ``make test``, merges the data and fails when a target is missed. The other
 simulator counts no coverage, so its runs are not part of it, and the C++
-model test holds no RTL.
+model test holds no RTL. CI runs the target in its test stage.
 
 Counting
 --------
@@ -76,11 +76,14 @@ unit tests.
 Results
 -------
 
-Measured with ``make coverage`` on the first release, with
-``BUILD_JOBS=2`` on a shared eight-core machine. The whole target took 18.7
-minutes from an empty ``build/cov``: about 8.5 for the unit builds, vector
-generation and runs, and the rest for the top-level build and its 25 runs.
-It fails at present on the cover points below.
+The figures below are from the coverage data of one CI run, on a shared
+eight-core machine with a load average of 10 to 20. That run's report step
+stopped on a waiver whose line the RTL no longer has. The waiver was dropped
+and ``dv/cov/report.py`` was run again on the same data files, with the
+waiver and cover-point lists that ``make coverage`` now uses. In that run the
+top-level coverage build took 26 minutes and its 84 runs, four at a time,
+another 28 minutes. All 84 runs gave the same verdicts as under the second
+simulator (80 pass, 4 known issues).
 
 .. list-table::
    :header-rows: 1
@@ -90,19 +93,19 @@ It fails at present on the cover points below.
      - percent
      - target
    * - lines
-     - 3123 of 3156
-     - 99.0
+     - 4625 of 4654
+     - 99.4
      - 90
    * - branches
-     - 1009 of 1028
-     - 98.2
+     - 1416 of 1440
+     - 98.3
      - 90
    * - cover points of the plan
-     - 25 of 29 items (400 of 410 covers)
+     - 29 of 30 items (408 of 410 covers), the other one a known issue
      - 
      - all
 
-Two files are below 90 percent on their own (``make coverage``):
+Two files are below 90 percent on their own:
 
 .. list-table::
    :header-rows: 1
@@ -116,37 +119,28 @@ Two files are below 90 percent on their own (``make coverage``):
      - 17 of 18 (94.4)
      - every arm of ``fp_cond`` and ``int_cond``, and the ``if`` of
        ``fp_cond_invalid``
-   * - ``rtl/vlsu/pds_vlsu_port.sv``
-     - 48 of 48 (100)
+   * - ``rtl/vlsu/pds_vlsu_csrport.sv``
+     - 24 of 24 (100)
      - 7 of 8 (87.5)
-     - the implied ``else`` of the saturating wait counter, a request held
+     - the implied ``else`` of the saturating wait counter, a CSR read held
        until the counter is full
 
 In ``pds_valu_cmp.sv`` even the ``CMP_EQ`` arm shows no count, although the
-compare ops are issued in both the unit and the top-level tests. The same
-shows in ``preg_read`` of ``pds_vrf.sv``, whose p0 arm has no count although
-every guard on p0 reads it, and in ``read_port`` of ``pds_valu.sv`` and
-``int_combine`` of ``pds_valu_seg.sv``. We suspect that Verilator does not
-count the code of a function that returns early. We have not confirmed this,
-and these lines and branches stay counted as unreached.
+compare ops are issued in both the unit and the top-level tests. We suspect
+that Verilator does not count the code of a function that returns early. We
+have not confirmed this, and these lines and branches stay counted as
+unreached. The saturating wait counters of the client ports and the CSR
+read port (``pds_vlsu_port.sv`` line 88, ``pds_vlsu_csrport.sv`` line 81)
+would need a request to wait for the full count, which the aging rules
+prevent in the runs made. We have not shown that it cannot happen, so the
+branches are not waived.
 
-Other unreached code, for tests to add (line numbers of the first release):
-
-- Read-back by ``rdcfg`` of the JACC shape and status fields, a configuration
-  read of another group at the JACC block, and writes of an unused AGU
-  configuration field.
-- Five duplicate-destination checks between the LS scalar result and the
-  scalar slots (``pds_decode_bundle.sv`` lines 262 to 269), a bundle that
-  reads all five VRF ports (the ``else`` at line 211), and an ``rdcfg`` of a
-  stream held by a ``cfg`` of the same stream issued in the two cycles before
-  (``pds_decode.sv`` line 180).
-- In the host control block, a write with all strobes off, a DMA register
-  access that waits for its acknowledge, and an AXI4-Lite address phase
-  without its write data or read address (the ``ST_IDLE`` arms of lines 489
-  and 494).
-- A JACC block opened while the row count is at its maximum, the ``default``
-  arm of the VALU write-lane select, and a host access that waits in the
-  fetch write state.
+The unreached points are listed in ``build/cov/report_missed.txt``. Beyond
+the two files above they are single branches in decode (five of the
+duplicate-destination checks between the LS scalar result and the scalar
+slots, and a bundle that reads all five VRF ports), the host control block
+and its page and switch logic, the context engine, fetch, the VALU, the VRF,
+JACC, the CSR cursor and the VLSU arbiter and scheduler.
 
 Cover points
 ------------
@@ -157,10 +151,10 @@ Cover points
    * - plan item
      - result (``make coverage``)
    * - every release-1 opcode of every slot with a true and a false guard
-     - missed: a false guard on ``jal``, ``jr``, ``cfg``, ``rdcfg`` and
-       ``dma.wait``
+     - hit, the false guards of ``jal``, ``jr``, ``cfg``, ``rdcfg`` and
+       ``dma.wait`` by the random generator
    * - every release-1 vector opcode with an all-off and a partial predicate
-     - missed: ``vsync`` with either, ``vsegclr`` with an all-off predicate
+     - hit, ``vsync`` and ``vsegclr`` by the random generator
    * - bundle lengths, a bundle straddling a line, illegal-bundle causes
      - hit
    * - the five loop cases
@@ -170,9 +164,13 @@ Cover points
    * - DR1 collision hold, gather interlock, fifth scheduler op, ``vsync``
        hold
      - hit
-   * - DR5 aged DMA and host clients on a bank busy with a strided op
-     - missed: the DMA held out by a scheduler op (the host case and both
-       aged grants are hit)
+   * - DR5 aged DMA and host clients granted on a bank busy with a strided
+       op
+     - hit
+   * - DR5 aged DMA and host clients held by a scheduler op
+     - missed, a known issue: unreachable by reasoning, since an aged client
+       keeps the scheduler off every column from the cycle it ages, and the
+       hold is raised only for a client still aged in the next cycle
    * - DMA push codes, fence waiting, error with a queued descriptor,
        quiesce then idle
      - hit
@@ -181,7 +179,7 @@ Cover points
    * - halt, single step, each breakpoint, resume inside a loop
      - hit
    * - resume from a breakpoint while an interlock waits
-     - missed
+     - hit, by ``resume_held_wait``
 
 The opcode lists of the cover modules are written from the opcode table of
 the interface specification and leave out the NOPs and the reserved CSR and
@@ -223,7 +221,4 @@ waived.
      - as above
    * - ``rtl/fetch/pds_fetch.sv``
      - ``default`` of the host state case
-     - the four states fill the two-bit encoding
-   * - ``rtl/vlsu/pds_vlsu_sched.sv``
-     - ``default`` of the ``state_q`` case
      - the four states fill the two-bit encoding
