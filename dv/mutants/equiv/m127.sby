@@ -29,8 +29,8 @@ design -copy-from gate -as gate gate
 expose -dff -shared gold/w:* gold/w:u_dut.resp_q gold/w:u_dut.rdata_q %u %d gate/w:* gate/w:u_dut.resp_q gate/w:u_dut.rdata_q %u %d
 miter -equiv -flatten -make_outputs gold gate miter
 
-read_verilog -formal m113_top.v
-prep -top m113_top
+read_verilog -formal m127_top.v
+prep -top m127_top
 flatten
 setundef -undriven -anyseq
 
@@ -48,4 +48,4 @@ rtl/ctrl/pds_ctrl_page.sv
 gold/pds_ctrl.sv gold/pds_ctrl.sv
 gate/pds_ctrl.sv gate/pds_ctrl.sv
 ctrl_wrap.sv
-m113_top.v
+m127_top.v

@@ -1,5 +1,5 @@
 // Miter of host control against the faulted copy, from one reset and one starting state.
-module m113_top (
+module m127_top (
   input clk_i,
   input rst_ni
 );
