@@ -2,7 +2,6 @@
 module ctrl_wrap
   import pds_pkg::*;
 #(
-  parameter bit MASK_RESET_HALT    = 1'b0,  // hide the halt request in the cycle after reset
   parameter bit MASK_IDLE_RESPONSE = 1'b0   // show the response fields only with their valid
 ) (
   input  logic                            clk_i,
@@ -260,8 +259,7 @@ module ctrl_wrap
 
   assign post_reset_o = post_reset_q;
 
-  // Decode reads the halt request only while a kernel runs, and none runs in the cycle after reset.
-  assign halt_req_o     = (MASK_RESET_HALT && post_reset_q) ? 1'b0 : run.halt_req;
+  assign halt_req_o     = run.halt_req;
   assign start_o        = run.start;
   assign start_slot_o   = run.start_slot;
   assign start_pc_o     = run.start_pc;
