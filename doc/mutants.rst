@@ -450,6 +450,36 @@ m103, m113 and m114 as listed. m059, a survivor since the third draw, was
 killed in that run, so it left ``known.csv``.
 
 
+The scalar slots then got a unit test of their own (``make -C dv scalar``)
+and a mutant unit of their own (``scalar``, the files of ``rtl/scalar``),
+so the register file unit now draws from ``rtl/vrf`` only. The sixth draw
+added m121 to m124 in the scalar slots (``--units scalar --control 2
+--datapath 2``). The affine pointer fix in the stream generators moved the
+lines of m106 and m107, and the halt and bank rules of the switch sequencer
+moved m113, m116 and m117 and removed the line of m114 from ``pds_ctrl``.
+These six rows left the table with ``draw.py --drop``, and m125 to m130
+replace them in kind (``--units agu --control 1 --datapath 1``, then
+``--units ctrl --control 3 --datapath 1``). The draw picked the line of m113
+again for m127, with the same fault.
+
+The rows were run with ``python3 dv/mutants/run.py ... --parallel 2`` (scalar)
+and ``--parallel 3 --timeout 1500`` (the others). Every baseline passed.
+
+==== ====== ======== ======== ====== ========= ==============================
+Id   Unit   Class    Operator Test   Result    Action
+==== ====== ======== ======== ====== ========= ==============================
+m121 scalar control  stuck0   scalar killed
+m122 scalar control  eq       scalar killed
+m123 scalar datapath const    scalar killed
+m124 scalar datapath not      scalar killed
+m125 agu    control  stuck0   agu    killed
+m126 agu    datapath stuck0   agu    killed
+m127 ctrl   control  const    ctrl   survived  proved equivalent, see below
+m128 ctrl   control  const    ctrl   survived  listed, proof planned
+m129 ctrl   control  not      ctrl   killed
+m130 ctrl   datapath const    ctrl   killed
+==== ====== ======== ======== ====== ========= ==============================
+
 Survivors
 ---------
 
@@ -575,25 +605,30 @@ that adds the step passed the baseline and killed the row in 50 s. The first
 readout after the reset mismatched, because the shape stayed at the full
 layout, so m103 has left ``known.csv``.
 
-m113 clears ``finish`` in the default branch of the host transaction's step
+m113, and m127 on the same line after the line moved, clear ``finish`` in the default branch of the host transaction's step
 case in ``pds_ctrl``. The step register is reset to ``STEP_DECIDE`` and only
 ever takes named steps, so the branch is not taken after reset. It can be
 taken while reset is asserted, though. The response registers (``resp_q``,
 ``rdata_q``) have no reset and load on ``finish`` from the state found at
 power-up, so the response fields at the pins can differ from reset until the
 first response. The host does not sample them then, because ``bvalid`` and
-``rvalid`` are low. ``m113.sby`` compares the response fields only while
+``rvalid`` are low. ``m127.sby`` compares the response fields only while
 their valid is high, compares every other register and output, and asserts
 that the step register holds one of the 12 named steps.
 
-m114 resets the halt request of ``pds_ctrl`` to one. The two copies differ on
-``run.halt_req`` in the cycle after reset, and the request clears at the next
-edge because no kernel runs. Decode clears ``running_q`` with the same reset
-and reads the halt request only while ``running_q`` is set, so the difference
-is never used. ``m114.sby`` assumes that ``run.running`` is low in the cycle
-after reset, compares ``run.halt_req`` in every other cycle, and compares
-every other register and output. The decode side of this argument was read,
-not proved.
+m114 reset the halt request of ``pds_ctrl`` to one. It was proved
+equivalent by a miter like the others, but the halt and bank rules of the
+switch sequencer then moved the halt request into ``pds_ctrl_switch``, so its
+line is gone and the row and its proof have left.
+
+m128 resets ``halted_prev_q`` in ``pds_ctrl`` to one, so a core that is
+halted in the cycle after reset would raise no halt interrupt. Decode clears
+its halted flag with the same reset, so the flag is low in that cycle and the
+two copies agree from the next one. A first miter, which compared every
+register from the second cycle after reset on, failed its base case, because
+the miter let reset stay asserted into that cycle, where the faulted copy
+takes its reset value again. It was not finished, so m128 is listed in
+``known.csv`` as a survivor with a planned proof.
 
 Equivalence proofs
 ------------------
@@ -604,7 +639,7 @@ ends in a proof. The script copies the RTL to ``build/mutants/equiv_<id>``
 and applies the row's fault to a second copy of the row's file from the
 table's line, old text and new text, as ``run.py`` does. A row whose line has
 moved is refused. m033 is checked by a Yosys equivalence script (``.ys``), and
-the other three rows by SymbiYosys miters (``.sby``), which are built as
+the rows m090 and m127 by SymbiYosys miters (``.sby``), which are built as
 follows.
 
 - A wrapper puts the unit on plain ports (``m090_wrap.sv`` for decode,
@@ -621,9 +656,11 @@ follows.
 - Since every register is compared, the assertion is inductive, and
   k-induction with bitwuzla proves it at depth 1 without a bound.
 
-``make mutant-proofs`` passed all four in 305 s, sharing the machine with
-other builds. The miters of m090, m113 and m114 took 88, 130 and 79 s, and
-m033 took 2.5 s on its own.
+``make mutant-proofs`` passed all four (m033, m090, m113, m114) in 305 s,
+sharing the machine with other builds. The miters of m090, m113 and m114 took
+88, 130 and 79 s, and m033 took 2.5 s on its own. After the switch sequencer
+changed ``pds_ctrl``, ``python3 dv/mutants/equiv/prove.py m127`` proved the
+m113 miter, renamed for its new row, again. ``make mutant-proofs`` runs in CI.
 
 We checked that each miter can fail, on copies with faults that do change
 the behaviour. Keeping ``step_q`` set after a stepped bundle in decode
