@@ -25,8 +25,10 @@ took 1,332 seconds between them, and the row-number cursor's bounded proof
 alone took 328 seconds, close to its limit of 400. In one CI run with a proof
 on every core and a load average of about 20, six cursor proofs and the
 engine proof passed their time limits (the row-number proof had reached step
-13 of 14), so CI now runs them on half the cores. After the switch proof was widened,
-a run with two at a time took 413 seconds on a less loaded machine.
+13 of 14), so CI now runs them on half the cores, and the time limits of
+the cursor and engine proofs were raised from 400 and 300 seconds to 900.
+After the switch proof was widened, a run with two at a time took 413
+seconds on a less loaded machine.
 
 Proofs
 ------

@@ -16,7 +16,7 @@ progress: mode bmc
 progress: depth 24
 content: mode bmc
 content: depth 13
-timeout 400
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -4,7 +4,7 @@ bmc
 [options]
 mode bmc
 depth 19
-timeout 300
+timeout 900
 
 [engines]
 smtbmc bitwuzla
