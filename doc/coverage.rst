@@ -61,7 +61,7 @@ What was run
    * - JACC
      - seeds 1 to 3, the rate set and the long set
    * - top level
-     - every run of the test list of ``dv/top/Makefile``, 84 runs
+     - every run of the test list of ``dv/top/Makefile``, 98 runs
 
 The top-level runs go through the same script as ``make test``, with the
 same verdicts and known issues, several at a time (``TEST_JOBS``, half the
@@ -76,14 +76,11 @@ unit tests.
 Results
 -------
 
-The figures below are from the coverage data of one CI run, on a shared
-eight-core machine with a load average of 10 to 20. That run's report step
-stopped on a waiver whose line the RTL no longer has. The waiver was dropped
-and ``dv/cov/report.py`` was run again on the same data files, with the
-waiver and cover-point lists that ``make coverage`` now uses. In that run the
-top-level coverage build took 26 minutes and its 84 runs, four at a time,
-another 28 minutes. All 84 runs gave the same verdicts as under the second
-simulator (80 pass, 4 known issues).
+The figures below are from ``make coverage`` in one full CI run on a clean
+clone, on an eight-core machine. The 98 top-level runs of the coverage
+build all passed, as they did under the second simulator. An earlier CI run
+on a loaded machine, with 84 runs, gave the same line figure and 98.3
+percent of branches.
 
 .. list-table::
    :header-rows: 1
@@ -93,12 +90,12 @@ simulator (80 pass, 4 known issues).
      - percent
      - target
    * - lines
-     - 4625 of 4654
+     - 4625 of 4652
      - 99.4
      - 90
    * - branches
-     - 1416 of 1440
-     - 98.3
+     - 1423 of 1446
+     - 98.4
      - 90
    * - cover points of the plan
      - 29 of 30 items (408 of 410 covers), the other one a known issue
