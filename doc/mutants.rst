@@ -464,6 +464,9 @@ again for m127, with the same fault.
 
 The rows were run with ``python3 dv/mutants/run.py ... --parallel 2`` (scalar)
 and ``--parallel 3 --timeout 1500`` (the others). Every baseline passed.
+The full ``make mutants`` of the CI run that followed, on 8 cores with 1200 s
+a copy, killed 69 of the 74 rows. m033 and m078 survived as waived, m090 and
+m127 as proved equivalent, and m128 as listed.
 
 ==== ====== ======== ======== ====== ========= ==============================
 Id   Unit   Class    Operator Test   Result    Action
