@@ -21,6 +21,7 @@ constexpr unsigned kKeyS = 0, kKeyV = 32, kKeyP = 64, kKeyAcc = 72, kKeyCarry = 
 // latencies in bundles
 constexpr unsigned kLatSalu = 1, kLatSmul = 3, kLatLoad = 4, kLatDmaGo = 4, kLatFma = 6;
 constexpr unsigned kLatA = 2, kLatB = 3, kLatC = 4, kLatSeg = 15;
+constexpr unsigned kLatCarry = 3;   // segmented op to the next one that continues its open segment
 
 uint32_t bits(uint32_t value, unsigned lsb, unsigned width) {
   return (value >> lsb) & ((width >= 32) ? 0xFFFFFFFFu : ((1u << width) - 1));
@@ -533,6 +534,16 @@ class Model::Bundle {
       if (k < optional_count) w.optional |= uint64_t(1) << offset;
     }
     flush_store(w);
+    // Checked at commit, after a walk start in this bundle's S0 slot.
+    std::string op = op_;
+    commits_.push_back([this, bytes, op] {
+      for (const auto& b : bytes) {
+        if (!m_.walk_read_only(b.first)) continue;
+        m_.note_error(5, op + " writes byte " + std::to_string(b.first % kVmBytes) +
+                             " of the CSR walk's arrays before the walk has ended");
+        break;
+      }
+    });
     for (const auto& b : bytes) {
       uint32_t a = b.first % kVmBytes;
       uint8_t value = b.second;
@@ -673,9 +684,12 @@ void Model::cfg_write(unsigned group, unsigned fieldno, uint32_t value) {
       uint32_t mode = value & 3;
       walk_.mode = mode == 3 ? 0 : mode;
       walk_.started = walk_.mode != 0;
+      walk_.any_walk = walk_.any_walk || walk_.started;
       walk_.ended_seen = false;
       walk_.position = {};
       walk_.blocks_fed = 0;
+      walk_.queues_ended = 0;
+      walk_take_ranges();
       return;
     }
     if (walk_may_run()) note_error(6, "CSR walk descriptor written while the walk may run");
@@ -1623,6 +1637,13 @@ StepResult Model::step() {
         level = up;
       }
 
+      // The carry of the op before is joined late, so an op that continues
+      // its open segment must come kLatCarry bundles after it.
+      if ((carry_valid_[0] || carry_valid_[1]) && written_[kKeyCarry] && ready_[kKeyCarry] > bundle_) {
+        note_error(1, std::string(b.op_) + " continues an open segment at bundle " + std::to_string(bundle_) +
+                          ", carry visible from bundle " + std::to_string(ready_[kKeyCarry]));
+      }
+
       // The specification leaves the result undefined when the carry holds
       // values of another element type, so the program is at fault.
       bool mixed = (carry_valid_[0] || carry_valid_[1]) && carry_type_ != type;
@@ -1655,10 +1676,13 @@ StepResult Model::step() {
         flags |= closed[e].flags;
         if (w32) set32(out, e, closed[e].value); else set16(out, e, closed[e].value);
       }
-      b.commits_.push_back([this, new_first, new_second, type] {
+      uint64_t carry_ready = bundle_ + kLatCarry;
+      b.commits_.push_back([this, new_first, new_second, type, carry_ready] {
         carry_valid_ = {new_first.has, new_second.has};
         carry_value_ = {new_first.value, new_second.value};
         carry_type_ = type;
+        written_[kKeyCarry] = true;
+        ready_[kKeyCarry] = carry_ready;
       });
       b.write_v(Port::alu, vd, out, w32 ? wide_lanes(written) : written, lat);
       if (mixed && written && !r.writes.empty()) r.writes.back().any_data = true;

@@ -6,6 +6,7 @@
 #include <functional>
 #include <memory>
 #include <string>
+#include <utility>
 #include <vector>
 
 namespace pds {
@@ -128,8 +129,13 @@ struct CsrWalk {
   uint32_t end = 0;
   bool started = false;
   bool ended_seen = false;     // a pop completed after the end, so the walk has ended
+  bool any_walk = false;       // a walk started since reset or the fresh start
   std::array<uint32_t, 3> position{};   // index, value and row-number queues
   uint32_t blocks_fed = 0;     // JACC mode: non-empty blocks sent to JACC
+  uint8_t queues_ended = 0;    // bit q: queue q popped past its end
+  // Byte ranges [begin, end) of row_ptr, col_idx and the value array that
+  // the walk reads, taken at its start. They are read-only until it ends.
+  std::array<std::pair<uint64_t, uint64_t>, 3> read_only{};
 };
 
 // One CSR walk read from memory: its nonzeros in walk order and whether it
@@ -346,6 +352,8 @@ class Model {
   void reset_configuration();
   bool group_live(unsigned group) const;
   bool walk_may_run() const;
+  bool walk_read_only(uint32_t address) const;
+  void walk_take_ranges();
   void apply_page(unsigned slot, bool at_commit);
 
   // CSR QUEUES

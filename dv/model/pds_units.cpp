@@ -124,9 +124,42 @@ bool Model::walk_error_seen() const { return walk_.started && walk_.ended_seen &
 
 bool Model::walk_may_run() const { return walk_.started && walk_.mode != 0 && !walk_.ended_seen; }
 
+// A pop before any walk since reset or a fresh start finds every queue
+// ended. After a mode write of 0 the pops stay undefined.
 void Model::check_walk_op(const char* op) {
-  if (!walk_.started) note_error(5, std::string(op) + " with no CSR walk started");
+  if (!walk_.started && walk_.any_walk) note_error(5, std::string(op) + " after the CSR walk was stopped");
   else if (walk_.mode == 2) note_error(5, std::string(op) + " in JACC mode");
+}
+
+// READ-ONLY ARRAYS
+void Model::walk_take_ranges() {
+  walk_.read_only = {};
+  if (!walk_.started || walk_.end <= walk_.first) return;
+  auto clip = [](uint64_t a) { return std::min<uint64_t>(a, kVmBytes); };
+  walk_.read_only[0] = {clip(walk_.rp_base + 4ull * walk_.first), clip(walk_.rp_base + 4ull * walk_.end + 4)};
+  CsrLayout layout = walk_layout();
+  if (layout.nonzeros.empty()) return;
+  uint64_t first = layout.nonzeros.front().k;
+  uint64_t last = layout.nonzeros.back().k + 1;
+  if (walk_.mode == 1) {
+    walk_.read_only[1] = {clip(walk_.col_base + 2 * first), clip(walk_.col_base + 2 * last)};
+    walk_.read_only[2] = {clip(walk_.val_base + 2 * first), clip(walk_.val_base + 2 * last)};
+  } else {
+    walk_.read_only[2] = {clip(walk_.val_base + 20 * first), clip(walk_.val_base + 20 * last)};
+  }
+}
+
+// The model knows the walk has ended once every queue that walks (all three
+// in SpMV mode, the row-number queue in JACC mode) has been popped past its
+// end, or a mode write has stopped or restarted it.
+bool Model::walk_read_only(uint32_t address) const {
+  if (!walk_.started || walk_.mode == 0) return false;
+  uint8_t walking = walk_.mode == 1 ? 7 : 4;
+  if ((walk_.queues_ended & walking) == walking) return false;
+  address %= kVmBytes;
+  for (const auto& [begin, end] : walk_.read_only)
+    if (address >= begin && address < end) return true;
+  return false;
 }
 
 Model::Chunk Model::pop_chunk(unsigned queue) {
@@ -136,7 +169,10 @@ Model::Chunk Model::pop_chunk(unsigned queue) {
   uint32_t& position = walk_.position[queue];
   if (!walk_.started || position >= total) {
     chunk.after_end = true;
-    if (walk_.started) walk_.ended_seen = true;
+    if (walk_.started) {
+      walk_.ended_seen = true;
+      walk_.queues_ended |= static_cast<uint8_t>(1u << queue);
+    }
     return chunk;
   }
   for (unsigned i = 0; i < kLanes; ++i) {
@@ -163,7 +199,7 @@ Model::Chunk Model::pop_row_chunk() {
 
 uint32_t Model::pop_row_number() {
   if (!walk_.started) {
-    note_error(5, "csr.pop with no CSR walk started");
+    if (walk_.any_walk) note_error(5, "csr.pop after the CSR walk was stopped");
     return 0xFFFFFFFFu;
   }
   if (walk_.mode == 1) {
@@ -174,6 +210,7 @@ uint32_t Model::pop_row_number() {
   uint32_t& position = walk_.position[2];
   if (position >= layout.block_ends.size()) {
     walk_.ended_seen = true;
+    walk_.queues_ended |= 4;
     return 0xFFFFFFFFu;
   }
   jacc_walk_until(position + 1);

@@ -541,7 +541,7 @@ void segmented_cases() {
   check_eq(lane(m.vreg(3), 1), 0, "segsum fp16: a lane that is not an end is not written");
 }
 
-// SEGMENTED SUM OVER FOUR VECTORS, BACK TO BACK
+// SEGMENTED SUM OVER FOUR VECTORS, AT THE CARRY-TO-CARRY LATENCY
 void segmented_chain_cases() {
   // Only lane 0 is enabled. Three vectors without an end hold 2048, 1 and 1,
   // and the fourth ends at lane 0 with 1. The carry goes (-, 2048), (2048, 1),
@@ -555,8 +555,11 @@ void segmented_chain_cases() {
   Program p;
   p.alu(vsegclr()).end();
   p.alu(vsegsum(v3, v1, p2, 2).pred(p1)).end();
+  nops(p, 2);
   p.alu(vsegsum(v4, v2, p2, 2).pred(p1)).end();
+  nops(p, 2);
   p.alu(vsegsum(v5, v2, p2, 2).pred(p1)).end();
+  nops(p, 2);
   p.alu(vsegsum(v6, v2, p1, 2).pred(p1)).end();
   p.alu(vsegsum(v7, v2, p1, 2).pred(p1)).end();
   nops(p, 15);
@@ -565,6 +568,45 @@ void segmented_chain_cases() {
   check_eq(lane(m.vreg(6), 0), 0x6801, "segsum chain: (first + head) + second");
   check_eq(lane(m.vreg(7), 0), 0x3C00, "segsum chain: the closing op left the carry empty");
   check_eq(m.fp_status() & 1u, 1u, "segsum chain: the rounded carry add raises inexact");
+}
+
+// CARRY-TO-CARRY LATENCY
+// An op that continues an open segment must come three bundles after the op
+// that left it, for every element type. An empty carry (after vsegclr, or
+// after a vector whose last lane is an end) binds nothing.
+void carry_latency_cases() {
+  for (unsigned type = 0; type < 4; ++type) {
+    for (unsigned gap = 1; gap <= 3; ++gap) {
+      Model m;
+      m.set_vreg(1, vector_of([](unsigned i) { return 0x3C00 + i; }));
+      m.set_preg(1, 0u);
+      m.set_preg(2, 1u);
+      Program p;
+      p.alu(vsegclr()).end();
+      p.alu(vsegsum(v3, v1, p1, type)).end();
+      nops(p, gap - 1);
+      p.alu(vsegmax(v4, v1, p2, type)).end();
+      nops(p, 15);
+      run(m, p);
+      std::string name = "carry latency, type " + std::to_string(type) + ", " + std::to_string(gap) + " bundles";
+      check(has_rule(m, 1) == (gap < 3), name + (gap < 3 ? ": flagged" : ": legal"), errors(m));
+    }
+  }
+  {
+    Model m;
+    m.set_vreg(1, vector_of([](unsigned) { return 0x3C00; }));
+    m.set_preg(1, 0u);
+    m.set_preg(2, 0x80000000u);
+    Program p;
+    p.alu(vsegclr()).end();
+    p.alu(vsegsum(v3, v1, p1, 2)).end();
+    p.alu(vsegclr()).end();
+    p.alu(vsegsum(v4, v1, p2, 2)).end();
+    p.alu(vsegsum(v5, v1, p2, 2)).end();
+    nops(p, 15);
+    run(m, p);
+    check(m.program_errors().empty(), "carry latency: empty carries bind nothing", errors(m));
+  }
 }
 
 // SEGMENTED OPS OF TWO ELEMENT TYPES
@@ -724,6 +766,7 @@ int main() {
   rounding_cases();
   segmented_cases();
   segmented_chain_cases();
+  carry_latency_cases();
   segmented_type_cases();
   fault_priority_cases();
   start_cases();

@@ -314,13 +314,131 @@ void error_cases() {
     run(m, p);
     check(has_rule(m, 6), "walk status: read while the walk may run is flagged");
   }
+}
+
+// POPS BEFORE ANY WALK
+// Every queue acts as after an ended walk: an empty chunk at once, and
+// csr.pop returns all ones. Once a walk has been stopped by a mode write of
+// 0, a pop is still undefined.
+void pop_before_walk_cases() {
   {
     Model m;
+    small_matrix(m);
+    for (uint32_t r = 0; r < 16; ++r) put16(m, kY + 2 * r, 0xDEAD);
     Program p;
+    p.s0(lui(r1, kX)).s1(lui(r2, kY)).end();
+    p.s0(lui(r3, 0x5555)).s1(lui(r8, 0xFFFF)).end();
+    p.alu(vbcast(v1, r3)).end();
+    p.alu(vbcast(v2, r3)).end();
+    p.alu(pfroms(p1, r8)).end();
+    nops(p, 2);
+    p.s0(csr_pop(r4)).end();
+    p.ls(vgather_csr(v1, r1)).end();
+    p.alu(csr_val(v2, p1)).end();
+    nops(p, 1);
+    p.s0(csr_pop(r5)).ls(vscatter_csr(v2, r2)).end();
+    p.ls(vsync()).end();
+    p.s0(rdcfg(r6, 7, 6)).end();
+    p.s0(rdcfg(r7, 7, 9)).end();
+    p.alu(ptos(r9, p1)).end();
+    nops(p, 6);
+    run(m, p);
+    check(m.program_errors().empty(), "pop before any walk: legal program", first_error(m));
+    check_eq(m.sreg(4), 0xFFFFFFFF, "pop before any walk: csr.pop all ones");
+    check_eq(m.sreg(5), 0xFFFFFFFF, "pop before any walk: csr.pop beside a scatter");
+    for (unsigned i = 0; i < 32; ++i) {
+      check_eq(lane(m.vreg(1), i), 0, "pop before any walk: vgather.csr lane " + std::to_string(i));
+      check_eq(lane(m.vreg(2), i), 0, "pop before any walk: csr.val lane " + std::to_string(i));
+    }
+    check_eq(m.sreg(9), 0, "pop before any walk: no row ends");
+    check_eq(m.sreg(6), 0, "pop before any walk: status");
+    check_eq(m.sreg(7), 0, "pop before any walk: row-number position");
+    for (unsigned r = 0; r < 16; ++r) check_eq(get16(m, kY + 2 * r), 0xDEAD, "pop before any walk: y row " + std::to_string(r));
+  }
+  {
+    Model m;
+    small_matrix(m);
+    Program p;
+    walk_setup(p, 1, 0, 10);
+    p.s0(cfgi(7, 0, 0)).end();
     p.s0(csr_pop(r3)).end();
     run(m, p);
-    check(has_rule(m, 5), "csr.pop with no walk started is flagged");
+    check(has_rule(m, 5), "csr.pop after a stopped walk is flagged");
   }
+}
+
+// READ-ONLY ARRAYS
+// From the walk start until the model has seen every walking queue popped
+// past its end, a kernel store to row_ptr[FIRST..END], or to col_idx and the
+// values of the walk's nonzeros, is flagged. Bytes next to them are not.
+struct StoreCase {
+  const char* name;
+  uint32_t mode;
+  uint32_t address;
+  bool strided;
+  unsigned pops_before;       // csr.pop past the end of every walking queue first
+  bool flagged;
+};
+
+void read_only_cases() {
+  // Rows 3 to 8 of the small matrix: row_ptr[3..8] and nonzeros 3 to 68.
+  const StoreCase cases[] = {
+      {"row_ptr[FIRST]", 1, kRowPtr + 12, false, 0, true},
+      {"row_ptr[END]", 1, kRowPtr + 32, false, 0, true},
+      {"row_ptr below FIRST", 1, kRowPtr + 8, false, 0, false},
+      {"row_ptr above END", 1, kRowPtr + 36, false, 0, false},
+      {"col_idx of the first nonzero", 1, kCol + 6, false, 0, true},
+      {"col_idx of the last nonzero", 1, kCol + 136, true, 0, true},
+      {"col_idx before the walk's nonzeros", 1, kCol + 4, false, 0, false},
+      {"value of a nonzero, strided", 1, kVal + 40, true, 0, true},
+      {"value past the walk's nonzeros", 1, kVal + 138, false, 0, false},
+      {"value after every queue ended", 1, kVal + 40, false, 1, false},
+      {"JACC row of a nonzero", 2, kVal + 20 * 68 + 18, false, 0, true},
+      {"JACC row past the walk", 2, kVal + 20 * 69, false, 0, false},
+      {"col_idx in JACC mode", 2, kCol + 40, false, 0, false},
+      {"JACC row after csr.pop past the end", 2, kVal + 20 * 10, true, 1, false},
+  };
+  for (const StoreCase& c : cases) {
+    Model m;
+    small_matrix(m);
+    Program p;
+    p.s0(lui(r1, c.address)).s1(lui(r2, 2)).end();
+    p.alu(vbcast(v1, r2)).end();
+    nops(p, 2);
+    walk_setup(p, c.mode, 3, 8);
+    if (c.pops_before) {
+      p.s0(lui(r3, kX)).end();
+      for (unsigned k = 0; k < 4; ++k) {
+        if (c.mode == 1) p.s0(csr_pop(r4)).ls(vgather_csr(v2, r3)).alu(csr_val(v3, p3)).end();
+        else p.s0(csr_pop(r4)).end();
+      }
+      p.ls(vsync()).end();
+    }
+    if (c.strided) p.ls(vsts(v1, r1, r2).pred(p0)).end();
+    else p.ls(sh(r2, r1, 0)).end();
+    p.ls(vsync()).end();
+    if (c.mode == 2) {
+      for (unsigned k = 0; k < 3; ++k) p.s0(csr_pop(r5)).end();
+      nops(p, 2);
+    }
+    run(m, p);
+    check(has_rule(m, 5) == c.flagged, std::string("read-only arrays: ") + c.name + (c.flagged ? " flagged" : " legal"),
+          first_error(m));
+  }
+
+  // A store in the bundles just before the start is seen by the walk.
+  Model m;
+  small_matrix(m);
+  Program p;
+  p.s0(lui(r1, kCol + 6)).s1(lui(r2, 49)).end();
+  p.s0(lui(r3, kX)).end();
+  p.ls(sh(r2, r1, 0)).end();
+  walk_setup(p, 1, 3, 8);
+  p.ls(vgather_csr(v1, r3)).end();
+  p.ls(vsync()).end();
+  run(m, p);
+  check(m.program_errors().empty(), "read-only arrays: a store before the start is legal", first_error(m));
+  check_eq(lane(m.vreg(1), 0), 100 + 49, "read-only arrays: the walk sees the store before its start");
 }
 
 // JACC ROWS
@@ -835,6 +953,8 @@ int main(int argc, char** argv) {
   spmv_shared_pop_cases();
   spmv_first_cases();
   error_cases();
+  pop_before_walk_cases();
+  read_only_cases();
   jacc_shape_cases();
   jacc_rounding_cases();
   jacc_special_cases();
