@@ -27,6 +27,7 @@ enum Memory : unsigned { kNone, kFixedLoad, kFixedStore, kSchedLoad, kSchedStore
 constexpr unsigned kBaseReg = 1, kStrideReg = 2;
 constexpr uint32_t kBaseAddress = kDataBase + 0x8000;
 constexpr uint32_t kIndexTable = kDataBase + 0xF000;
+constexpr unsigned kCarryLatency = 3;    // segmented op to the next one on its open segment
 
 struct Dest {
   unsigned key;
@@ -178,6 +179,25 @@ class Generator {
   void branch_block(unsigned depth);
   void dma_block();
   void config_block();
+
+  // CSR WALKS AND JACC
+  enum class Walk { none, running, ended, stopped };
+  void csr_arrays();
+  void csr_block();
+  void emit_together(const std::function<std::vector<Candidate>()>& make);
+  void sync_bundle();
+  void walk_descriptor(uint32_t first, uint32_t end, uint32_t mode);
+  void pops_before_walk();
+  void spmv_walk();
+  void spmv_pops(uint32_t chunks, bool to_end);
+  void jacc_walk();
+  void jacc_blocks(uint32_t blocks, uint32_t parts);
+  void jacc_readout(uint32_t parts, bool pop_between);
+  void jacc_rows();
+  Candidate csr_pop_op(bool never = false);
+  Candidate jacc_rd_op(unsigned part);
+  Walk walk_ = Walk::none;
+  uint32_t walk_mode_ = 0;
 
   // DMA
   struct Descriptor {
@@ -489,7 +509,7 @@ Candidate Generator::alu_op() {
       pread(ends);
       c.reads.push_back(kKeyCarry);
       vwrite(lat);
-      c.dests.push_back({kKeyCarry, lat, kNoPort, false});
+      c.dests.push_back({kKeyCarry, options_.carry_chain ? kCarryLatency : lat, kNoPort, false});
       if (type >= 2) c.fp_latency = lat;
       c.seg_type = type;
       break;
@@ -740,6 +760,7 @@ void Generator::prologue() {
   std::vector<Candidate> chosen{clear};
   emit(chosen);
   drain();
+  if (options_.csr) csr_arrays();
 }
 
 // STRUCTURE
@@ -754,6 +775,8 @@ void Generator::block(unsigned bundles, unsigned depth) {
       dma_block();
     } else if (roll < 9) {
       config_block();
+    } else if (options_.csr && depth == 0 && roll < 12) {
+      csr_block();
     } else {
       random_bundle();
     }
@@ -1045,6 +1068,414 @@ void Generator::config_block() {
       break;
     }
   }
+}
+
+// CSR WALKS AND JACC
+// The arrays come from a fixed seed, so that two generated kernels that
+// share one memory image walk the same matrix. Row 80 is a walk error
+// (row_ptr falls), rows 76 to 79 and 92 to 95 are empty. No generated store
+// reaches the arrays.
+constexpr uint32_t kCsrRowPtr = kCsrBase;
+constexpr uint32_t kCsrColumns = kCsrBase + 0x1000;
+constexpr uint32_t kCsrValues = kCsrBase + 0x2000;
+constexpr uint32_t kCsrJaccRows = kCsrBase + 0x3000;
+constexpr uint32_t kCsrRows = 96;
+constexpr uint32_t kCsrErrorRow = 80;
+constexpr uint32_t kCsrNonzeros = (kCsrBase + kCsrBytes - kCsrJaccRows) / 20;
+
+const std::vector<uint32_t>& csr_row_ptr() {
+  static const std::vector<uint32_t> pointer = [] {
+    std::mt19937_64 rng(0x2545F491);
+    std::vector<uint32_t> p = {0};
+    for (uint32_t row = 0; row < kCsrRows; ++row) {
+      bool empty = rng() % 4 == 0 || (row >= 76 && row < 80) || row >= 92;
+      uint32_t length = empty ? 0 : rng() % 8 == 0 ? 20 + rng() % 21 : 1 + rng() % 10;
+      p.push_back(p.back() + length);
+    }
+    p[kCsrErrorRow + 1] = p[kCsrErrorRow] - 1;
+    if (p.back() > kCsrNonzeros) throw std::runtime_error("CSR arrays do not fit their region");
+    return p;
+  }();
+  return pointer;
+}
+
+struct WalkShape {
+  uint32_t chunks = 0;             // SpMV chunks
+  uint32_t blocks = 0;             // JACC blocks (non-empty rows)
+};
+
+WalkShape walk_shape(uint32_t first, uint32_t end) {
+  const std::vector<uint32_t>& p = csr_row_ptr();
+  WalkShape shape;
+  uint32_t nonzeros = 0;
+  for (uint32_t row = first; row < end; ++row) {
+    if (p[row + 1] < p[row]) break;
+    nonzeros += p[row + 1] - p[row];
+    if (p[row + 1] > p[row]) ++shape.blocks;
+  }
+  shape.chunks = (nonzeros + 31) / 32;
+  return shape;
+}
+
+// fp16 for the JACC rows: mostly normal over the whole exponent range, so
+// that products reach past the fp16 range, with some subnormals and a rare
+// infinity or NaN.
+uint16_t jacc_half(std::mt19937_64& rng) {
+  uint32_t roll = static_cast<uint32_t>(rng() % 100);
+  uint16_t sign = static_cast<uint16_t>(rng() & 0x8000);
+  if (roll < 1) return static_cast<uint16_t>(sign | 0x7C00 | (rng() % 2 ? 0x200 : 0));
+  if (roll < 6) return static_cast<uint16_t>(sign | (rng() & 0x3FF));
+  return static_cast<uint16_t>(sign | (1 + rng() % 30) << 10 | (rng() & 0x3FF));
+}
+
+void Generator::csr_arrays() {
+  std::mt19937_64 rng(0x9B05688C);
+  auto put16 = [&](uint32_t address, uint16_t value) {
+    image_.vmem[address] = static_cast<uint8_t>(value);
+    image_.vmem[address + 1] = static_cast<uint8_t>(value >> 8);
+  };
+  const std::vector<uint32_t>& p = csr_row_ptr();
+  for (uint32_t row = 0; row < p.size(); ++row) {
+    put16(kCsrRowPtr + 4 * row, static_cast<uint16_t>(p[row]));
+    put16(kCsrRowPtr + 4 * row + 2, static_cast<uint16_t>(p[row] >> 16));
+  }
+  for (uint32_t k = 0; k < kCsrNonzeros; ++k) {
+    put16(kCsrColumns + 2 * k, static_cast<uint16_t>(rng() % 256));
+    put16(kCsrValues + 2 * k, special16(rng));
+    for (uint32_t e = 0; e < 10; ++e) put16(kCsrJaccRows + 20 * k + 2 * e, jacc_half(rng));
+  }
+}
+
+// One walk or JACC sequence from start to end, at the top level only, so
+// that every path through the program meets the same walk state.
+void Generator::csr_block() {
+  drain();
+  unsigned roll = pick(100);
+  if (walk_ == Walk::none && roll < 10) pops_before_walk();
+  else if (roll < 45) spmv_walk();
+  else if (roll < 75) jacc_walk();
+  else if (roll < 92) jacc_rows();
+  else control(control_guard(commit(), 30));
+  drain();
+}
+
+// Emits the candidates as one bundle, after scalar bundles or a vsync until
+// they fit together.
+void Generator::emit_together(const std::function<std::vector<Candidate>()>& make) {
+  for (;;) {
+    std::vector<Candidate> candidates = make();
+    bool memory = false, store = false;
+    for (const Candidate& c : candidates) {
+      memory = memory || c.memory != kNone;
+      store = store || c.memory == kSchedStore;
+    }
+    if (memory && (t_.sched_store || (store && t_.sched_load))) {
+      sync_bundle();
+      continue;
+    }
+    std::vector<Candidate> chosen;
+    for (const Candidate& c : candidates) {
+      if (!fits(c, chosen)) break;
+      chosen.push_back(c);
+    }
+    if (chosen.size() == candidates.size()) {
+      emit(chosen);
+      return;
+    }
+    scalar_bundle(false);
+  }
+}
+
+void Generator::sync_bundle() {
+  Candidate c;
+  c.slot = LS;
+  c.syl = vsync();
+  sync_pred(c);
+  std::vector<Candidate> chosen{c};
+  emit(chosen);
+  t_.sched_load = t_.sched_store = false;
+}
+
+void Generator::walk_descriptor(uint32_t first, uint32_t end, uint32_t mode) {
+  control(cfgi(7, 1, kCsrRowPtr));
+  control(cfgi(7, 2, kCsrColumns));
+  control(cfgi(7, 3, mode == 2 ? kCsrJaccRows : kCsrValues));
+  control(cfgi(7, 4, first));
+  control(cfgi(7, 5, end));
+  control(cfgi(7, 0, mode));
+  walk_ = Walk::running;
+  walk_mode_ = mode;
+}
+
+Candidate Generator::csr_pop_op(bool never) {
+  Candidate c;
+  c.slot = S0;
+  R rd{static_cast<uint8_t>(scratch())};
+  c.syl = csr_pop(rd);
+  if (never) c.syl.unless(p0);
+  c.dests.push_back({kKeyS + rd.n, 1, kScalar, false});
+  return c;
+}
+
+Candidate Generator::jacc_rd_op(unsigned part) {
+  Candidate c;
+  c.slot = ALU;
+  V vd{static_cast<uint8_t>(vdest())};
+  c.syl = jacc_rd(vd, part);
+  c.dests.push_back({kKeyV + vd.n, 6, kVector, false});
+  c.fp_latency = 6;
+  vpred(c);
+  return c;
+}
+
+// Pops of the three queues in one bundle: S0 csr.pop (row numbers), LS
+// vgather.csr (indices) or vscatter.csr (row numbers), ALU csr.val (values).
+// A csr.pop beside a scatter shares its chunk.
+struct QueuePops {
+  bool pop = false, gather = false, scatter = false, value = false;
+};
+
+void Generator::pops_before_walk() {
+  unsigned bundles = 1 + pick(3);
+  for (unsigned k = 0; k < bundles; ++k) {
+    QueuePops q;
+    q.pop = chance(60);
+    q.value = chance(60);
+    if (chance(50)) q.gather = true;
+    else q.scatter = true;
+    emit_together([&] {
+      std::vector<Candidate> list;
+      if (q.pop) list.push_back(csr_pop_op());
+      Candidate ls;
+      ls.slot = LS;
+      if (q.gather) {
+        V vd{static_cast<uint8_t>(vdest())};
+        ls.syl = vgather_csr(vd, R{kBaseReg});
+        ls.dests.push_back({kKeyV + vd.n, 0, kVector, true});
+        ls.memory = kSchedLoad;
+      } else {
+        V data{static_cast<uint8_t>(vsrc())};
+        ls.syl = vscatter_csr(data, R{kBaseReg});
+        ls.reads.push_back(kKeyV + data.n);
+        ls.vreads = 1;
+        ls.memory = kSchedStore;
+      }
+      ls.reads.push_back(kKeyS + kBaseReg);
+      vpred(ls);
+      list.push_back(ls);
+      if (q.value) {
+        Candidate c;
+        c.slot = ALU;
+        V vd{static_cast<uint8_t>(vdest())};
+        P pd{static_cast<uint8_t>(pdest())};
+        c.syl = csr_val(vd, pd);
+        c.dests.push_back({kKeyV + vd.n, 2, kVector, false});
+        c.dests.push_back({kKeyP + pd.n, 2, kPredicate, false});
+        vpred(c);
+        list.push_back(c);
+      }
+      return list;
+    });
+  }
+}
+
+// SPMV WALK
+// Rows FIRST to END - 1, now and then across the error row or with no rows.
+// Every queue is popped at its own pace, to its end and past it, or the walk
+// is restarted or stopped by a mode write while chunks are left.
+void Generator::spmv_walk() {
+  uint32_t first = pick(kCsrRows - 4);
+  uint32_t end = chance(5) ? first : std::min(kCsrRows, first + 1 + pick(24));
+  if (chance(10) && first < kCsrErrorRow) end = std::min(kCsrRows, kCsrErrorRow + 1 + pick(4));
+  walk_descriptor(first, end, 1);
+  uint32_t chunks = walk_shape(first, end).chunks;
+  unsigned ending = pick(10);
+  if (ending < 6) {
+    spmv_pops(chunks, true);
+    walk_ = Walk::ended;
+    return;
+  }
+  spmv_pops(chunks, false);
+  if (ending < 8) {
+    control(cfgi(7, 0, 1));
+    spmv_pops(chunks, true);
+    walk_ = Walk::ended;
+  } else {
+    control(cfgi(7, 0, 0));
+    walk_ = Walk::stopped;
+  }
+}
+
+// Pops each queue to past its end (to_end), or to a random point short of it.
+void Generator::spmv_pops(uint32_t chunks, bool to_end) {
+  std::array<uint32_t, 3> target{};
+  for (uint32_t& t : target) t = to_end ? chunks + 1 + (chance(30) ? 1 : 0) : pick(chunks + 1);
+  std::array<uint32_t, 3> done{};
+  auto left = [&](unsigned q) { return done[q] < target[q]; };
+  while (left(0) || left(1) || left(2)) {
+    QueuePops q;
+    q.value = left(1) && chance(60);
+    if (left(0) && (!left(2) || chance(50))) q.gather = true;
+    else if (left(2)) q.scatter = chance(60);
+    q.pop = left(2) && (!q.scatter || chance(30));
+    if (!q.value && !q.gather && !q.scatter && !q.pop) continue;
+    emit_together([&] {
+      std::vector<Candidate> list;
+      if (q.pop) list.push_back(csr_pop_op());
+      if (q.gather || q.scatter) {
+        Candidate ls;
+        ls.slot = LS;
+        if (q.gather) {
+          V vd{static_cast<uint8_t>(vdest())};
+          ls.syl = vgather_csr(vd, R{kBaseReg});
+          ls.dests.push_back({kKeyV + vd.n, 0, kVector, true});
+          ls.memory = kSchedLoad;
+        } else {
+          V data{static_cast<uint8_t>(vsrc())};
+          ls.syl = vscatter_csr(data, R{kBaseReg});
+          ls.reads.push_back(kKeyV + data.n);
+          ls.vreads = 1;
+          ls.memory = kSchedStore;
+        }
+        ls.reads.push_back(kKeyS + kBaseReg);
+        vpred(ls);
+        list.push_back(ls);
+      }
+      if (q.value) {
+        Candidate c;
+        c.slot = ALU;
+        V vd{static_cast<uint8_t>(vdest())};
+        P pd{static_cast<uint8_t>(pdest())};
+        c.syl = csr_val(vd, pd);
+        c.dests.push_back({kKeyV + vd.n, 2, kVector, false});
+        c.dests.push_back({kKeyP + pd.n, 2, kPredicate, false});
+        vpred(c);
+        list.push_back(c);
+      }
+      return list;
+    });
+    done[0] += q.gather;
+    done[1] += q.value;
+    done[2] += q.pop || q.scatter;
+    if (chance(10)) {
+      Candidate never = csr_pop_op(true);
+      emit_together([&] { return std::vector<Candidate>{never}; });
+    }
+    if (chance(30)) random_bundle();
+  }
+
+  // positions are exact in SpMV mode, whatever the timing
+  if (chance(30)) {
+    drain();
+    unsigned rd = scratch();
+    control(rdcfg(R{static_cast<uint8_t>(rd)}, 7, 7 + pick(3)), static_cast<int>(rd));
+  }
+}
+
+// JACC WALK
+// One block per non-empty row, read out in the shape chosen before the
+// start. The row number is popped before the block's readout, or after its
+// first part. The walk then ends with csr.pop past the end, with a jacc.rd
+// that finds no block before or after it, or is restarted or stopped once
+// every block has been sent.
+void Generator::jacc_walk() {
+  uint32_t shape = pick(3);
+  uint32_t parts = shape == 0 ? 4 : shape == 1 ? 2 : 1;
+  control(cfgi(8, 0, shape));
+  uint32_t first = pick(kCsrRows - 4);
+  uint32_t end = chance(5) ? first : std::min(kCsrRows, first + 1 + pick(12));
+  if (chance(15) && first < kCsrErrorRow) end = std::min(kCsrRows, kCsrErrorRow + 1 + pick(4));
+  walk_descriptor(first, end, 2);
+  uint32_t blocks = walk_shape(first, end).blocks;
+  jacc_blocks(blocks, parts);
+  switch (pick(6)) {
+    case 0:
+      control(cfgi(7, 0, 2));
+      jacc_blocks(blocks, parts);
+      emit_together([&] { return std::vector<Candidate>{csr_pop_op()}; });
+      walk_ = Walk::ended;
+      break;
+    case 1:
+      control(cfgi(7, 0, 0));
+      walk_ = Walk::stopped;
+      break;
+    case 2:
+    case 3:
+      emit_together([&] { return std::vector<Candidate>{jacc_rd_op(pick(parts))}; });
+      emit_together([&] { return std::vector<Candidate>{csr_pop_op()}; });
+      walk_ = Walk::ended;
+      break;
+    default:
+      emit_together([&] { return std::vector<Candidate>{csr_pop_op()}; });
+      if (chance(50)) emit_together([&] { return std::vector<Candidate>{csr_pop_op()}; });
+      if (chance(50)) emit_together([&] { return std::vector<Candidate>{jacc_rd_op(pick(parts))}; });
+      walk_ = Walk::ended;
+      break;
+  }
+}
+
+void Generator::jacc_blocks(uint32_t blocks, uint32_t parts) {
+  for (uint32_t b = 0; b < blocks; ++b) {
+    bool pop_first = chance(70);
+    if (pop_first) emit_together([&] { return std::vector<Candidate>{csr_pop_op()}; });
+    jacc_readout(parts, !pop_first);
+    if (chance(20)) random_bundle();
+  }
+}
+
+// The parts of one block, the last part last because it releases the
+// readout register, now and then a part above the last among them.
+void Generator::jacc_readout(uint32_t parts, bool pop_between) {
+  std::vector<unsigned> order;
+  for (unsigned part = 0; part + 1 < parts; ++part)
+    if (chance(85)) order.push_back(part);
+  std::shuffle(order.begin(), order.end(), rng_);
+  if (parts < 4 && chance(15)) order.insert(order.begin() + pick(static_cast<unsigned>(order.size()) + 1), parts + pick(4 - parts));
+  order.push_back(parts - 1);
+  for (size_t k = 0; k < order.size(); ++k) {
+    bool pop = pop_between && k == 0;
+    unsigned part = order[k];
+    emit_together([&] {
+      std::vector<Candidate> list;
+      if (pop) list.push_back(csr_pop_op());
+      list.push_back(jacc_rd_op(part));
+      return list;
+    });
+    if (chance(15)) random_bundle();
+  }
+}
+
+// JACC ROWS
+// Blocks of jacc.row rows from the vector registers, closed by jacc.swap and
+// read out one at a time, empty blocks included, and a readout with no block.
+void Generator::jacc_rows() {
+  uint32_t shape = pick(4);
+  uint32_t parts = (shape & 3) == 1 ? 2 : (shape & 3) == 2 ? 1 : 4;
+  control(cfgi(8, 0, shape));
+  unsigned blocks = 1 + pick(3);
+  for (unsigned b = 0; b < blocks; ++b) {
+    unsigned rows = pick(8) == 0 ? 0 : 1 + pick(6);
+    for (unsigned k = 0; k < rows; ++k) {
+      emit_together([&] {
+        Candidate c;
+        c.slot = ALU;
+        V va{static_cast<uint8_t>(vsrc())};
+        c.syl = jacc_row(va);
+        c.reads.push_back(kKeyV + va.n);
+        c.vreads = 1;
+        return std::vector<Candidate>{c};
+      });
+      if (chance(20)) random_bundle();
+    }
+    emit_together([&] {
+      Candidate c;
+      c.slot = ALU;
+      c.syl = jacc_swap();
+      return std::vector<Candidate>{c};
+    });
+    jacc_readout(parts, false);
+  }
+  if (chance(30)) emit_together([&] { return std::vector<Candidate>{jacc_rd_op(pick(parts))}; });
 }
 
 constexpr size_t kBankWords = 8192;

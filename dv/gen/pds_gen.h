@@ -13,6 +13,8 @@ struct Options {
   bool loops = true;
   bool branches = true;
   unsigned dma_channels = 4;       // the kernel pushes to the channels below this number
+  bool csr = false;                // CSR walks in both modes, JACC rows and readout, commit bundles
+  bool carry_chain = false;        // segmented ops chained at the carry-to-carry latency
 };
 
 // Data region of the vector memory that loads and stores use.
@@ -23,6 +25,9 @@ constexpr uint32_t kAxiBase = 0x80000000;   // AXI image of the DMA source
 // Vector memory that no generated program reads or writes.
 constexpr uint32_t kFreeBase = 0x20000;
 constexpr uint32_t kFreeBytes = 0x10000;
+// CSR arrays of the walks (Options::csr), the same for every seed.
+constexpr uint32_t kCsrBase = 0x35000;
+constexpr uint32_t kCsrBytes = 0x7000;
 
 struct Image {
   uint64_t seed = 0;

@@ -1312,7 +1312,7 @@ StepResult Model::step() {
     }
     if (op == 0x39) {
       const VReg& x = b.v(va);
-      if (walk_.mode == 2 && walk_.started && walk_.blocks_fed < walk_layout().block_ends.size()) {
+      if (walk_.mode == 2 && walk_.started && !walk_.ended_seen && walk_.blocks_fed < walk_layout().block_ends.size()) {
         note_error(5, "jacc.row while a JACC-mode walk has rows left to send");
       }
       std::array<uint16_t, 10> row{};
@@ -1321,7 +1321,7 @@ StepResult Model::step() {
       continue;
     }
     if (op == 0x3A) {
-      if (walk_.mode == 2 && walk_.started && walk_.blocks_fed < walk_layout().block_ends.size()) {
+      if (walk_.mode == 2 && walk_.started && !walk_.ended_seen && walk_.blocks_fed < walk_layout().block_ends.size()) {
         note_error(6, "jacc.swap while a JACC-mode walk has rows left to send");
       }
       jacc_block_end();

@@ -282,8 +282,10 @@ bool Model::jacc_fill_readout() {
   return jacc_.readout_full;
 }
 
+// Descriptor fields written after the end already read back, so an ended
+// walk is not measured against them.
 void Model::jacc_stop_walk(const char* why) {
-  if (walk_.mode != 2 || !walk_.started) return;
+  if (walk_.mode != 2 || !walk_.started || walk_.ended_seen) return;
   if (walk_.blocks_fed < walk_layout().block_ends.size()) {
     note_error(6, std::string(why) + " while a JACC-mode walk has rows left: how many reached JACC depends on timing");
   }

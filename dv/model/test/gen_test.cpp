@@ -104,6 +104,56 @@ int main(int argc, char** argv) {
   for (const auto& n : missing) list += " " + n;
   check(missing.empty(), "generator: every op issued", "missing:" + list);
   check_eq(push_codes, 0xF, "generator: dma.go results accepted, queue full, overlap and refused by rule");
+
+  // CSR WALKS, JACC AND CARRY CHAINS
+  // Legal programs that issue every CSR, JACC and commit op, pop before any
+  // walk, hit the walk error, and chain segmented ops at the carry-to-carry
+  // latency.
+  {
+    std::map<std::string, unsigned> csr_used;
+    unsigned chained = 0, walk_errors = 0, early_pops = 0;
+    for (unsigned seed = 1; seed <= seeds; ++seed) {
+      gen::Options options;
+      options.csr = true;
+      options.carry_chain = true;
+      gen::Image image = gen::generate(seed, options);
+      std::string name = "csr seed " + std::to_string(seed);
+      Model m;
+      load(m, image);
+      m.load_bank(0, 0, image.words);
+      m.start(0, 0);
+      StepResult last;
+      uint64_t last_segment = 0;
+      bool walked = false;
+      for (unsigned steps = 0; !m.stopped() && steps < 500000; ++steps) {
+        last = m.step();
+        if (last.status == StepResult::Status::fault) break;
+        for (const std::string& op : last.ops) {
+          csr_used[op]++;
+          if (op.rfind("vseg", 0) == 0 && op != "vsegclr") {
+            if (last_segment && last.bundle - last_segment == 3) ++chained;
+            last_segment = last.bundle;
+          }
+          bool pop = op == "csr.pop" || op == "vgather.csr" || op == "csr.val" || op == "vscatter.csr";
+          if (pop && !walked && !m.walk().started) ++early_pops;
+        }
+        walked = walked || m.walk().started;
+        if (m.walk_error_seen()) ++walk_errors;
+      }
+      check(last.status == StepResult::Status::done, name + ": reaches done");
+      check(m.program_errors().empty(), name + ": obeys the latency rules",
+            m.program_errors().empty() ? "" : "rule " + std::to_string(m.program_errors()[0].rule) + " at pc " +
+                std::to_string(m.program_errors()[0].pc) + ": " + m.program_errors()[0].text);
+    }
+    std::string absent;
+    for (const char* op : {"csr.pop", "vgather.csr", "csr.val", "vscatter.csr", "jacc.row", "jacc.swap", "jacc.rd", "commit"})
+      if (!csr_used.count(op)) absent += std::string(" ") + op;
+    check(absent.empty(), "csr generator: every CSR, JACC and commit op issued", "missing:" + absent);
+    check(chained > 0, "csr generator: segmented ops three bundles apart");
+    check(walk_errors > 0, "csr generator: a walk error");
+    check(early_pops > 0, "csr generator: pops before any walk");
+    std::printf("gen: csr options, %u segmented ops three bundles apart, %u pops before a walk\n", chained, early_pops);
+  }
   std::printf("gen: %lu bundles run over %u seeds\n", bundles, seeds);
   std::printf("gen: %u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -156,7 +156,8 @@ void cmp_case(const std::vector<std::string>& f, const std::string& line_no) {
   report(detail.empty(), "cmp." + f[1], line_no, "cond " + f[2] + ":" + detail);
 }
 
-// SEGMENTED OPS over several vectors, the carry passing between them with no spacing
+// SEGMENTED OPS over several vectors, the carry passing between them three to
+// five bundles apart, from the carry-to-carry latency up
 void seg_case(const std::vector<std::string>& f, const std::string& line_no) {
   uint64_t op, type, rm, count, flags;
   if (f.size() < 5 || !parse_hex(f[1], op) || !parse_hex(f[2], type) || !parse_hex(f[3], rm) ||
@@ -186,7 +187,7 @@ void seg_case(const std::vector<std::string>& f, const std::string& line_no) {
     Syl s = raw(ALU, static_cast<uint8_t>(op), (3u << 13) | (1u << 8) | (2u << 3) | static_cast<uint32_t>(type));
     op_at.push_back(r.p.here());
     r.bundle_end(r.p.alu(s.pred(p1)));
-    r.nops(k % 3);
+    r.nops(2 + k % 3);
   }
   r.load();
   unsigned next = 0;

@@ -811,6 +811,18 @@ void jacc_walk_cases() {
   check_eq(m.sreg(7), 2, "jacc walk: walk ended");
   check_eq(m.sreg(8), 2, "jacc walk: row-number position");
 
+  // A new descriptor written after the end is not the ended walk's.
+  Model next;
+  row_ptr(next, {0, 0, 2, 2, 3, 3, 3});
+  Program n;
+  walk_setup(n, 2, 0, 6);
+  for (unsigned k = 0; k < 3; ++k) n.s0(csr_pop(R{uint8_t(3 + k)})).end();
+  for (unsigned k = 0; k < 8; ++k) n.alu(jacc_rd(V{uint8_t(20 + k % 4)}, k % 4)).end();
+  walk_setup(n, 1, 0, 1);
+  n.alu(jacc_row(v1)).end();
+  run(next, n);
+  check(next.program_errors().empty(), "jacc walk: a descriptor written after the end", first_error(next));
+
   // Read before the last block has been sent, the position depends on timing.
   Model early;
   row_ptr(early, {0, 0, 2, 2, 3, 3, 3});
