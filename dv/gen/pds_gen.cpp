@@ -1151,7 +1151,7 @@ void Generator::csr_arrays() {
 void Generator::csr_block() {
   drain();
   unsigned roll = pick(100);
-  if (walk_ == Walk::none && roll < 10) pops_before_walk();
+  if (walk_ == Walk::none && roll < 40) pops_before_walk();
   else if (roll < 45) spmv_walk();
   else if (roll < 75) jacc_walk();
   else if (roll < 92) jacc_rows();

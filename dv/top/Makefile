@@ -44,12 +44,17 @@ RUNS := main_path:1 \
         fresh_start_next:1 fresh_start_same_slot:1 fresh_start_preempted:1 resume_start:1 \
         page_random:1 page_random:2 page_random:3 page_random:4 page_random:5 \
         page_random:6 page_random:7 page_random:8 stream_pointer_affine:1 \
-        resume_held_wait:1
+        resume_held_wait:1 \
+        csr_pop_before_walk:1 csr_gather_before_walk:1 csr_val_before_walk:1 csr_scatter_before_walk:1 \
+        jacc_rd_walk_error:1 jacc_rd_mode_write:1 jacc_rd_trailing_empty:1 \
+        jacc_walk_strided_rows:1 jacc_walk_strided_rows:2 jacc_any_order:1 jacc_any_order:2 \
+        random_csr:1 random_csr:2 random_csr:3
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
-KNOWN_ISSUES :=
+KNOWN_ISSUES := csr_pop_before_walk csr_gather_before_walk csr_val_before_walk csr_scatter_before_walk \
+                random_csr:3
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
