@@ -129,6 +129,49 @@ Tests
        JACC rows entering, host DMA and aged host reads on the same bank,
        the other slot resuming) and a typical switch, measured from the
        ``PREEMPT`` write to the other kernel's first bundle
+   * - CSR and JACC model rules
+     - model
+     - pops of every queue before any walk give empty chunks and ``csr.pop``
+       all ones, and after a stop they stay undefined; kernel stores to
+       ``row_ptr[FIRST..END]``, to ``col_idx`` and to the values of the
+       walk's nonzeros are flagged until every walking queue is popped past
+       its end, and stores beside them or before the start are not;
+       segmented ops that continue an open segment one and two bundles
+       apart are flagged in every element type, three apart are legal
+       (design review DR16)
+   * - pops before any walk
+     - top
+     - ``csr_pop_before_walk``, ``csr_gather_before_walk``,
+       ``csr_val_before_walk`` and ``csr_scatter_before_walk`` pop their
+       queue first, then every other queue alone and together, with no walk
+       since reset, in lock-step under a watchdog of 2,000 cycles
+   * - readout with no block
+     - top
+     - a ``jacc.rd`` issued ahead of the ``csr.pop`` of a JACC-mode walk
+       that stops short, after a walk error (``jacc_rd_walk_error``), after
+       a mode write of 0 once every block is sent and before the walk has
+       ended, followed by a new walk (``jacc_rd_mode_write``), and before
+       trailing empty rows (``jacc_rd_trailing_empty``); zeros and the
+       no-block bit, no hang (design review DR6)
+   * - rows stored before the walk
+     - top
+     - ``jacc_walk_strided_rows`` writes the 32 JACC rows of a walk with ten
+       strided stores in the ten bundles before the mode write that starts
+       it, over older rows, and reads the blocks out in lock-step (design
+       review DR14)
+   * - JACC in any row order
+     - top
+     - ``jacc_any_order`` feeds three blocks of ten rows with subnormal
+       entries and entries near the fp16 maximum in five row orders, three
+       through JACC-mode walks and two through ``jacc.row``. Every readout
+       must equal the exact sum rounded once, computed in the test, and the
+       design is compared in lock-step
+   * - random CSR lock-step
+     - top
+     - ``random_csr`` runs generated programs with CSR walks in both modes
+       (pops past the end, pops before any walk, walk errors, restarts and
+       stops mid-walk), JACC rows, swaps and readout, ``commit`` bundles
+       with no page armed, and segmented ops chained three bundles apart
 
 Cover points
 ------------
@@ -154,6 +197,20 @@ unreached parts are given in the coverage notes.
 - AXI4-Lite SLVERR for an unmapped address and for a refused bank write.
 - Halt, single step, each breakpoint, and resume from a breakpoint inside a
   loop and while an interlock waits.
+- A pop of each CSR queue before any walk, a walk restarted and one
+  stopped while chunks are left, and a walk error.
+- A ``jacc.rd`` that finds no block after a walk error, after a stop and
+  before trailing empty rows.
+- Segmented ops that continue one segment exactly three bundles apart.
+
+With its CSR option the generator places fixed CSR arrays outside the
+data region, the same for every seed, so that two kernels on one memory
+image walk the same matrix, and no generated store reaches them. It runs
+each walk at the top level of the program, pops every queue at its own
+pace, and reads every JACC block out before the next one closes. A second
+option chains segmented ops at the carry-to-carry latency. Both are off
+in the other random tests, so that their programs stay those of earlier
+runs.
 
 The random generator puts false guards on the control ops (a guard on p0
 negated, or a predicate register whose bit 0 is clear) and predicates on
