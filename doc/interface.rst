@@ -85,7 +85,11 @@ Reset
 -----
 
 While ``rst_ni`` is low every ready output of the slave and every valid output
-of the master is low, so no port accepts or starts a transfer. Reset returns
+of the master is low, so no port accepts or starts a transfer. No transfer
+writes vector memory in or after its reset cycle. The requests of the DMA, the
+host window and the context engine to vector memory, and host writes to the
+program banks, are held low while ``rst_ni`` is low, so a beat or write that
+had not been granted before the reset cycle is never written. Reset returns
 every register, queue and state machine to idle: both kernel slots idle, no
 DMA descriptor queued or running, interrupt status and enables cleared,
 rounding mode ties-to-even, FP flags clear, loop state inactive. The program

@@ -23,7 +23,7 @@ output delay, max   600 ps                  600 ps
 output delay, min   0                       0
 =================== ======================= =======================
 
-There are no timing exceptions. Synthesis does not time hold, so the minimum delays take effect only in layout.
+The one timing exception leaves out every path from ``rst_ni``. The reset net is not buffered before placement, so synthesis would time its whole fan-out as one wire, and only data pins are timed before placement. Layout must time the reset paths once the reset tree is built. Synthesis does not time hold, so the minimum delays take effect only in layout.
 
 Slack figures
 -------------
@@ -119,7 +119,7 @@ No change alters a latency of the specification's latency table.
 
 - Host control. A host write to vector memory now finishes a cycle after its grant, like a read, so the grant no longer reaches the response registers. In run A that path was the worst of the design (``u_dma.u_rd.u_buffer.rd_idx_q`` to ``u_ctrl.rdata_q``, -707 ps). The zero read data of an error response is now applied at the port from the response register, so the DMA's error, which comes from its push check, no longer reaches ``rdata_q`` (run E -276 ps, run F -10 ps).
 - DMA, read engine. The vector-memory write request comes from two head registers behind the read-data buffer instead of the buffer's read mux, and a beat leaves the buffer by the registered fill of the head alone. The grant then moves only the head's read side, its fill count and the burst completion. A burst still completes when its last beat is granted, so completion still means that the data is in vector memory. Of the 200 worst endpoints of run A, 111 in the fetch unit and 24 in the host control started at the buffer's read pointer. With one head register (runs B to G) the grant still loaded it and popped the buffer, and in run F that was the latest register path of the design by the estimate (-317 ps, to ``u_dma.u_rd.u_buffer.count_q``). In run H the DMA's worst endpoint is at -347 ps by the report (run F -622 ps).
-- DMA, reset. The reset now gates only the AXI handshakes at the port, not their internal copies, and no longer gates the vector-memory request, which the host window's request never was. In run D ``rst_ni`` reached a channel's ``remain_q`` at -42 ps by the estimate, and in run F the timing of the whole named ``rst_ni`` through the request to the DMA read buffer (-379 ps). A reset during DMA traffic, which the specification allows only together with a reset of the AXI path, can now let one granted beat of the aborted transfer be written in the reset cycle.
+- DMA, reset. The reset now gates only the AXI handshakes at the port, not their internal copies, and no longer gates the vector-memory request, which the host window's request never was. In run D ``rst_ni`` reached a channel's ``remain_q`` at -42 ps by the estimate, and in run F the timing of the whole named ``rst_ni`` through the request to the DMA read buffer (-379 ps). This let one granted beat of an aborted transfer be written in the reset cycle, so the vector-memory requests of the DMA, the host window and the context engine are gated by the reset again, and the reset paths are left out of the synthesis constraints instead (see Constraints). Runs G to L were made with the request ungated and with the reset timed.
 - FMA slot. E1 zeroes the multiplier input of a clamped product, whose sticky bit alone enters the E3 sum. The choice between the difference and its reverse, which hangs on the carry out of the difference, moved from E3 to E4. E4 now also normalizes, after the leading-zero count, with the left and right shifts side by side, because only one of them is ever non-zero. E5 holds only the rounding, the packing and the write to the register file. By the estimate the fp32 lane went from -11 ps (run D) to +28 ps (run E), and from run D on no register-file endpoint has its worst path in the FMA slot (run C, 14,331 failing endpoints, -602 ps).
 - Stream generators. The divisor of the circular-buffer set-up is shifted one place a cycle in a register, and its bits above the remainder decide the compare alone, so a step is one 32-bit subtraction (run B, -111 ps). They meet from run C.
 

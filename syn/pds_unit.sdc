@@ -10,10 +10,15 @@ set port_min 0.0
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
 # INPUTS
-# rst_ni is synchronous, so it is timed with the data inputs.
 set_input_delay -clock clk_i -max $port_max [all_inputs -no_clocks]
 set_input_delay -clock clk_i -min $port_min [all_inputs -no_clocks]
 
 # OUTPUTS
 set_output_delay -clock clk_i -max $port_max [all_outputs]
 set_output_delay -clock clk_i -min $port_min [all_outputs]
+
+# RESET
+# The reset net is not buffered before placement, so its fan-out would be timed as one
+# unbuffered wire. Only data pins are timed here, and a layout run must time the reset paths
+# again once the reset tree is built.
+set_false_path -from [get_ports rst_ni]

@@ -59,6 +59,11 @@ module pds_ctrl_chk
     !rst_ni |-> !(awready || wready || arready || bvalid || rvalid)
   ) else $error("AXI4-Lite ready or valid during reset");
 
+  a_requests_low_in_reset: assert property (
+    @(posedge clk_i)
+    !rst_ni |-> !(vm_req || progwr_req || regs_req)
+  ) else $error("host window, program bank or DMA register request during reset");
+
   // ONE TRANSACTION AT A TIME
   logic write_open;
   logic read_open;

@@ -78,6 +78,11 @@ module pds_ctx_chk
 
   assign area_top = slot_q ? CTX_AREA1_BASE[VM_ADDR_W-1:AREA_BIT] : CTX_AREA0_BASE[VM_ADDR_W-1:AREA_BIT];
 
+  a_port_low_in_reset: assert property (
+    @(posedge clk_i)
+    !rst_ni |-> !vm_req
+  ) else $error("context port request during reset");
+
   a_port_granted: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     vm_req |-> vm_gnt

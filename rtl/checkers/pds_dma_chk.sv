@@ -98,6 +98,11 @@ module pds_dma_chk
     !rst_ni |-> !awvalid && !wvalid && !arvalid
   ) else $error("master valid during reset");
 
+  a_vm_req_low_in_reset: assert property (
+    @(posedge clk_i)
+    !rst_ni |-> !vm_req
+  ) else $error("vector-memory request during reset");
+
   // BURST SHAPE
   a_ar_no_4k_cross: assert property (
     @(posedge clk_i) disable iff (!rst_ni)

@@ -658,20 +658,20 @@ module pds_ctrl
   assign s_axil_rdata   = (resp_q == RESP_OKAY) ? rdata_q : '0;
 
   // PROGRAM BANK PORT
-  assign progwr.req   = (state_q == ST_EXEC) && ((step_q == STEP_PROG_READ) || (step_q == STEP_PROG_WRITE));
+  assign progwr.req   = rst_ni && (state_q == ST_EXEC) && ((step_q == STEP_PROG_READ) || (step_q == STEP_PROG_WRITE));
   assign progwr.we    = (step_q == STEP_PROG_WRITE);
   assign progwr.bank  = addr_q[BANK_BIT];
   assign progwr.addr  = addr_q[PC_W+1:2];
   assign progwr.wdata = bus_wdata_q;
 
   // DMA REGISTER PORT
-  assign dma_regs.req   = (state_q == ST_EXEC) && ((step_q == STEP_REG_READ) || (step_q == STEP_REG_WRITE));
+  assign dma_regs.req   = rst_ni && (state_q == ST_EXEC) && ((step_q == STEP_REG_READ) || (step_q == STEP_REG_WRITE));
   assign dma_regs.we    = (step_q == STEP_REG_WRITE);
   assign dma_regs.addr  = dma_offset;
   assign dma_regs.wdata = bus_wdata_q;
 
   // VECTOR MEMORY PORT
-  assign vm.req   = (state_q == ST_EXEC) && (step_q == STEP_VM_REQ);
+  assign vm.req   = rst_ni && (state_q == ST_EXEC) && (step_q == STEP_VM_REQ);
   assign vm.we    = is_write_q;
   assign vm.addr  = {addr_q[VM_ADDR_W-1:2], 2'b00};
   assign vm.wdata = wdata_q;

@@ -173,7 +173,7 @@ module pds_ctx
 
   assign port_row = (state_q == CTX_RESTORE) ? issue_row_q : back_row_q;
 
-  assign vm.req   = state_q == CTX_RESTORE || unit_read_q[CTX_RD_LAT-1];
+  assign vm.req   = rst_ni && (state_q == CTX_RESTORE || unit_read_q[CTX_RD_LAT-1]);
   assign vm.we    = unit_read_q[CTX_RD_LAT-1];
   assign vm.addr  = CTX_AREA0_BASE | (vmaddr_t'(slot_q) << SLOT_BIT) | (vmaddr_t'(port_row) << ROW_LSB);
   assign vm.wdata = save_row;

@@ -39,9 +39,9 @@ module pds_dma_vm
     end
   end
 
-  // The request is not gated by the reset, like the host window's, because the
-  // reset input arrives late and the arbiter's grants reach much of the core.
-  assign vm.req   = pick_write ? wr_valid_i : rd_valid_i;
+  // The request is gated by the reset, so a beat of an aborted transfer can
+  // never be granted in the reset cycle.
+  assign vm.req   = rst_ni && (pick_write ? wr_valid_i : rd_valid_i);
   assign vm.we    = pick_write;
   assign vm.addr  = pick_write ? wr_addr_i : rd_addr_i;
   assign vm.wdata = wr_data_i;

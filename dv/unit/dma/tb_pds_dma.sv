@@ -349,39 +349,48 @@ module tb_pds_dma;
 
   assign vm.gnt = vm.req && vm_gnt_en;
 
+  // The stand-in is not reset with the DMA: a vector memory keeps taking
+  // requests while the core is in reset, so a request granted in a reset
+  // cycle is written and flagged.
+  int unsigned  vm_reset_grants;
+
   always @(posedge clk) begin
+    if (vm.req && vm.gnt) begin
+      if (!rst_n) begin
+        vm_reset_grants++;
+        errors++;
+        $error("vector-memory %s at %h granted in a reset cycle", vm.we ? "write" : "read", vm.addr);
+      end
+      if (vm.addr[3:0] != 0 || vm.wstrb != '1) begin
+        errors++;
+        $error("vector-memory access at %h strobe %h", vm.addr, vm.wstrb);
+      end
+      if (vm.we) begin
+        vm_mem[vm.addr[VM_ADDR_W-1:4]] = vm.wdata;
+      end else if (mem_rst_n) begin
+        vm_read_t r;
+        r.data = vm_mem[vm.addr[VM_ADDR_W-1:4]];
+        r.ready_at = cycle + 1 + draw() % (vm_delay_max + 1);
+        if (r.ready_at < vm_last_ready) begin
+          r.ready_at = vm_last_ready;
+        end
+        vm_last_ready = r.ready_at;
+        vm_reads.push_back(r);
+      end
+    end
     if (!mem_rst_n) begin
       vm_reads.delete();
-      vm_gnt_en     <= 1'b0;
       vm.rvalid     <= 1'b0;
       vm_last_ready = 0;
     end else begin
-      if (vm.req && vm.gnt) begin
-        if (vm.addr[3:0] != 0 || vm.wstrb != '1) begin
-          errors++;
-          $error("vector-memory access at %h strobe %h", vm.addr, vm.wstrb);
-        end
-        if (vm.we) begin
-          vm_mem[vm.addr[VM_ADDR_W-1:4]] = vm.wdata;
-        end else begin
-          vm_read_t r;
-          r.data = vm_mem[vm.addr[VM_ADDR_W-1:4]];
-          r.ready_at = cycle + 1 + draw() % (vm_delay_max + 1);
-          if (r.ready_at < vm_last_ready) begin
-            r.ready_at = vm_last_ready;
-          end
-          vm_last_ready = r.ready_at;
-          vm_reads.push_back(r);
-        end
-      end
       vm.rvalid <= 1'b0;
       if (vm_reads.size() > 0 && vm_reads[0].ready_at <= cycle) begin
         vm.rvalid <= 1'b1;
         vm.rdata  <= vm_reads[0].data;
         void'(vm_reads.pop_front());
       end
-      vm_gnt_en <= chance(vm_gnt_pct);
     end
+    vm_gnt_en <= chance(vm_gnt_pct);
   end
 
   // RESET VALUES OF THE MASTER
@@ -417,6 +426,8 @@ module tb_pds_dma;
   logic [127:0] ref_axi [bit [27:0]];
   bit           vm_dont_care [bit [13:0]];
   bit           axi_dont_care [bit [27:0]];
+  logic [127:0] vm_either [bit [13:0]];    // new value of a line that may hold either
+  logic [127:0] axi_either [bit [27:0]];
   int unsigned  finished;
   int unsigned  failed;
   int unsigned  fences_checked;
@@ -467,6 +478,34 @@ module tb_pds_dma;
           end else begin
             ref_vm[vm_line] = ref_axi_line(axi_line);
             vm_dont_care.delete(vm_line);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // A descriptor cut off by a reset leaves every destination line either as
+  // it was or copied, because each beat is written whole.
+  function automatic void model_abort(desc_t d);
+    for (int unsigned r = 0; r < d.field[F_ROWS]; r++) begin
+      for (int unsigned b = 0; b < d.field[F_LEN] / 16; b++) begin
+        bit [27:0] axi_line;
+        bit [13:0] vm_line;
+        axi_line = 28'(((d.field[F_AXI] + r * d.field[F_APITCH]) >> 4) + b);
+        vm_line  = 14'(((d.field[F_VM] + r * d.field[F_VPITCH]) >> 4) + b);
+        if (d.field[F_FLAGS][0]) begin
+          if (vm_dont_care.exists(vm_line) || vm_either.exists(vm_line) || axi_either.exists(axi_line)) begin
+            axi_dont_care[axi_line] = 1'b1;
+            axi_either.delete(axi_line);
+          end else if (!axi_dont_care.exists(axi_line)) begin
+            axi_either[axi_line] = ref_vm[vm_line];
+          end
+        end else begin
+          if (axi_dont_care.exists(axi_line) || axi_either.exists(axi_line) || vm_either.exists(vm_line)) begin
+            vm_dont_care[vm_line] = 1'b1;
+            vm_either.delete(vm_line);
+          end else if (!vm_dont_care.exists(vm_line)) begin
+            vm_either[vm_line] = ref_axi_line(axi_line);
           end
         end
       end
@@ -783,27 +822,50 @@ module tb_pds_dma;
 
   task automatic check_memories(string phase);
     int unsigned bad;
-    bad = 0;
+    int unsigned either;
+    bad    = 0;
+    either = 0;
     for (int unsigned line = 0; line < VM_LINES; line++) begin
-      if (!vm_dont_care.exists(14'(line)) && vm_mem[line] !== ref_vm[line]) begin
+      if (vm_either.exists(14'(line))) begin
+        if (vm_mem[line] === vm_either[14'(line)]) begin
+          ref_vm[line] = vm_mem[line];
+          either++;
+        end else if (vm_mem[line] !== ref_vm[line]) begin
+          if (bad < 5) $error("%s: vector memory line %h is %h, model %h or %h", phase, line, vm_mem[line],
+                              ref_vm[line], vm_either[14'(line)]);
+          bad++;
+        end
+      end else if (!vm_dont_care.exists(14'(line)) && vm_mem[line] !== ref_vm[line]) begin
         if (bad < 5) $error("%s: vector memory line %h is %h, model %h", phase, line, vm_mem[line], ref_vm[line]);
         bad++;
       end
     end
+    foreach (axi_either[line]) begin
+      if (axi_read_line(line) === axi_either[line]) begin
+        ref_axi[line] = axi_either[line];
+        either++;
+      end else if (axi_read_line(line) !== ref_axi_line(line)) begin
+        if (bad < 10) $error("%s: AXI line %h is %h, model %h or %h", phase, line, axi_read_line(line),
+                             ref_axi_line(line), axi_either[line]);
+        bad++;
+      end
+    end
     foreach (axi_mem[line]) begin
-      if (!axi_dont_care.exists(line) && axi_mem[line] !== ref_axi_line(line)) begin
+      if (!axi_dont_care.exists(line) && !axi_either.exists(line) && axi_mem[line] !== ref_axi_line(line)) begin
         if (bad < 10) $error("%s: AXI line %h is %h, model %h", phase, line, axi_mem[line], ref_axi_line(line));
         bad++;
       end
     end
     foreach (ref_axi[line]) begin
-      if (!axi_dont_care.exists(line) && axi_read_line(line) !== ref_axi[line]) begin
+      if (!axi_dont_care.exists(line) && !axi_either.exists(line) && axi_read_line(line) !== ref_axi[line]) begin
         if (bad < 15) $error("%s: AXI line %h not written", phase, line);
         bad++;
       end
     end
+    vm_either.delete();
+    axi_either.delete();
     errors += bad;
-    $display("%s: memories compared, %0d mismatches", phase, bad);
+    $display("%s: memories compared, %0d mismatches, %0d cut-off lines copied", phase, bad, either);
   endtask
 
   task automatic do_reset(bit with_memory);
@@ -1212,6 +1274,87 @@ module tb_pds_dma;
     check_memories("reset");
   endtask
 
+  // Reset in mid-traffic in one direction, aimed at a cycle in which a beat
+  // waits for vector memory and the stand-in would grant it. The AXI model
+  // is reset too, the stand-in is not. The first access after each reset is
+  // made in the first cycle after reset ends: a host push in even rounds,
+  // a kernel push in odd ones.
+  localparam int unsigned RESET_ROUNDS = 8;
+
+  int unsigned resets_aimed [2];
+
+  task automatic case_reset_traffic(bit to_axi);
+    string phase;
+    phase = to_axi ? "reset with vector memory to AXI" : "reset with AXI to vector memory";
+    for (int unsigned round = 0; round < RESET_ROUNDS; round++) begin
+      int unsigned n;
+      int unsigned block;
+      set_traffic(1'b1);
+      if (vm_gnt_pct > 80) vm_gnt_pct = 80;
+      for (int c = 0; c < 4; c++) begin
+        for (int k = 0; k < 1 + int'(draw() % 2); k++) begin
+          int unsigned row_len;
+          row_len = 16 * (16 + draw() % 112);
+          block   = (32 * int'(to_axi) + 8 * round + 2 * c + k);
+          make_desc(d1, 32'h0300_0000 + block * 32'h1_0000, 32'h0002_0000 + c * 32'h4000 + k * 32'h2000,
+                    row_len, 1 + draw() % 4, 2048, 2048, to_axi, 1'b0);
+          if (draw() % 2 == 0) begin
+            host_push(c, d1, 1'b0, code);
+          end else begin
+            kernel_push(c, d1, code);
+          end
+          if (code != DMA_OK) begin
+            errors++;
+            $error("%s: push on channel %0d refused with %0d", phase, c, code);
+          end
+        end
+      end
+      repeat (draw() % 200) @(posedge clk);
+      #1;
+      n = 0;
+      while (!((to_axi ? u_dut.vm_rd_valid : u_dut.vm_wr_valid) && vm_gnt_en) && n < 5000) begin
+        @(posedge clk);
+        #1;
+        n++;
+      end
+      if (n < 5000) resets_aimed[to_axi]++;
+
+      rst_n     = 1'b0;
+      mem_rst_n = 1'b0;
+      repeat (1 + draw() % 3) @(posedge clk);
+      #1;
+      for (int c = 0; c < 4; c++) begin
+        for (int k = 0; k < queue[c].size(); k++) begin
+          descs[queue[c][k]].done = 1'b1;
+          model_abort(descs[queue[c][k]]);
+        end
+        queue[c].delete();
+        model_stopped[c] = 1'b0;
+      end
+      rst_n     = 1'b1;
+      mem_rst_n = 1'b1;
+
+      block = 64 + 8 * int'(to_axi) + round;
+      make_desc(d2, 32'h0300_0000 + block * 32'h1_0000, 32'h0003_0000, 512, 2, 1024, 1024, to_axi, 1'b0);
+      if (round % 2 == 0) begin
+        host_push(int'(draw() % 4), d2, 1'b0, code);
+      end else begin
+        kernel_push(int'(draw() % 4), d2, code);
+      end
+      if (code != DMA_OK) begin
+        errors++;
+        $error("%s: first push after reset refused with %0d", phase, code);
+      end
+      set_traffic(1'b0);
+      wait_all();
+      check_memories($sformatf("%s, round %0d", phase, round));
+    end
+    if (resets_aimed[to_axi] < RESET_ROUNDS / 2) begin
+      errors++;
+      $error("%s: only %0d of %0d resets met a waiting beat", phase, resets_aimed[to_axi], RESET_ROUNDS);
+    end
+  endtask
+
   // CONTEXT ROW
   // The staging fields go to row 38 as field f in bits 32f+31:32f, and the
   // other bits of every row read as zero.
@@ -1413,7 +1556,11 @@ module tb_pds_dma;
     case_quiesce();
     case_context();
     case_reset();
+    case_reset_traffic(1'b0);
+    case_reset_traffic(1'b1);
 
+    $display("tb_pds_dma: resets aimed at a waiting beat %0d and %0d, vector-memory grants in reset %0d",
+             resets_aimed[0], resets_aimed[1], vm_reset_grants);
     $display("tb_pds_dma: %0d finished (%0d with error), %0d read and %0d write bursts, %0d error responses, %0d fences checked, %0d R stalls",
              finished, failed, read_bursts, write_bursts, error_responses, fences_checked, r_stalls);
     $display("tb_pds_dma: results ok %0d, full %0d, overlap %0d, format %0d, stopped %0d",
