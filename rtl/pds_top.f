@@ -46,9 +46,11 @@ rtl/decode/pds_decode.sv
 rtl/scalar/pds_scalar_alu.sv
 rtl/scalar/pds_scalar_mul.sv
 rtl/scalar/pds_scalar.sv
+rtl/ctrl/pds_ctrl_pkg.sv
 rtl/ctrl/pds_ctrl_page.sv
 rtl/ctrl/pds_ctrl_switch.sv
 rtl/ctrl/pds_ctx.sv
+rtl/ctrl/pds_ctrl_host.sv
 rtl/ctrl/pds_ctrl.sv
 rtl/vrf/pds_vrf.sv
 rtl/vfma/pds_vfma_lzc.sv

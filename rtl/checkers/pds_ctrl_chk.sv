@@ -298,7 +298,7 @@ bind pds_ctrl pds_ctrl_chk u_pds_ctrl_chk (
   .vm_addr      (vm.addr),
   .vm_wdata     (vm.wdata),
   .vm_wstrb     (vm.wstrb),
-  .finish_error (finish && finish_error),
+  .finish_error (host_error),
   .unmapped     (unmapped),
   .bank_refused (host_refused)
 );
