@@ -150,8 +150,6 @@ module pds_ctrl_host
 
   assign dbg_offset      = addr_q[11:0] & 12'hFFC;
   assign dbg_loop_word   = 4'((dbg_offset - DBG_LOOP_BASE) >> 2);
-  assign dbg_loop        = loop_state_i[dbg_loop_word[3:2]];
-
 
   assign dbg.sreg_req  = exec_first && in_dbg && !is_write_q && (dbg_offset < DBG_PREG_BASE);
   assign dbg.sreg_addr = dbg_offset[6:2];
@@ -159,6 +157,15 @@ module pds_ctrl_host
   assign dbg.vreg_req  = exec_first && in_dbg && !is_write_q && (dbg_offset >= DBG_VREG_BASE);
   assign dbg.vreg_addr = dbg_offset[10:6];
   assign dbg.vreg_word = dbg_offset[5:2];
+
+  always_comb begin
+    dbg_loop = '0;
+    for (int l = 0; l < NUM_LOOPS; l++) begin
+      if (dbg_loop_word[3:2] == 2'(l)) begin
+        dbg_loop = loop_state_i[l];
+      end
+    end
+  end
 
   always_comb begin
     dbg_mapped = 1'b1;

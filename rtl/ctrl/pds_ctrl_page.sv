@@ -83,6 +83,14 @@ module pds_ctrl_page
     return '0;
   endfunction
 
+  // Field of a page by a host index, which may point past the last field
+  function automatic word_t page_field(input word_t page [NUM_FIELDS], input logic [INDEX_W-1:0] index);
+    page_field = '0;
+    for (int i = 0; i < NUM_FIELDS; i++) begin
+      page_field |= (index == INDEX_W'(i)) ? page[i] : '0;
+    end
+  endfunction
+
   // Written mark of each page group, as PAGE_STATUS shows it
   function automatic logic [PAGE_GROUPS-1:0] group_marks(input logic [NUM_FIELDS-1:0] marks);
     logic [PAGE_GROUPS-1:0] groups;
@@ -170,7 +178,7 @@ module pds_ctrl_page
   assign ctrl_write    = host_req_i && host_mapped && is_ctrl && host_write_i && host_wstrb_i[0];
 
   assign write_mask  = {{8{host_wstrb_i[3]}}, {8{host_wstrb_i[2]}}, {8{host_wstrb_i[1]}}, {8{host_wstrb_i[0]}}};
-  assign field_value = (page_q[host_slot][host_index] & ~write_mask) | (host_wdata_i & write_mask);
+  assign field_value = (page_field(page_q[host_slot], host_index) & ~write_mask) | (host_wdata_i & write_mask);
 
   assign host_unmapped_o      = host_req_i && !host_mapped;
   assign host_refused_armed_o = host_req_i && host_mapped && refused_armed;
@@ -179,7 +187,7 @@ module pds_ctrl_page
   always_comb begin
     host_rdata_o = '0;
     if (is_field) begin
-      host_rdata_o = page_q[host_slot][host_index];
+      host_rdata_o = page_field(page_q[host_slot], host_index);
     end else if (is_ctrl) begin
       host_rdata_o[CTRL_ARM] = armed_q[host_slot];
     end else if (is_status) begin

@@ -60,17 +60,20 @@ module pds_scalar
   assign ctx_fp_wr   = ctx_req_i.wr && ctx_req_i.row == CTX_ROW_CORE;
 
   // REGISTER FILE
-  // r0 is never stored. Contents are not reset, as the register file is
+  // r0 has no storage. Contents are not reset, as the register file is
   // undefined after reset.
-  word_t regs_q [NUM_SREGS];
+  word_t regs_q [1:NUM_SREGS-1];
 
   logic  [WR_PORTS-1:0] wr_en;
   ridx_t [WR_PORTS-1:0] wr_addr;
   word_t [WR_PORTS-1:0] wr_data;
   tag_t  [WR_PORTS-1:0] wr_tag;
 
-  function automatic word_t read_reg(input ridx_t index);
-    return (index == '0) ? '0 : regs_q[index];
+  function automatic word_t read_reg(input word_t regs [1:NUM_SREGS-1], input ridx_t index);
+    read_reg = '0;
+    for (int unsigned i = 1; i < NUM_SREGS; i++) begin
+      read_reg |= (index == ridx_t'(i)) ? regs[i] : '0;
+    end
   endfunction
 
   always_ff @(posedge clk_i) begin
@@ -87,11 +90,11 @@ module pds_scalar
   end
 
   // VECTOR SLOT AND DEBUG READS
-  assign rd_ls_rs.data = read_reg(rd_ls_rs.addr);
-  assign rd_ls_rt.data = read_reg(rd_ls_rt.addr);
-  assign rd_fma.data   = read_reg(rd_fma.addr);
-  assign rd_alu.data   = read_reg(rd_alu.addr);
-  assign dbg.sreg_data = dbg.sreg_req ? read_reg(dbg.sreg_addr) : '0;
+  assign rd_ls_rs.data = read_reg(regs_q, rd_ls_rs.addr);
+  assign rd_ls_rt.data = read_reg(regs_q, rd_ls_rt.addr);
+  assign rd_fma.data   = read_reg(regs_q, rd_fma.addr);
+  assign rd_alu.data   = read_reg(regs_q, rd_alu.addr);
+  assign dbg.sreg_data = dbg.sreg_req ? read_reg(regs_q, dbg.sreg_addr) : '0;
 
   // ISSUED OPS
   // Decode passes the syllable's fields by position: rd holds bits 16:12,
@@ -144,15 +147,15 @@ module pds_scalar
   assign s0_count_index = {s0.rd[2:0], s0.rs1[4:3]};
   assign s0_addr_a      = s0_is_branch ? s0.rd  : (s0_is_loop ? s0_count_index : s0.rs1);
   assign s0_addr_b      = s0_is_branch ? s0.rs1 : s0.rs2;
-  assign s0_a           = read_reg(s0_addr_a);
-  assign s0_b           = read_reg(s0_addr_b);
+  assign s0_a           = read_reg(regs_q, s0_addr_a);
+  assign s0_b           = read_reg(regs_q, s0_addr_b);
 
   // S1 OPERANDS
   word_t s1_a;
   word_t s1_b;
 
-  assign s1_a = read_reg(s1.rs1);
-  assign s1_b = read_reg(s1.rs2);
+  assign s1_a = read_reg(regs_q, s1.rs1);
+  assign s1_b = read_reg(regs_q, s1.rs2);
 
   // ALUS
   word_t s0_alu_result;

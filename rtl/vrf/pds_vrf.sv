@@ -83,29 +83,29 @@ module pds_vrf
     end
   end
 
-  function automatic pmask_t preg_read(input pidx_t addr);
-    if (addr == '0) begin
-      return '1;
+  function automatic pmask_t preg_read(input pmask_t regs [1:NUM_PREGS-1], input pidx_t addr);
+    preg_read = (addr == '0) ? '1 : '0;
+    for (int r = 1; r < NUM_PREGS; r++) begin
+      preg_read |= (addr == pidx_t'(r)) ? regs[r] : '0;
     end
-    return preg_q[addr];
   endfunction
 
-  assign pr_s0g.data    = preg_read(pr_s0g.addr);
-  assign pr_s0sel.data  = preg_read(pr_s0sel.addr);
-  assign pr_s1g.data    = preg_read(pr_s1g.addr);
-  assign pr_s1sel.data  = preg_read(pr_s1sel.addr);
-  assign pr_ls.data     = preg_read(pr_ls.addr);
-  assign pr_fma.data    = preg_read(pr_fma.addr);
-  assign pr_alu.data    = preg_read(pr_alu.addr);
-  assign pr_alu_a.data  = preg_read(pr_alu_a.addr);
-  assign pr_alu_b.data  = preg_read(pr_alu_b.addr);
+  assign pr_s0g.data    = preg_read(preg_q, pr_s0g.addr);
+  assign pr_s0sel.data  = preg_read(preg_q, pr_s0sel.addr);
+  assign pr_s1g.data    = preg_read(preg_q, pr_s1g.addr);
+  assign pr_s1sel.data  = preg_read(preg_q, pr_s1sel.addr);
+  assign pr_ls.data     = preg_read(preg_q, pr_ls.addr);
+  assign pr_fma.data    = preg_read(preg_q, pr_fma.addr);
+  assign pr_alu.data    = preg_read(preg_q, pr_alu.addr);
+  assign pr_alu_a.data  = preg_read(preg_q, pr_alu_a.addr);
+  assign pr_alu_b.data  = preg_read(preg_q, pr_alu_b.addr);
 
   // DEBUG READS
   logic [SLICE_W-1:0] dbg_slice;
 
   assign dbg_slice      = slice_q[dbg.vreg_word[3:1]][dbg.vreg_addr];
   assign dbg.vreg_data  = dbg.vreg_req ? dbg_slice[32*dbg.vreg_word[0] +: 32] : '0;
-  assign dbg.preg_data  = preg_read(dbg.preg_addr);
+  assign dbg.preg_data  = preg_read(preg_q, dbg.preg_addr);
 
   // CONTEXT PORT
   // A read picks the register pair in the cycle after rd and is driven from
