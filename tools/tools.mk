@@ -10,13 +10,18 @@ sim_run = command -v poppy > /dev/null || { echo "poppy not found" >&2; exit 1; 
   $(TOOLS)/sim_verdict.sh $$? $(5)
 
 # ELABORATION CHECK
+# Reads that can pass the end of an array (SV-276) and arrays read inside a function
+# (SV-222) are only warnings of the tool, and the log check refuses them.
+ELAB_REFUSED_CODES := SV-276 SV-222
+
 # $(call elab_run,TOP,FILE_LIST,OUT_DIR,BLACKBOX_MODULES,BLACKBOX_SOURCES)
 elab_run = command -v gatesyn > /dev/null || { echo "gatesyn not found" >&2; exit 1; }; \
   rm -f $(3)/$(1).run.json; \
   gatesyn --run-record $(3)/$(1).run.json lint --top $(1) --rules chip --no-latches \
     $(foreach box,$(4),--blackbox $(box)) $(foreach src,$(5),--ours $(src)) \
     -f $(2) > $(3)/$(1).log 2>&1; \
-  python3 $(TOOLS)/run_record.py $$? $(3)/$(1).run.json lint $(3)/$(1).log
+  python3 $(TOOLS)/run_record.py $$? $(3)/$(1).run.json lint $(3)/$(1).log && \
+  python3 $(TOOLS)/log_codes.py $(3)/$(1).log $(ELAB_REFUSED_CODES)
 
 # SYNTHESIS
 # The machine is shared, so a run takes at most four threads.
