@@ -12,23 +12,20 @@ module pds_scalar_alu
   // I-form ops 0x11 to 0x1A share the R-form code 0x10 below them
   opcode_t base_op;
 
-  assign base_op = (op_i >= S_ADDI && op_i <= S_SLTIU) ? (op_i - 6'h10) : op_i;
+  assign base_op = (op_i >= S_ADDI && op_i <= S_SLTIU) ? {op_i[5], 1'b0, op_i[3:0]} : op_i;
 
-  // SHARED ADDER
-  logic        subtract;
-  logic [32:0] sum;
+  // ADDERS
+  // The sum and the difference are both formed, so that the op decode selects
+  // a result after the adders instead of reaching their inputs.
+  word_t       sum;
+  logic [32:0] difference;
   logic        less_signed;
   logic        less_unsigned;
 
-  assign subtract = (base_op == S_SUB)
-                 || (base_op == S_SLT)
-                 || (base_op == S_SLTU)
-                 || (base_op == S_MIN)
-                 || (base_op == S_MAX);
-
-  assign sum           = {1'b0, a_i} + {1'b0, subtract ? ~b_i : b_i} + 33'(subtract);
-  assign less_unsigned = !sum[XLEN];
-  assign less_signed   = (a_i[XLEN-1] != b_i[XLEN-1]) ? a_i[XLEN-1] : sum[XLEN-1];
+  assign sum           = a_i + b_i;
+  assign difference    = {1'b0, a_i} + {1'b0, ~b_i} + 33'd1;
+  assign less_unsigned = !difference[XLEN];
+  assign less_signed   = (a_i[XLEN-1] != b_i[XLEN-1]) ? a_i[XLEN-1] : difference[XLEN-1];
 
   // SHIFTER
   logic [4:0] shamt;
@@ -38,8 +35,8 @@ module pds_scalar_alu
   // RESULT
   always_comb begin
     unique case (base_op)
-      S_ADD,
-      S_SUB:   result_o = sum[XLEN-1:0];
+      S_ADD:   result_o = sum;
+      S_SUB:   result_o = difference[XLEN-1:0];
       S_AND:   result_o = a_i & b_i;
       S_OR:    result_o = a_i | b_i;
       S_XOR:   result_o = a_i ^ b_i;
