@@ -32,11 +32,12 @@ SDC           := syn/pds_top.sdc
 
 # UNIT SYNTHESIS
 # Each unit is synthesized alone with its interface ports as the top ports.
-SYNTH_UNITS  := vfma valu scalar vrf jacc
+SYNTH_UNITS  := vfma valu scalar vrf jacc fetch
 UNIT_SDC     := syn/pds_unit.sdc
 UNIT_SOURCES  = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv)) $(UNIT_COMMON_$(1)) \
                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
 UNIT_COMMON_jacc := rtl/common/pds_fifo.sv
+UNIT_COMMON_fetch := rtl/common/pds_ram_prog.sv rtl/common/pds_loop_end.sv
 
 .PHONY: lint lint-verilator lint-slang test test-units elab synth synth-units perf-gather perf-spmv perf-jacc perf-switch formal clean
 

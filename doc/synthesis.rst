@@ -6,7 +6,7 @@ We synthesize the whole core (``pds_top``) for ASAP7 RVT cells at the slow corne
 Running
 -------
 
-``make synth`` synthesizes ``pds_top`` and writes its reports to ``build/synth``, and ``make synth-units`` (or ``make synth-unit-vfma``, ``-valu``, ``-scalar``, ``-vrf``) the units to ``build/synth_units/<unit>``. Both need ``FLOW_HOME`` to point at the flow that holds the ASAP7 platform. The reports are listed in the Tools notes under Synthesis. ``units.txt`` groups every timing endpoint by the unit that holds it and shows, for each unit, the failing endpoints, the worst slack, the total negative slack (TNS) and the worst start and end registers, and a table of the failing endpoints by start unit and end unit. A full run takes 4 to 9 minutes on four threads, with the machine's load, and 3.5 GB.
+``make synth`` synthesizes ``pds_top`` and writes its reports to ``build/synth``, and ``make synth-units`` (or ``make synth-unit-vfma``, ``-valu``, ``-scalar``, ``-vrf``, ``-jacc``, ``-fetch``) the units to ``build/synth_units/<unit>``. Both need ``FLOW_HOME`` to point at the flow that holds the ASAP7 platform. The reports are listed in the Tools notes under Synthesis. ``units.txt`` groups every timing endpoint by the unit that holds it and shows, for each unit, the failing endpoints, the worst slack, the total negative slack (TNS) and the worst start and end registers, and a table of the failing endpoints by start unit and end unit. A full run takes 4 to 9 minutes on four threads, with the machine's load, and 3.5 GB.
 
 Constraints
 -----------
@@ -153,6 +153,27 @@ pds_valu   237,246 10,792    26,955     -44 ps   -399 ps   -129,049 ps missed
 pds_scalar 16,992  1,496     2,329      +26 ps   +108 ps   0           met
 pds_vrf    127,240 16,608    17,637     +465 ps  +758 ps   0           met
 ========== ======= ========= ========== ======== ========= =========== ======
+
+Scalar slots and fetch
+~~~~~~~~~~~~~~~~~~~~~~
+
+Run L fails the report in the scalar slots (decode's issue registers to the register file, -76 ps) and in fetch (-80 ps). We changed both units for these paths and ran them alone, with ``make synth-unit-scalar`` and ``make synth-unit-fetch`` (fetch was added to ``SYNTH_UNITS`` for this). All runs below leave the reset paths out, as the constraints now do.
+
+- Scalar slots. The ALU forms the sum and the difference side by side, so the op decode picks a result after the adders instead of choosing the adder's inputs, and the I-form ops reach their R-form code by clearing bit 4 rather than by a subtraction. The register file is now read through a function argument with constant indices, which the elaboration check asks for. A SAT proof (Yosys, run by hand) showed the new ALU equal to the old one.
+- Fetch. The tests of whether a bundle passes the end of its first line, and whether its fall-through PC is in the next line, are worked out for every length from the word offset alone, so the bundle length only selects a result. Both targets of a loop jump are formed before the length picks one, and the lines of the refill and the head-line pop come from line_a and line_b, not from the PC adder. An induction proof over every register (Yosys ``equiv_induct``, run by hand) showed the new fetch equal to the old one.
+
+=========== ======================== ====== ========== ======== ======================= =========== ==========
+Unit        RTL                      Cells  Area (um2) Estimate Report (worst endpoint) Report TNS  Failing
+=========== ======================== ====== ========== ======== ======================= =========== ==========
+pds_scalar  as in run L              21,493 2,886      +16 ps   +84 ps (write data)     0           0
+pds_scalar  ALU change only          21,742 2,910      +17 ps   +101 ps (multiplier)    0           0
+pds_scalar  ALU and register read    21,784 2,910      +17 ps   +37 ps (multiplier)     0           0
+pds_fetch   as in run L              25,355 25,656     +38 ps   -89 ps                  -1,876 ps   42
+pds_fetch   first change (withdrawn) 25,292 25,658     +21 ps   -139 ps                 -4,207 ps   43
+pds_fetch   as committed             25,706 25,674     +8 ps    -64 ps                  -445 ps     11
+=========== ======================== ====== ========== ======== ======================= =========== ==========
+
+A unit run gives the issue fields 600 ps as input delay, so the scalar write path does not fail there, and we compare its own endpoints. The write data at the trace port went from +84 ps to +137 ps with the ALU change and to +74 ps with both changes, and the register file (``regs_q``) from +614 ps to +469 ps and +441 ps. These moves are of the size that synthesis gives any change of the text, so the runs do not show that the scalar path of run L is closed. In fetch the worst path still runs from ``al_pc_q`` through the loop-buffer lookup and the bundle length to ``fetch_line_q``, and misses the report by 64 ps against 89 ps. The first fetch change, which chose the fall-through line by a five-bit sum of offset and length, made it worse and was replaced. We did not repeat the full-design run, so run L's figures for both paths stand.
 
 Limitations
 -----------

@@ -396,7 +396,19 @@ module pds_fetch
     end
   end
 
-  assign need_b = 5'(offset) + 5'(length) > 5'(WORDS_PER_LINE);
+  // The line tests are worked out for every length from the offset alone,
+  // so the bundle length, which comes late, only selects their result.
+  logic [MAX_BUNDLE_WORDS:0] past_a;      // offset + length > WORDS_PER_LINE
+  logic [MAX_BUNDLE_WORDS:0] reaches_b;   // offset + length >= WORDS_PER_LINE
+
+  always_comb begin
+    for (int i = 0; i <= MAX_BUNDLE_WORDS; i++) begin
+      past_a[i]    = 5'(offset) + 5'(i) > 5'(WORDS_PER_LINE);
+      reaches_b[i] = 5'(offset) + 5'(i) >= 5'(WORDS_PER_LINE);
+    end
+  end
+
+  assign need_b = past_a[length[2:0]];
 
   // A target found in a loop buffer is held back for the cycle that the
   // line read takes, so a taken branch costs the same wherever it lands.
@@ -408,6 +420,12 @@ module pds_fetch
 
   assign fire            = bundle.valid && bundle.ready;
   assign fall_through_pc = al_pc_q + PC_W'(length);
+
+  // The line of the fall-through PC is line_a or line_b, so the line paths
+  // do not wait for the PC adder.
+  line_idx_t fall_line;
+
+  assign fall_line = reaches_b[length[2:0]] ? line_b : line_a;
 
   // ---------------------------------------------------------------------------
   // LOOP PREDICTION
@@ -424,7 +442,6 @@ module pds_fetch
   logic       hit_b;
   logic [NUM_LOOPS-1:0] hit_level_a;
   logic [NUM_LOOPS-1:0] hit_level_b;
-  logic       lbuf_hit;
   logic [NUM_LOOPS-1:0] lbuf_hit_level;   // one-hot
 
   // A set-up committed this cycle already counts for the bundle after it,
@@ -475,7 +492,6 @@ module pds_fetch
     end
   end
 
-  assign lbuf_hit       = need_b ? hit_b : hit_a;
   assign lbuf_hit_level = need_b ? hit_level_b : hit_level_a;
 
   assign loop_jump = fire && loop_back;
@@ -490,17 +506,15 @@ module pds_fetch
   assign resume_b = (span_b < line_idx_t'(LBUF_LINES - 1)) ? line_a + line_idx_t'(2)
                                                             : target_line + line_idx_t'(LBUF_LINES);
 
-  always_comb begin
-    if (!lbuf_hit) begin
-      jump_fetch_line = target_line;
-    end else if (need_b) begin
-      jump_fetch_line = resume_b;
-    end else begin
-      jump_fetch_line = resume_a;
-    end
-  end
+  // Both choices are made before the bundle length selects one.
+  line_idx_t jump_line_a;
+  line_idx_t jump_line_b;
 
-  assign refill_line = fire ? next_pc[PC_W-1:OFFSET_W] : line_a;
+  assign jump_line_a     = hit_a ? resume_a : target_line;
+  assign jump_line_b     = hit_b ? resume_b : target_line;
+  assign jump_fetch_line = need_b ? jump_line_b : jump_line_a;
+
+  assign refill_line = !fire ? line_a : loop_back ? target_line : fall_line;
 
   // The head line leaves the buffer once the next bundle starts past it.
   // Extraction can also pass a line while it is served from a loop buffer
@@ -515,7 +529,7 @@ module pds_fetch
 
   assign abuf_pop = head_behind
                  || (fire && !loop_back && abuf_count_q != '0
-                     && abuf_line_q[abuf_rd_q] == line_a && fall_through_pc[PC_W-1:OFFSET_W] != line_a);
+                     && abuf_line_q[abuf_rd_q] == line_a && fall_line != line_a);
 
   // LOOP BUFFER TARGETS
   // A set-up points its level's buffer at the new body, and a redirect
@@ -608,7 +622,7 @@ module pds_fetch
       lbuf_serving_q <= lbuf_hit_level;
     end else if (fire) begin
       for (int k = 0; k < NUM_LOOPS; k++) begin
-        if (fall_through_pc[PC_W-1:OFFSET_W] - lbuf_base_q[k] >= line_idx_t'(LBUF_LINES)) begin
+        if (fall_line - lbuf_base_q[k] >= line_idx_t'(LBUF_LINES)) begin
           lbuf_serving_q[k] <= 1'b0;
         end
       end
