@@ -685,6 +685,8 @@ There are three loop levels. ``loop``/``loopi`` at address ``a`` sets level
 ``k`` active with ``start`` = the next bundle's address, ``last`` =
 ``a + last`` (the first word of the body's last bundle) and ``count``. A count
 of zero makes the loop inactive and continues after the bundle at ``last``.
+Such a set-up costs five cycles, whatever the length of the body, against one
+for a set-up that enters its body.
 When a bundle whose address equals ``last`` of an active level issues, the
 levels are checked from 0 to 2. The first active level whose ``last`` matches
 and whose count is above one decrements its count and the next bundle is its

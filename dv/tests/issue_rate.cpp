@@ -16,6 +16,7 @@ namespace {
 constexpr uint64_t kNotTakenCost = 1;
 constexpr uint64_t kTakenCost = 4;
 constexpr uint64_t kSetupCost = 1;
+constexpr uint64_t kZeroCountSetupCost = 5;
 constexpr uint64_t kLoopEndCost = 0;
 constexpr uint64_t kByteStoreCost = 1;
 
@@ -103,6 +104,19 @@ uint64_t emit_loop(Program& p, unsigned level, uint32_t count, Label& last, cons
   p.s0(loopi(level, count, last)).end();
   uint64_t pass = body(p, last);
   return 1 + kSetupCost + count * (pass + kLoopEndCost);
+}
+
+// Loop set-ups with a count of zero, each skipping a body of its own, in
+// the loop buffer and past it
+uint64_t zero_count_loops(Program& p, Filler& fill, unsigned n) {
+  uint64_t cycles = 0;
+  for (unsigned k = 0; k < n; ++k) {
+    Label& last = fill.label();
+    p.s0(loopi(k % 3, 0, last)).end();
+    plain_body(fill, k % 2 ? 12 : 3)(p, last);
+    cycles += 1 + kZeroCountSetupCost;
+  }
+  return cycles;
 }
 
 // A loop whose body ends in an inner loop and shares its last bundle
@@ -249,6 +263,10 @@ bool issue_rate(Harness& h) {
                     }});
   shapes.push_back({"two-bundle loop", 2, 40, [&](Program& p, unsigned count) {
                       return emit_loop(p, 0, count, fill.label(), plain_body(fill, 2));
+                    }});
+
+  shapes.push_back({"loops with a count of zero", 2, 10, [&](Program& p, unsigned n) {
+                      return zero_count_loops(p, fill, n);
                     }});
 
   // NESTED LOOPS
