@@ -85,7 +85,11 @@ Reset
 -----
 
 While ``rst_ni`` is low every ready output of the slave and every valid output
-of the master is low, so no port accepts or starts a transfer. Reset returns
+of the master is low, so no port accepts or starts a transfer. No transfer
+writes vector memory in or after its reset cycle. The requests of the DMA, the
+host window and the context engine to vector memory, and host writes to the
+program banks, are held low while ``rst_ni`` is low, so a beat or write that
+had not been granted before the reset cycle is never written. Reset returns
 every register, queue and state machine to idle: both kernel slots idle, no
 DMA descriptor queued or running, interrupt status and enables cleared,
 rounding mode ties-to-even, FP flags clear, loop state inactive. The program
@@ -681,6 +685,8 @@ There are three loop levels. ``loop``/``loopi`` at address ``a`` sets level
 ``k`` active with ``start`` = the next bundle's address, ``last`` =
 ``a + last`` (the first word of the body's last bundle) and ``count``. A count
 of zero makes the loop inactive and continues after the bundle at ``last``.
+Such a set-up costs five cycles, whatever the length of the body, against one
+for a set-up that enters its body.
 When a bundle whose address equals ``last`` of an active level issues, the
 levels are checked from 0 to 2. The first active level whose ``last`` matches
 and whose count is above one decrements its count and the next bundle is its

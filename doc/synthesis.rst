@@ -6,7 +6,7 @@ We synthesize the whole core (``pds_top``) for ASAP7 RVT cells at the slow corne
 Running
 -------
 
-``make synth`` synthesizes ``pds_top`` and writes its reports to ``build/synth``, and ``make synth-units`` (or ``make synth-unit-vfma``, ``-valu``, ``-scalar``, ``-vrf``) the units to ``build/synth_units/<unit>``. Both need ``FLOW_HOME`` to point at the flow that holds the ASAP7 platform. The reports are listed in the Tools notes under Synthesis. ``units.txt`` groups every timing endpoint by the unit that holds it and shows, for each unit, the failing endpoints, the worst slack, the total negative slack (TNS) and the worst start and end registers, and a table of the failing endpoints by start unit and end unit. A full run takes 4 to 9 minutes on four threads, with the machine's load, and 3.5 GB.
+``make synth`` synthesizes ``pds_top`` and writes its reports to ``build/synth``, and ``make synth-units`` (or ``make synth-unit-vfma``, ``-valu``, ``-scalar``, ``-vrf``, ``-jacc``, ``-fetch``) the units to ``build/synth_units/<unit>``. Both need ``FLOW_HOME`` to point at the flow that holds the ASAP7 platform. The reports are listed in the Tools notes under Synthesis. ``units.txt`` groups every timing endpoint by the unit that holds it and shows, for each unit, the failing endpoints, the worst slack, the total negative slack (TNS) and the worst start and end registers, and a table of the failing endpoints by start unit and end unit. A full run takes 4 to 9 minutes on four threads, with the machine's load, and 3.5 GB.
 
 Constraints
 -----------
@@ -23,7 +23,7 @@ output delay, max   600 ps                  600 ps
 output delay, min   0                       0
 =================== ======================= =======================
 
-There are no timing exceptions. Synthesis does not time hold, so the minimum delays take effect only in layout.
+The one timing exception leaves out every path from ``rst_ni``. The reset net is not buffered before placement, so synthesis would time its whole fan-out as one wire, and only data pins are timed before placement. Layout must time the reset paths once the reset tree is built. Synthesis does not time hold, so the minimum delays take effect only in layout.
 
 Slack figures
 -------------
@@ -119,7 +119,7 @@ No change alters a latency of the specification's latency table.
 
 - Host control. A host write to vector memory now finishes a cycle after its grant, like a read, so the grant no longer reaches the response registers. In run A that path was the worst of the design (``u_dma.u_rd.u_buffer.rd_idx_q`` to ``u_ctrl.rdata_q``, -707 ps). The zero read data of an error response is now applied at the port from the response register, so the DMA's error, which comes from its push check, no longer reaches ``rdata_q`` (run E -276 ps, run F -10 ps).
 - DMA, read engine. The vector-memory write request comes from two head registers behind the read-data buffer instead of the buffer's read mux, and a beat leaves the buffer by the registered fill of the head alone. The grant then moves only the head's read side, its fill count and the burst completion. A burst still completes when its last beat is granted, so completion still means that the data is in vector memory. Of the 200 worst endpoints of run A, 111 in the fetch unit and 24 in the host control started at the buffer's read pointer. With one head register (runs B to G) the grant still loaded it and popped the buffer, and in run F that was the latest register path of the design by the estimate (-317 ps, to ``u_dma.u_rd.u_buffer.count_q``). In run H the DMA's worst endpoint is at -347 ps by the report (run F -622 ps).
-- DMA, reset. The reset now gates only the AXI handshakes at the port, not their internal copies, and no longer gates the vector-memory request, which the host window's request never was. In run D ``rst_ni`` reached a channel's ``remain_q`` at -42 ps by the estimate, and in run F the timing of the whole named ``rst_ni`` through the request to the DMA read buffer (-379 ps). A reset during DMA traffic, which the specification allows only together with a reset of the AXI path, can now let one granted beat of the aborted transfer be written in the reset cycle.
+- DMA, reset. The reset now gates only the AXI handshakes at the port, not their internal copies, and no longer gates the vector-memory request, which the host window's request never was. In run D ``rst_ni`` reached a channel's ``remain_q`` at -42 ps by the estimate, and in run F the timing of the whole named ``rst_ni`` through the request to the DMA read buffer (-379 ps). This let one granted beat of an aborted transfer be written in the reset cycle, so the vector-memory requests of the DMA, the host window and the context engine are gated by the reset again, and the reset paths are left out of the synthesis constraints instead (see Constraints). Runs G to L were made with the request ungated and with the reset timed.
 - FMA slot. E1 zeroes the multiplier input of a clamped product, whose sticky bit alone enters the E3 sum. The choice between the difference and its reverse, which hangs on the carry out of the difference, moved from E3 to E4. E4 now also normalizes, after the leading-zero count, with the left and right shifts side by side, because only one of them is ever non-zero. E5 holds only the rounding, the packing and the write to the register file. By the estimate the fp32 lane went from -11 ps (run D) to +28 ps (run E), and from run D on no register-file endpoint has its worst path in the FMA slot (run C, 14,331 failing endpoints, -602 ps).
 - Stream generators. The divisor of the circular-buffer set-up is shifted one place a cycle in a register, and its bits above the remainder decide the compare alone, so a step is one 32-bit subtraction (run B, -111 ps). They meet from run C.
 
@@ -153,6 +153,27 @@ pds_valu   237,246 10,792    26,955     -44 ps   -399 ps   -129,049 ps missed
 pds_scalar 16,992  1,496     2,329      +26 ps   +108 ps   0           met
 pds_vrf    127,240 16,608    17,637     +465 ps  +758 ps   0           met
 ========== ======= ========= ========== ======== ========= =========== ======
+
+Scalar slots and fetch
+~~~~~~~~~~~~~~~~~~~~~~
+
+Run L fails the report in the scalar slots (decode's issue registers to the register file, -76 ps) and in fetch (-80 ps). We changed both units for these paths and ran them alone, with ``make synth-unit-scalar`` and ``make synth-unit-fetch`` (fetch was added to ``SYNTH_UNITS`` for this). All runs below leave the reset paths out, as the constraints now do.
+
+- Scalar slots. The ALU forms the sum and the difference side by side, so the op decode picks a result after the adders instead of choosing the adder's inputs, and the I-form ops reach their R-form code by clearing bit 4 rather than by a subtraction. The register file is now read through a function argument with constant indices, which the elaboration check asks for. A SAT proof (Yosys, run by hand) showed the new ALU equal to the old one.
+- Fetch. The tests of whether a bundle passes the end of its first line, and whether its fall-through PC is in the next line, are worked out for every length from the word offset alone, so the bundle length only selects a result. Both targets of a loop jump are formed before the length picks one, and the lines of the refill and the head-line pop come from line_a and line_b, not from the PC adder. An induction proof over every register (Yosys ``equiv_induct``, run by hand) showed the new fetch equal to the old one.
+
+=========== ======================== ====== ========== ======== ======================= =========== ==========
+Unit        RTL                      Cells  Area (um2) Estimate Report (worst endpoint) Report TNS  Failing
+=========== ======================== ====== ========== ======== ======================= =========== ==========
+pds_scalar  as in run L              21,493 2,886      +16 ps   +84 ps (write data)     0           0
+pds_scalar  ALU change only          21,742 2,910      +17 ps   +101 ps (multiplier)    0           0
+pds_scalar  ALU and register read    21,784 2,910      +17 ps   +37 ps (multiplier)     0           0
+pds_fetch   as in run L              25,355 25,656     +38 ps   -89 ps                  -1,876 ps   42
+pds_fetch   first change (withdrawn) 25,292 25,658     +21 ps   -139 ps                 -4,207 ps   43
+pds_fetch   as committed             25,706 25,674     +8 ps    -64 ps                  -445 ps     11
+=========== ======================== ====== ========== ======== ======================= =========== ==========
+
+A unit run gives the issue fields 600 ps as input delay, so the scalar write path does not fail there, and we compare its own endpoints. The write data at the trace port went from +84 ps to +137 ps with the ALU change and to +74 ps with both changes, and the register file (``regs_q``) from +614 ps to +469 ps and +441 ps. These moves are of the size that synthesis gives any change of the text, so the runs do not show that the scalar path of run L is closed. In fetch the worst path still runs from ``al_pc_q`` through the loop-buffer lookup and the bundle length to ``fetch_line_q``, and misses the report by 64 ps against 89 ps. The first fetch change, which chose the fall-through line by a five-bit sum of offset and length, made it worse and was replaced. We did not repeat the full-design run, so run L's figures for both paths stand.
 
 Limitations
 -----------
