@@ -1,0 +1,41 @@
+lassign $argv top file_list sdc_file out_dir liberty_files dont_use threads
+
+if {$threads ne ""} {
+  set_thread_count $threads
+}
+
+# LIBRARIES
+# The first library sets the time unit, so the macros' libraries (in ns) come last.
+foreach liberty $liberty_files {
+  read_liberty $liberty
+}
+set_dont_use $dont_use
+
+# SOURCES
+set sources {}
+set list_file [open $file_list]
+foreach line [split [read $list_file] "\n"] {
+  regsub {//.*$} $line {} line
+  set line [string trim $line]
+  if {$line ne ""} {
+    lappend sources $line
+  }
+}
+close $list_file
+
+read_rtl -top $top -ignore_assertions $sources
+set_design_rules -same_polarity
+
+# The layout constraints source the unit's port table from their own folder.
+read_sdc -read_dir [file dirname $sdc_file] $sdc_file
+
+# BUILD
+# The stages guide the equivalence check of the routed netlist.
+synthesize -stages $out_dir/stages
+
+# REPORTS
+report_results > $out_dir/results.txt
+report_checks -path_count 20 > $out_dir/worst_paths.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_cell_usage > $out_dir/cells.txt
+write_netlist $out_dir/$top.v
