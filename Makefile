@@ -1,4 +1,5 @@
 include tools/tools.mk
+include tools/layout.mk
 
 BUILD        := build
 TOP          := pds_top
@@ -80,6 +81,119 @@ synth-unit-%:
 	@printf '%s\n' $(call UNIT_SOURCES,$*) > $(BUILD)/synth_units/$*/files.f
 	@$(call synth_run,pds_$*,$(BUILD)/synth_units/$*/files.f,$(UNIT_SDC),$(BUILD)/synth_units/$*,$(SLOW_LIBS),$(DONT_USE))
 
+# LAYOUT
+# The full design has about 1.4 million cells, more than one layout run can take, so every unit
+# that pds_top instantiates is laid out alone from one configuration and one SDC, in the order
+# below (units under change last). Each unit's port delays come from a run of the whole design
+# with the units kept in place (make pnr-ports).
+PNR_UNITS     ?= agu decode ctx ctrl scalar dma csr jacc fetch vlsu vrf valu vfma
+PNR_DIR       := $(BUILD)/pnr
+LAYOUT_DIR    := syn/layout
+LAYOUT_CONFIG := $(LAYOUT_DIR)/config.mk
+LAYOUT_SDC    := $(LAYOUT_DIR)/unit.sdc
+UNIT_MODULES  := $(addprefix pds_,$(PNR_UNITS))
+
+.PHONY: pnr pnr-ports pnr-summary equiv gate gate-reset gate-main-path
+
+# Every unit is run even after one fails, and the target fails at the end.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the flow with the ASAP7 platform" >&2; exit 1; }
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
+	done; $(MAKE) --no-print-directory pnr-summary; exit $$status
+
+pnr-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the flow with the ASAP7 platform" >&2; exit 1; }
+	@test -f $(LAYOUT_DIR)/ports/pds_$*.sdc || { echo "no port delays for pds_$* (make pnr-ports)" >&2; exit 1; }
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
+	@git rev-parse HEAD > $(PNR_DIR)/$*/commit
+	@git status --porcelain -- rtl syn | grep -q . && echo "dirty" >> $(PNR_DIR)/$*/commit || true
+	@date +%s > $(PNR_DIR)/$*/start
+	@echo "pnr $*: synthesis"
+	@$(call pnr_synth_run,pds_$*,$(SHIPPED_LIST),$(LAYOUT_SDC),$(PNR_DIR)/$*/synth,$(SLOW_LIBS),$(DONT_USE))
+	@echo "pnr $*: layout"
+	@$(call pnr_flow_run,$(LAYOUT_CONFIG),$*,$(PNR_DIR)/$*/synth/pds_$*.v,$(PNR_DIR)/$*) \
+	  || { echo "FAIL $*: layout flow stopped, see $(PNR_DIR)/$*/flow.log"; tail -n 5 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/start) )) > $(PNR_DIR)/$*/seconds
+	@python3 $(LAYOUT_DIR)/check_layout.py $(PNR_DIR)/$*/reports/asap7/pds_$*/base pds_$* $(PNR_DIR)/$*/summary.txt
+
+pnr-summary:
+	@for unit in $(PNR_UNITS); do \
+	  if [ -f $(PNR_DIR)/$$unit/summary.txt ]; then \
+	    echo "$$(tr '\n' ' ' < $(PNR_DIR)/$$unit/summary.txt)seconds $$(cat $(PNR_DIR)/$$unit/seconds)"; \
+	  else echo "unit pds_$$unit result none"; fi; \
+	done
+
+# Port delays of every unit from the whole design's timing, written to $(LAYOUT_DIR)/ports
+pnr-ports:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the flow with the ASAP7 platform" >&2; exit 1; }
+	@mkdir -p $(BUILD)/borders
+	@$(call top_borders_run,$(TOP),$(SHIPPED_LIST),$(SDC),$(BUILD)/borders,$(SLOW_LIBS),$(DONT_USE),$(UNIT_MODULES))
+	@PORT_LIBS="$(SLOW_LIBS)" PORT_NETLIST=$(BUILD)/borders/$(TOP).v PORT_TOP=$(TOP) PORT_SDC=$(SDC) \
+	  PORT_UNITS="$(UNIT_MODULES)" PORT_OUT_DIR=$(LAYOUT_DIR)/ports \
+	  sta -no_splash -exit $(LAYOUT_DIR)/unit_ports.tcl > $(BUILD)/borders/ports.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/borders/ports.log; exit 1; }
+	@grep -E '^pds_[a-z]+:' $(BUILD)/borders/ports.log
+	@git rev-parse HEAD > $(BUILD)/borders/commit
+
+# EQUIVALENCE
+# Each routed netlist of make pnr against its RTL, with the RAM macros compared at their pins
+EQUIV_UNITS ?= $(PNR_UNITS)
+EQUIV_LIBS  := $(filter-out %/fakeram7_2048x39.lib %/fakeram7_256x256.lib,$(SLOW_LIBS))
+
+equiv:
+	@status=0; for unit in $(EQUIV_UNITS); do \
+	  $(MAKE) --no-print-directory equiv-unit-$$unit || status=1; \
+	done; exit $$status
+
+equiv-unit-%:
+	@mkdir -p $(BUILD)/equiv
+	@$(call equiv_run,pds_$*,$(SHIPPED_LIST),$(PNR_DIR)/$*/results/asap7/pds_$*/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(BUILD)/equiv/$*,$(EQUIV_LIBS),$(MACRO_CELLS))
+
+# GATE LEVEL
+# The synthesized pds_top is taken from an unknown state through reset in the four-state
+# simulator (gate-reset), and runs main_path beside its RTL in the two-state build of the
+# top-level testbench, with the ports compared in every cycle (gate-main-path). The netlist is
+# that of make pnr-ports, with the units kept in place; GATE_NETLIST=build/synth/pds_top.v
+# takes the flat one of make synth instead.
+GATE_NETLIST ?= $(BUILD)/borders/$(TOP).v
+GATE_DIR     := $(BUILD)/gate
+GATE_CELLS   := $(GATE_DIR)/cells.v
+GATE_LIBS    := $(filter-out %/fakeram7_2048x39.lib %/fakeram7_256x256.lib,$(SLOW_LIBS))
+GATE_JOBS    ?= 2
+GATE_CPP     := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/*.cpp) \
+                $(addprefix dv/model/,pds_model.cpp pds_units.cpp lockstep.cpp softfp.cpp) \
+                dv/asm/pds_asm.cpp dv/gen/pds_gen.cpp
+GATE_INCLUDES := $(addprefix -I$(abspath .)/dv/,tb tests model asm gen)
+
+gate: gate-reset gate-main-path
+
+$(GATE_CELLS): $(GATE_LIBS)
+	@mkdir -p $(GATE_DIR)
+	@$(call gate_models_run,$(GATE_LIBS),$@)
+
+$(GATE_DIR)/netlist.v: $(GATE_NETLIST)
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST) (make pnr-ports)" >&2; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@python3 dv/gate/rename_netlist.py $(GATE_NETLIST) _gate $@
+
+gate-reset: $(GATE_CELLS)
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST) (make pnr-ports)" >&2; exit 1; }
+	@printf '%s\n' rtl/common/pds_pkg.sv $(GATE_NETLIST) $(GATE_CELLS) $(MACRO_MODELS) \
+	  dv/gate/pds_gate_reset_tb.sv > $(GATE_DIR)/reset.f
+	@$(call sim_run,$(GATE_DIR)/reset.f,pds_gate_reset_tb,1,,$(GATE_DIR)/reset)
+
+gate-main-path: $(GATE_CELLS) $(GATE_DIR)/netlist.v
+	@$(call gate_verilate,--cc --exe --build -j $(GATE_JOBS) --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal --top-module pds_gate_top --prefix Vpds_top $(LINT_WAIVERS) \
+	  -CFLAGS "-std=c++17 -O1 $(GATE_INCLUDES)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	  $(SHIPPED_SOURCES) $(MACRO_MODELS) $(CHECKERS) dv/tb/pds_monitor.sv \
+	  $(GATE_DIR)/netlist.v $(GATE_CELLS) dv/gate/pds_gate_top.sv $(GATE_CPP) \
+	  -o pds_gate_tb --Mdir $(GATE_DIR)/vl,$(GATE_DIR)/build.log)
+	@$(GATE_DIR)/vl/pds_gate_tb --test main_path --seed 1 > $(GATE_DIR)/main_path.log 2>&1; \
+	  status=$$?; tail -n 2 $(GATE_DIR)/main_path.log; \
+	  test $$status -eq 0 && grep -q '^PASS$$' $(GATE_DIR)/main_path.log
+
 # GATHER THROUGHPUT
 # Elements per cycle of three scheduler streams, checked in lock-step with the model
 perf-gather:
@@ -131,7 +245,8 @@ coverage:
 	$(MAKE) -C dv coverage
 
 # Only the folders that these targets write, so that other work under build/ survives
-CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units $(BUILD)/cov
+CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units $(BUILD)/cov \
+              $(BUILD)/pnr $(BUILD)/borders $(BUILD)/equiv $(BUILD)/gate
 
 # FRM filter design, its committed table and the fixed-point model (outside CI, about four minutes)
 frm-check:

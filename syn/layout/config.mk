@@ -1,0 +1,34 @@
+export PLATFORM    = asap7
+export DESIGN_NAME = pds_$(UNIT)
+
+LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# NETLIST AND CONSTRAINTS
+# The netlist comes from synthesis of the unit alone, so the flow's own synthesis only copies it.
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE      = $(LAYOUT_DIR)/unit.sdc
+
+# MACROS
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                          $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export MACRO_PLACE_HALO = 2 2
+
+# The fake RAMs have no layout of their own, so the merge leaves their cells empty.
+export GDS_ALLOW_EMPTY  = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOOR PLAN
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+
+# SIGN-OFF REPORTS
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl

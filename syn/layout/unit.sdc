@@ -1,0 +1,12 @@
+# Times in ps, the unit of the ASAP7 cell libraries.
+set clock_period 3000.0
+
+# CLOCK
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# PORTS
+# Every port of the unit has a maximum and a minimum delay, taken from the timing of the whole
+# design at the unit's border (make pnr-ports), so that units that meet alone also meet when
+# joined. rst_ni is synchronous and is timed with the data inputs.
+# The flow reads a copy of this file, so the table is found by the original's path.
+source [file join [file dirname $::env(SDC_FILE)] ports $::env(DESIGN_NAME).sdc]
