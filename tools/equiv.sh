@@ -41,6 +41,8 @@ if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$out_dir/in/findings.txt
 fi
 
 # JOB
+# Both designs are compared from the end of a one-cycle synchronous reset, as the
+# specification starts the core.
 {
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -52,6 +54,8 @@ fi
   echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
+  echo "reset: {rst_ni: 0}"
+  echo "reset_cycles: 1"
   echo "hints: ['in/stages']"
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
