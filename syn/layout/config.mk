@@ -30,5 +30,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
+# PINS
+# Several units have 3,000 to 11,000 port bits on a small core, so the pins take every track
+# of two layers in each direction.
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # SIGN-OFF REPORTS
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
