@@ -59,6 +59,7 @@ fi
   echo "hints: ['in/stages']"
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
+  echo "trace_vcd: 'difference.vcd'"
   echo "budget_wall_s: ${EQUIV_WALL_S:-3600}"
   echo "threads: ${EQUIV_THREADS:-2}"
 } > "$out_dir/job.yaml"
