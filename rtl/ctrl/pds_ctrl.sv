@@ -1,4 +1,4 @@
-// Host AXI4-Lite slave with the control registers, run control and host windows.
+// Host control: control registers, interrupts, run control, kernel switch and shadow pages.
 module pds_ctrl
   import pds_pkg::*;
   import pds_ctrl_pkg::*;
