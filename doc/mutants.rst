@@ -483,6 +483,44 @@ m129 ctrl   control  not      ctrl   killed
 m130 ctrl   datapath const    ctrl   killed
 ==== ====== ======== ======== ====== ========= ==============================
 
+Host control was then split into ``pds_ctrl`` and ``pds_ctrl_host``, the
+shadow page reads its fields through a function, and the scalar register
+file is read through one. These changes moved the lines of m115, m127 and
+m128 in host control and of m121 to m124 in the scalar slots, so the seven
+rows left the table with ``draw.py --drop``. The seventh draw, committed
+before its rows ran, added m131 to m137 in kind (``--units ctrl --control 3
+--datapath 0``, then ``--units scalar --control 2 --datapath 2``). It picked
+the four scalar lines of m121 to m124 again, with the same faults. The proof
+of m127 left with its row. m128 is equivalent at the core by reasoning
+alone, because decode clears its halted flag with the same reset, but no
+proof or test of it was finished before its row left.
+
+The seven rows were run with ``python3 dv/mutants/run.py m131 m132 m133 m134
+m135 m136 m137 --parallel 2 --build-jobs 1 --timeout 2400`` on copies of the
+commit that adds them. Both baselines passed and all seven rows were killed,
+the host control rows by the testbench's page check and by the bound
+checkers of host control and the switch sequencer, the scalar rows by the
+scalar test's value and trace checks.
+
+==== ====== ======== ======== ====== ========= ==============================
+Id   Unit   Class    Operator Test   Result    Action
+==== ====== ======== ======== ====== ========= ==============================
+m115 ctrl   control  stuck0   ctrl   line gone removed, see m131 to m133
+m121 scalar control  stuck0   scalar line gone removed, replaced by m134
+m122 scalar control  eq       scalar line gone removed, replaced by m135
+m123 scalar datapath const    scalar line gone removed, replaced by m136
+m124 scalar datapath not      scalar line gone removed, replaced by m137
+m127 ctrl   control  const    ctrl   line gone removed with its proof
+m128 ctrl   control  const    ctrl   line gone removed, neither proved nor killed
+m131 ctrl   control  andor    ctrl   killed
+m132 ctrl   control  andor    ctrl   killed
+m133 ctrl   control  enum     ctrl   killed
+m134 scalar control  stuck0   scalar killed
+m135 scalar control  eq       scalar killed
+m136 scalar datapath const    scalar killed
+m137 scalar datapath not      scalar killed
+==== ====== ======== ======== ====== ========= ==============================
+
 Survivors
 ---------
 
@@ -630,8 +668,8 @@ its halted flag with the same reset, so the flag is low in that cycle and the
 two copies agree from the next one. A first miter, which compared every
 register from the second cycle after reset on, failed its base case, because
 the miter let reset stay asserted into that cycle, where the faulted copy
-takes its reset value again. It was not finished, so m128 is listed in
-``known.csv`` as a survivor with a planned proof.
+takes its reset value again. It was not finished, and the row left the
+table when host control was split, before any proof or test of it was done.
 
 Equivalence proofs
 ------------------
@@ -642,11 +680,11 @@ ends in a proof. The script copies the RTL to ``build/mutants/equiv_<id>``
 and applies the row's fault to a second copy of the row's file from the
 table's line, old text and new text, as ``run.py`` does. A row whose line has
 moved is refused. m033 is checked by a Yosys equivalence script (``.ys``), and
-the rows m090 and m127 by SymbiYosys miters (``.sby``), which are built as
-follows.
+m090 by a SymbiYosys miter (``.sby``), which is built as follows. The miter
+of m127 and its host control wrapper left with the row.
 
-- A wrapper puts the unit on plain ports (``m090_wrap.sv`` for decode,
-  ``ctrl_wrap.sv`` for host control). It is read twice, once with the
+- A wrapper puts the unit on plain ports (``m090_wrap.sv`` for decode). It
+  is read twice, once with the
   original file and once with the faulted copy, and memories are mapped to
   registers.
 - ``expose -dff`` makes every register of both copies an output, except the
