@@ -206,11 +206,11 @@ waived.
    * - file
      - line
      - reason
-   * - ``rtl/ctrl/pds_ctrl.sv``
+   * - ``rtl/ctrl/pds_ctrl_host.sv``
      - ``default`` of the ``step_q`` case
      - every named state has its own item and the register is loaded only
        with named states, reset included
-   * - ``rtl/ctrl/pds_ctrl.sv``
+   * - ``rtl/ctrl/pds_ctrl_host.sv``
      - ``default`` of the ``state_q`` case
      - as above
    * - ``rtl/dma/pds_dma_channel.sv``
