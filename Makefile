@@ -34,7 +34,7 @@ SDC           := syn/pds_top.sdc
 # Each unit is synthesized alone with its interface ports as the top ports.
 SYNTH_UNITS  := vfma valu scalar vrf jacc
 UNIT_SDC     := syn/pds_unit.sdc
-UNIT_SOURCES  = rtl/common/pds_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv)) $(UNIT_COMMON_$(1)) \
+UNIT_SOURCES  = rtl/common/pds_pkg.sv rtl/common/pds_fp_pkg.sv $(sort $(wildcard rtl/common/pds_*_if.sv)) $(UNIT_COMMON_$(1)) \
                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
 UNIT_COMMON_jacc := rtl/common/pds_fifo.sv
 

@@ -477,7 +477,10 @@ never a fault.
    * - VALU class C: conversions
      - 4
    * - VALU segmented ops, every element type
-     - 15
+     - 16
+   * - carry-to-carry, from a segmented op to the next one that continues
+       its open segment (see Segmented reductions)
+     - 3
    * - ``csr.pop``
      - 1
    * - ``jacc.rd``
@@ -1091,7 +1094,7 @@ ALU ops
    * - ``vsegsum vsegmin vsegmax``
      - 0x30 to 0x32
      - 1
-     - 15
+     - 16
      - segmented reduction of va, segment ends in p(vb[2:0]); type in sub[1:0]
    * - ``vsegclr``
      - 0x33
@@ -1207,15 +1210,18 @@ follows the last end), and the second becomes empty. For a vector without an
 end lane, the first value becomes the old second, and the second becomes
 ``old first + tail`` with the root's tail. ``vsegclr`` empties both. A
 segment that spans two vectors therefore gives ``tail + head``, and the second
-value is used only by segments that span more than two. The two values allow
-a new segmented op in every bundle, because no fp sum of one op has to wait
-for the sum of the op just before it.
+value is used only by segments that span more than two.
 
-Segmented ops and ``vsegclr`` act on the carry in program order. Each sees
-the carry left by the one before it, however few bundles lie between them, so
-the carry has no latency rule. Ops that have issued are never frozen, so
-holds do not change the carry. Mixing element types between segmented ops
-while the carry is not empty gives undefined results.
+Segmented ops and ``vsegclr`` act on the carry in program order, and each
+sees the carry left by the one before it. A segmented op that finds the
+carry not empty continues its open segment, and it must issue at least 3
+bundles (the carry-to-carry latency) after the segmented op before it. The
+reference model flags a program that breaks this rule, and the results of
+such a program are undefined, as for the rules under Latency rules. A
+segmented op that finds the carry empty, and ``vsegclr``, may issue in the
+bundle right after a segmented op. Holds add cycles but no bundles, so they
+never break the rule. Mixing element types between segmented ops while the
+carry is not empty gives undefined results.
 
 A segmented fp op raises the flags of every combination whose value reaches
 a lane it writes or a carry value it leaves, including the combinations

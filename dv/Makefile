@@ -204,7 +204,7 @@ COV_XFLAGS := --x-assign unique --x-initial unique
 comma      := ,
 COV_RAND   := +verilator+rand+reset+2 +verilator+error+limit+100
 
-VALU_SRC := rtl/common/pds_pkg.sv \
+VALU_SRC := rtl/common/pds_pkg.sv rtl/common/pds_fp_pkg.sv \
             $(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/common/pds_*_if.sv))) \
             rtl/valu/pds_valu_pkg.sv \
             $(filter-out %/pds_valu_pkg.sv,$(patsubst $(ROOT)/%,%,$(sort $(wildcard $(ROOT)/rtl/valu/*.sv)))) \

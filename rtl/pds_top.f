@@ -1,5 +1,6 @@
 // PACKAGE
 rtl/common/pds_pkg.sv
+rtl/common/pds_fp_pkg.sv
 
 // INTERFACES
 rtl/common/pds_agu_if.sv

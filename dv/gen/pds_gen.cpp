@@ -481,7 +481,7 @@ Candidate Generator::alu_op() {
     case 40: case 41: case 42: {
       // one element type while the carry may hold a value
       int type = t_.carry_type >= 0 ? t_.carry_type : static_cast<int>(pick(4));
-      unsigned lat = 15;
+      unsigned lat = 16;
       P ends{static_cast<uint8_t>(psrc())};
       Syl (*fn)(V, V, P, unsigned) = pick(3) == 0 ? vsegsum : pick(2) ? vsegmin : vsegmax;
       c.syl = fn(vd, va, ends, static_cast<unsigned>(type));

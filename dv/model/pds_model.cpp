@@ -20,7 +20,7 @@ constexpr unsigned kKeyS = 0, kKeyV = 32, kKeyP = 64, kKeyAcc = 72, kKeyCarry = 
 
 // latencies in bundles
 constexpr unsigned kLatSalu = 1, kLatSmul = 3, kLatLoad = 4, kLatDmaGo = 4, kLatFma = 6;
-constexpr unsigned kLatA = 2, kLatB = 3, kLatC = 4, kLatSeg = 15;
+constexpr unsigned kLatA = 2, kLatB = 3, kLatC = 4, kLatSeg = 16;
 
 uint32_t bits(uint32_t value, unsigned lsb, unsigned width) {
   return (value >> lsb) & ((width >= 32) ? 0xFFFFFFFFu : ((1u << width) - 1));

@@ -12,12 +12,12 @@ namespace {
 // Legal pairs on the ALU vector port whose landings meet in cycles once a
 // stall of the given length separates them (first latency minus second
 // latency minus one). Latencies are those of the specification: class A 2,
-// class C 4, segmented ops 15.
+// class C 4, segmented ops 16.
 struct Pair {
   const char* name;
   unsigned stall;
 };
-constexpr unsigned kLatClassA = 2, kLatClassC = 4, kLatSegmented = 15;
+constexpr unsigned kLatClassA = 2, kLatClassC = 4, kLatSegmented = 16;
 const Pair kPairs[] = {{"vcvt then vadd", kLatClassC - kLatClassA - 1},
                        {"fp16 vsegsum then vcvt", kLatSegmented - kLatClassC - 1},
                        {"fp16 vsegsum then vadd", kLatSegmented - kLatClassA - 1},

@@ -11,7 +11,8 @@ constexpr uint32_t kOut = 0x14000;
 constexpr unsigned kVectors = 8;
 constexpr unsigned kTypes = 4;
 constexpr unsigned kChain = 12;           // segmented ops a chain, then a clear and one more
-constexpr unsigned kLatency = 15;         // segmented ops
+constexpr unsigned kLatency = 16;         // segmented ops
+constexpr unsigned kCarryLatency = 3;     // segmented op to the next that continues its segment
 constexpr uint32_t kOutBytes = kTypes * (kChain + 1) * 64;
 
 // Segment-end predicates
@@ -29,8 +30,9 @@ struct Step {
   bool part;                  // enable only some lanes
 };
 
-// One chain of back-to-back segmented ops. Runs of vectors without an end
-// exercise both carry values, and each chain closes its open segment at the end.
+// One chain of segmented ops, each at the carry-to-carry latency after the one
+// before. Runs of vectors without an end exercise both carry values, and each
+// chain closes its open segment at the end.
 const Step kSteps[kChain] = {
     {0, kEndNone, false},   {0, kEndNone, false},  {0, kEndNone, false},   {0, kEndLast16, false},
     {0, kEndLane0, false},  {2, kEndAll, false},   {0, kEndNone, true},    {1, kEndRandom, false},
@@ -72,6 +74,7 @@ std::vector<uint32_t> build(uint32_t random_ends, uint32_t enable) {
       const Step& s = kSteps[k];
       Syl op = seg_op(s.op, V{static_cast<uint8_t>(10 + k)}, V{static_cast<uint8_t>(1 + k % kVectors)}, s.ends, type);
       if (s.part) op.pred(kEnablePart);
+      if (k > 0) pad(p, kCarryLatency - 1);
       p.alu(op).end();
     }
 

@@ -15,7 +15,7 @@ module pds_decode_chk
   input logic                      halted,
   input logic                      fault,
   input logic                      done,
-  input logic [3:0]                drain,
+  input logic [$clog2(MAX_LAT+1)-1:0] drain,
   input logic [2:0]                op_valid,         // LS, FMA, ALU
   input vport_t [8:0]              op_ports,         // port_a, port_b, port_c of each
   input logic [VRF_RD_PORTS-1:0]   vrd_en,

@@ -362,10 +362,11 @@ package pds_pkg;
   localparam int unsigned LAT_VALU_A  = 2;   // logic, add, sub, shifts, moves, predicates
   localparam int unsigned LAT_VALU_B  = 3;   // compares, min, max, abs, neg, shuffles, extract
   localparam int unsigned LAT_VALU_C  = 4;   // conversions
-  localparam int unsigned LAT_SEG     = 15;  // segmented ops, every element type
+  localparam int unsigned LAT_SEG     = 16;  // segmented ops, every element type
+  localparam int unsigned LAT_CARRY   = 3;   // segmented op to the next that continues its segment
   localparam int unsigned LAT_CSRPOP  = 1;
   localparam int unsigned LAT_JACCRD  = 6;
-  localparam int unsigned MAX_LAT     = 15;
+  localparam int unsigned MAX_LAT     = 16;
   localparam int unsigned BRANCH_PENALTY = 4;  // cycles of a taken branch
 
   // ---------------------------------------------------------------------------

@@ -15,7 +15,7 @@ package pds_decode_pkg;
   localparam int unsigned WPORT_ALU_V = 6;
   localparam int unsigned WPORT_ALU_P = 7;
 
-  localparam int unsigned LAT_W = 4;
+  localparam int unsigned LAT_W = $clog2(MAX_LAT + 1);
   typedef logic [LAT_W-1:0] lat_t;
 
   // Stores are done with the banks in c+2, and sb in c+3.

@@ -1,7 +1,7 @@
 // Conversions among fp16, fp32, int16 and int32 (class C), result two cycles after the operands.
 module pds_valu_cvt
   import pds_pkg::*;
-  import pds_valu_pkg::*;
+  import pds_valu_pkg::*, pds_fp_pkg::*;
 (
   input  logic                  clk_i,
   input  logic [2:0]            sub_i,
@@ -133,15 +133,12 @@ module pds_valu_cvt
       h2s_flags[j] <= '{nv: widen_nv_s1, of: 1'b0, uf: 1'b0, nx: 1'b0};
     end
 
-    // fp32 to fp16 rounds in the second stage.
+    // fp32 to fp16 aligns a subnormal result and decides the rounding in the
+    // first stage, and increments in the second.
     logic [31:0]       single;
-    logic              s1_sign;
     logic              s1_special;
     logic [15:0]       s1_special_value;
     logic              s1_snan;
-    logic signed [9:0] s1_exp;
-    logic [23:0]       s1_sig;
-    rmode_e            s1_rmode;
     logic [15:0]       narrowed;
     logic              narrow_of;
     logic              narrow_uf;
@@ -150,13 +147,9 @@ module pds_valu_cvt
     assign single = a_i[32*j +: 32];
 
     always_ff @(posedge clk_i) begin
-      s1_sign          <= single[31];
       s1_special       <= &single[30:23];
       s1_special_value <= (single[22:0] != '0) ? QNAN16 : {single[31], 5'h1F, 10'b0};
       s1_snan          <= (&single[30:23]) && (single[22:0] != '0) && !single[22];
-      s1_exp           <= $signed({2'b00, (single[30:23] == '0) ? 8'd1 : single[30:23]}) - 10'sd112;
-      s1_sig           <= {single[30:23] != '0, single[22:0]};
-      s1_rmode         <= rmode_i;
     end
 
     pds_valu_fround #(
@@ -165,11 +158,12 @@ module pds_valu_cvt
       .SIG_W  (24),
       .EXPI_W (10)
     ) u_narrow (
-      .sign_i      (s1_sign),
-      .exp_i       (s1_exp),
-      .sig_i       (s1_sig),
+      .clk_i       (clk_i),
+      .sign_i      (single[31]),
+      .exp_i       ($signed({2'b00, (single[30:23] == '0) ? 8'd1 : single[30:23]}) - 10'sd112),
+      .sig_i       ({single[30:23] != '0, single[22:0]}),
       .sticky_i    (1'b0),
-      .rmode_i     (s1_rmode),
+      .rmode_i     (rmode_i),
       .result_o    (narrowed),
       .overflow_o  (narrow_of),
       .underflow_o (narrow_uf),

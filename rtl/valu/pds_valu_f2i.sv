@@ -1,7 +1,7 @@
 // Floating-point to signed integer conversion with rounding and saturation, three stages.
 module pds_valu_f2i
   import pds_pkg::*;
-  import pds_valu_pkg::*;
+  import pds_valu_pkg::*, pds_fp_pkg::*;
 #(
   parameter int unsigned EXP_W = 5,
   parameter int unsigned MAN_W = 10,

@@ -28,12 +28,13 @@ module pds_valu_i2f
     s1_rmode <= rmode_i;
   end
 
-  // NORMALIZE (second stage)
+  // NORMALIZE AND DECIDE (second stage), INCREMENT AND PACK (third stage)
+  // A converted integer is never below the normal range, so the rounder has no
+  // subnormal shift here.
   logic [LZ_W-1:0]          lead_zeros;
-  logic                     s2_sign;
-  logic [INT_W-1:0]         s2_sig;
-  logic signed [EXPI_W-1:0] s2_exp;
-  rmode_e                   s2_rmode;
+  logic [INT_W-1:0]         normalized;
+  logic signed [EXPI_W-1:0] exp;
+  logic                     unused_underflow;
 
   always_comb begin
     lead_zeros = LZ_W'(INT_W);
@@ -44,27 +45,22 @@ module pds_valu_i2f
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    s2_sign  <= s1_sign;
-    s2_sig   <= s1_mag << lead_zeros;
-    s2_exp   <= $signed(EXPI_W'(E_TOP)) - $signed(EXPI_W'(lead_zeros));
-    s2_rmode <= s1_rmode;
-  end
-
-  // ROUND (third stage)
-  logic unused_underflow;
+  assign normalized = s1_mag << lead_zeros;
+  assign exp        = $signed(EXPI_W'(E_TOP)) - $signed(EXPI_W'(lead_zeros));
 
   pds_valu_fround #(
-    .EXP_W  (EXP_W),
-    .MAN_W  (MAN_W),
-    .SIG_W  (INT_W),
-    .EXPI_W (EXPI_W)
+    .EXP_W     (EXP_W),
+    .MAN_W     (MAN_W),
+    .SIG_W     (INT_W),
+    .EXPI_W    (EXPI_W),
+    .SUBNORMAL (1'b0)
   ) u_round (
-    .sign_i      (s2_sign),
-    .exp_i       (s2_exp),
-    .sig_i       (s2_sig),
+    .clk_i       (clk_i),
+    .sign_i      (s1_sign),
+    .exp_i       (exp),
+    .sig_i       (normalized),
     .sticky_i    (1'b0),
-    .rmode_i     (s2_rmode),
+    .rmode_i     (s1_rmode),
     .result_o    (result_o),
     .overflow_o  (flags_o.of),
     .underflow_o (unused_underflow),

@@ -36,7 +36,7 @@ module pds_valu_seg
   // Stage s of the pipeline is the op's execute cycle s (1 is the first).
   // The trees deliver their roots to the join in JOIN, and the write is in LAST.
   localparam int unsigned LAST     = LAT_SEG - 1;
-  localparam int unsigned JOIN     = LAST - 3;
+  localparam int unsigned JOIN     = LAST - 4;
   localparam int unsigned WIDE_LAG = 2;          // the 32-bit tree has one level fewer
 
   if (JOIN != 1 + 2 * $clog2(LANES16)) begin : g_depth_check

@@ -21,7 +21,7 @@ module pds_valu_seg_join
   input  logic                 root_tail_has_i,
   input  fflags_t              root_tail_flags_i,
 
-  output logic [EXP_W+MAN_W:0] first_o,          // first segment, three cycles after step_i
+  output logic [EXP_W+MAN_W:0] first_o,          // first segment, four cycles after step_i
   output fflags_t              first_flags_o,
   output fflags_t              carry_flags_o,    // flags of the carry values the op leaves
 
@@ -35,20 +35,20 @@ module pds_valu_seg_join
   localparam int unsigned W = EXP_W + MAN_W + 1;
 
   // CARRY
-  // The second value of an op without an end lands a cycle after the op, so
-  // second_pending_q marks it in flight and the next op takes it from the loop
-  // combination. The loop always reads the first value from its register.
+  // An op without an end lane moves the second value to the first and starts
+  // old first + tail, which reaches second_q two cycles later. The valid bits
+  // change at once, so a value still in flight is never read while it counts:
+  // a segmented op that reads a non-empty carry comes at least three bundles
+  // after the op before it, which the carry-to-carry latency guarantees.
   logic [W-1:0] first_q;
   logic         first_has_q;
   logic [W-1:0] second_q;
   logic         second_has_q;
-  logic         second_pending_q;
+  logic [1:0]   loop_pending_q;
 
   logic [W-1:0] loop_value;
-  logic         loop_has;
+  logic         unused_loop_has;
   fflags_t      loop_flags;
-  logic [W-1:0] second_now;
-  logic         second_now_has;
 
   pds_valu_seg_combine #(
     .EXP_W (EXP_W),
@@ -65,36 +65,31 @@ module pds_valu_seg_join
     .hi_has_i   (root_tail_has_i),
     .hi_flags_i (root_tail_flags_i),
     .value_o    (loop_value),
-    .has_o      (loop_has),
+    .has_o      (unused_loop_has),
     .flags_o    (loop_flags)
   );
 
-  assign second_now     = second_pending_q ? loop_value : second_q;
-  assign second_now_has = second_pending_q ? loop_has : second_has_q;
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      first_has_q      <= 1'b0;
-      second_has_q     <= 1'b0;
-      second_pending_q <= 1'b0;
-    end else if (clear_i || ctx_clear_i) begin
-      first_has_q      <= 1'b0;
-      second_has_q     <= 1'b0;
-      second_pending_q <= 1'b0;
-    end else if (ctx_we_i) begin
-      first_has_q      <= ctx_carry_i[2*W];
-      second_has_q     <= ctx_carry_i[2*W+1];
-      second_pending_q <= 1'b0;
-    end else if (step_i && root_end_i) begin
-      first_has_q      <= root_tail_has_i;
-      second_has_q     <= 1'b0;
-      second_pending_q <= 1'b0;
-    end else if (step_i) begin
-      first_has_q      <= second_now_has;
-      second_pending_q <= 1'b1;
-    end else if (second_pending_q) begin
-      second_has_q     <= loop_has;
-      second_pending_q <= 1'b0;
+      first_has_q    <= 1'b0;
+      second_has_q   <= 1'b0;
+      loop_pending_q <= '0;
+    end else begin
+      loop_pending_q <= {loop_pending_q[0], step_i && !root_end_i && !clear_i && !ctx_clear_i
+                                            && !ctx_we_i};
+      if (clear_i || ctx_clear_i) begin
+        first_has_q  <= 1'b0;
+        second_has_q <= 1'b0;
+      end else if (ctx_we_i) begin
+        first_has_q  <= ctx_carry_i[2*W];
+        second_has_q <= ctx_carry_i[2*W+1];
+      end else if (step_i && root_end_i) begin
+        first_has_q  <= root_tail_has_i;
+        second_has_q <= 1'b0;
+      end else if (step_i) begin
+        first_has_q  <= second_has_q;
+        second_has_q <= first_has_q || root_tail_has_i;
+      end
     end
   end
 
@@ -104,9 +99,9 @@ module pds_valu_seg_join
       second_q <= ctx_carry_i[2*W-1:W];
     end else begin
       if (step_i) begin
-        first_q <= root_end_i ? root_tail_i : second_now;
+        first_q <= root_end_i ? root_tail_i : second_q;
       end
-      if (!step_i && second_pending_q) begin
+      if (loop_pending_q[1]) begin
         second_q <= loop_value;
       end
     end
@@ -116,17 +111,12 @@ module pds_valu_seg_join
   assign carry_o = {second_has_q, first_has_q, second_q, first_q};
 
   // FIRST SEGMENT
-  // (first + head) + second, where second may still be in flight when the op arrives
+  // (first + head) + second, the second sum starting in the cycle the first leaves
   logic [W-1:0] head_sum;
   logic         head_sum_has;
   fflags_t      head_sum_flags;
-  logic [W-1:0] second_hold_q;
-  logic         second_hold_has_q;
-  logic [W-1:0] second_late_q;
-  logic         second_late_has_q;
-  logic [W-1:0] head_sum_q;
-  logic         head_sum_has_q;
-  fflags_t      head_sum_flags_q;
+  logic [W-1:0] second_hold_q [2];
+  logic         second_hold_has_q [2];
   opcode_t      op_q [2];
   logic         float_q [2];
   rmode_e       rmode_q [2];
@@ -154,19 +144,16 @@ module pds_valu_seg_join
   );
 
   always_ff @(posedge clk_i) begin
-    second_hold_q     <= second_now;
-    second_hold_has_q <= second_now_has;
-    second_late_q     <= second_hold_q;
-    second_late_has_q <= second_hold_has_q;
-    head_sum_q        <= head_sum;
-    head_sum_has_q    <= head_sum_has;
-    head_sum_flags_q  <= head_sum_flags;
-    op_q[0]           <= op_i;
-    float_q[0]        <= float_i;
-    rmode_q[0]        <= rmode_i;
-    op_q[1]           <= op_q[0];
-    float_q[1]        <= float_q[0];
-    rmode_q[1]        <= rmode_q[0];
+    second_hold_q[0]     <= second_q;
+    second_hold_has_q[0] <= second_has_q;
+    second_hold_q[1]     <= second_hold_q[0];
+    second_hold_has_q[1] <= second_hold_has_q[0];
+    op_q[0]              <= op_i;
+    float_q[0]           <= float_i;
+    rmode_q[0]           <= rmode_i;
+    op_q[1]              <= op_q[0];
+    float_q[1]           <= float_q[0];
+    rmode_q[1]           <= rmode_q[0];
   end
 
   pds_valu_seg_combine #(
@@ -177,11 +164,11 @@ module pds_valu_seg_join
     .op_i       (op_q[1]),
     .float_i    (float_q[1]),
     .rmode_i    (rmode_q[1]),
-    .lo_i       (head_sum_q),
-    .lo_has_i   (head_sum_has_q),
-    .lo_flags_i (head_sum_flags_q),
-    .hi_i       (second_late_q),
-    .hi_has_i   (second_late_has_q),
+    .lo_i       (head_sum),
+    .lo_has_i   (head_sum_has),
+    .lo_flags_i (head_sum_flags),
+    .hi_i       (second_hold_q[1]),
+    .hi_has_i   (second_hold_has_q[1]),
     .hi_flags_i ('0),
     .value_o    (first_o),
     .has_o      (first_has_unused),
@@ -189,14 +176,19 @@ module pds_valu_seg_join
   );
 
   // CARRY FLAGS
-  logic    end_q;
-  fflags_t tail_flags_q;
+  logic    end_q [2];
+  fflags_t tail_flags_q [2];
+  logic    loop_has_q [2];
   fflags_t carry_flags_q [2];
 
   always_ff @(posedge clk_i) begin
-    end_q            <= root_end_i;
-    tail_flags_q     <= root_tail_has_i ? root_tail_flags_i : '0;
-    carry_flags_q[0] <= end_q ? tail_flags_q : (loop_has ? loop_flags : '0);
+    end_q[0]         <= root_end_i;
+    tail_flags_q[0]  <= root_tail_has_i ? root_tail_flags_i : '0;
+    loop_has_q[0]    <= first_has_q || root_tail_has_i;
+    end_q[1]         <= end_q[0];
+    tail_flags_q[1]  <= tail_flags_q[0];
+    loop_has_q[1]    <= loop_has_q[0];
+    carry_flags_q[0] <= end_q[1] ? tail_flags_q[1] : (loop_has_q[1] ? loop_flags : '0);
     carry_flags_q[1] <= carry_flags_q[0];
   end
 

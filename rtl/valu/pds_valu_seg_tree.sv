@@ -15,7 +15,7 @@ module pds_valu_seg_tree
   input  logic [COUNT-1:0]                 enable_i,
   input  logic [COUNT-1:0]                 ends_i,
 
-  output logic                             root_end_o,     // two cycles a level after the inputs
+  output logic                             root_end_o,     // two cycles a level after the inputs, not registered
   output logic [EXP_W+MAN_W:0]             root_head_o,
   output logic                             root_head_has_o,
   output fflags_t                          root_head_flags_o,
@@ -109,13 +109,21 @@ module pds_valu_seg_tree
       // CLOSED SEGMENTS
       logic [COUNT-1:0][W-1:0] closed_mid_q;
       fflags_t [COUNT-1:0]     closed_flags_mid_q;
+      logic [COUNT-1:0][W-1:0] closed_late_q;
+      fflags_t [COUNT-1:0]     closed_flags_late_q;
+      logic [COUNT-1:0]        closes_late_q;
 
       always_ff @(posedge clk_i) begin
-        closed_mid_q       <= g_level[l-1].closed;
-        closed_flags_mid_q <= g_level[l-1].closed_flags;
+        closed_mid_q        <= g_level[l-1].closed;
+        closed_flags_mid_q  <= g_level[l-1].closed_flags;
+        closed_late_q       <= closed_mid_q;
+        closed_flags_late_q <= closed_flags_mid_q;
+        closes_late_q       <= closes_mid_q;
       end
 
       // NODES
+      // A node's head, tail and closed lanes are chosen in the cycle its sum
+      // leaves the select phase, and the level above aligns them in that cycle.
       for (genvar n = 0; n < NODES; n++) begin : g_pair
         logic         lo_end_q;
         logic         hi_end_q;
@@ -125,6 +133,14 @@ module pds_valu_seg_tree
         logic [W-1:0] hi_tail_q;
         logic         hi_tail_has_q;
         fflags_t      hi_tail_flags_q;
+        logic         lo_end_q2;
+        logic         hi_end_q2;
+        logic [W-1:0] lo_head_q2;
+        logic         lo_head_has_q2;
+        fflags_t      lo_head_flags_q2;
+        logic [W-1:0] hi_tail_q2;
+        logic         hi_tail_has_q2;
+        fflags_t      hi_tail_flags_q2;
         logic         hi_end;
         logic [W-1:0] sum;
         logic         sum_has;
@@ -152,35 +168,43 @@ module pds_valu_seg_tree
         );
 
         always_ff @(posedge clk_i) begin
-          lo_end_q        <= g_level[l-1].has_end[2*n];
-          hi_end_q        <= hi_end;
-          lo_head_q       <= g_level[l-1].head[2*n];
-          lo_head_has_q   <= g_level[l-1].head_has[2*n];
-          lo_head_flags_q <= g_level[l-1].head_flags[2*n];
-          hi_tail_q       <= g_level[l-1].tail[2*n+1];
-          hi_tail_has_q   <= g_level[l-1].tail_has[2*n+1];
-          hi_tail_flags_q <= g_level[l-1].tail_flags[2*n+1];
+          lo_end_q         <= g_level[l-1].has_end[2*n];
+          hi_end_q         <= hi_end;
+          lo_head_q        <= g_level[l-1].head[2*n];
+          lo_head_has_q    <= g_level[l-1].head_has[2*n];
+          lo_head_flags_q  <= g_level[l-1].head_flags[2*n];
+          hi_tail_q        <= g_level[l-1].tail[2*n+1];
+          hi_tail_has_q    <= g_level[l-1].tail_has[2*n+1];
+          hi_tail_flags_q  <= g_level[l-1].tail_flags[2*n+1];
+          lo_end_q2        <= lo_end_q;
+          hi_end_q2        <= hi_end_q;
+          lo_head_q2       <= lo_head_q;
+          lo_head_has_q2   <= lo_head_has_q;
+          lo_head_flags_q2 <= lo_head_flags_q;
+          hi_tail_q2       <= hi_tail_q;
+          hi_tail_has_q2   <= hi_tail_has_q;
+          hi_tail_flags_q2 <= hi_tail_flags_q;
         end
 
-        always_ff @(posedge clk_i) begin
-          has_end[n] <= lo_end_q || hi_end_q;
-          if (lo_end_q) begin
-            head[n]       <= lo_head_q;
-            head_has[n]   <= lo_head_has_q;
-            head_flags[n] <= lo_head_flags_q;
+        always_comb begin
+          has_end[n] = lo_end_q2 || hi_end_q2;
+          if (lo_end_q2) begin
+            head[n]       = lo_head_q2;
+            head_has[n]   = lo_head_has_q2;
+            head_flags[n] = lo_head_flags_q2;
           end else begin
-            head[n]       <= sum;
-            head_has[n]   <= hi_end_q && sum_has;
-            head_flags[n] <= sum_flags;
+            head[n]       = sum;
+            head_has[n]   = hi_end_q2 && sum_has;
+            head_flags[n] = sum_flags;
           end
-          if (hi_end_q) begin
-            tail[n]       <= hi_tail_q;
-            tail_has[n]   <= hi_tail_has_q;
-            tail_flags[n] <= hi_tail_flags_q;
+          if (hi_end_q2) begin
+            tail[n]       = hi_tail_q2;
+            tail_has[n]   = hi_tail_has_q2;
+            tail_flags[n] = hi_tail_flags_q2;
           end else begin
-            tail[n]       <= sum;
-            tail_has[n]   <= sum_has;
-            tail_flags[n] <= sum_flags;
+            tail[n]       = sum;
+            tail_has[n]   = sum_has;
+            tail_flags[n] = sum_flags;
           end
         end
 
@@ -189,24 +213,15 @@ module pds_valu_seg_tree
         for (genvar e = 0; e < HALF; e++) begin : g_lane
           localparam int unsigned LANE = 2 * n * HALF + HALF + e;
 
-          always_ff @(posedge clk_i) begin
-            if (closes_mid_q[LANE]) begin
-              closed[LANE]       <= sum;
-              closed_flags[LANE] <= sum_flags;
-            end else begin
-              closed[LANE]       <= closed_mid_q[LANE];
-              closed_flags[LANE] <= closed_flags_mid_q[LANE];
-            end
-          end
+          assign closed[LANE]       = closes_late_q[LANE] ? sum : closed_late_q[LANE];
+          assign closed_flags[LANE] = closes_late_q[LANE] ? sum_flags : closed_flags_late_q[LANE];
         end
 
         for (genvar e = 0; e < HALF; e++) begin : g_low_lane
           localparam int unsigned LANE = 2 * n * HALF + e;
 
-          always_ff @(posedge clk_i) begin
-            closed[LANE]       <= closed_mid_q[LANE];
-            closed_flags[LANE] <= closed_flags_mid_q[LANE];
-          end
+          assign closed[LANE]       = closed_late_q[LANE];
+          assign closed_flags[LANE] = closed_flags_late_q[LANE];
         end
       end
     end

@@ -1,4 +1,5 @@
 rtl/common/pds_pkg.sv
+rtl/common/pds_fp_pkg.sv
 rtl/common/pds_cfg_if.sv
 rtl/common/pds_cfg_load_if.sv
 rtl/common/pds_jrow_if.sv

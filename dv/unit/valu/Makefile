@@ -7,6 +7,7 @@ SEED    ?= 1
 PYTHON  ?= python3
 
 RTL := $(ROOT)/rtl/common/pds_pkg.sv \
+       $(ROOT)/rtl/common/pds_fp_pkg.sv \
        $(wildcard $(ROOT)/rtl/common/pds_*_if.sv) \
        $(ROOT)/rtl/valu/pds_valu_pkg.sv \
        $(filter-out %/pds_valu_pkg.sv,$(wildcard $(ROOT)/rtl/valu/*.sv)) \

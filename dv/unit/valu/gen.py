@@ -169,6 +169,7 @@ class Stream:
         self.busy = {}
         self.cycle = 0
         self.last_land = 0
+        self.last_seg = -m.CARRY_LATENCY
         self.stim = []
         self.events = []
         self.ctx = []
@@ -183,6 +184,11 @@ class Stream:
                 self.carry_type = op['sub'] & 3
         lat = m.latency(op['code'], op['sub'])
         self.cycle += 1 + gap
+        # An op that reads a non-empty carry waits for the carry-to-carry latency.
+        if op['code'] in m.SEG_OPS:
+            if not self.carry.empty():
+                self.cycle = max(self.cycle, self.last_seg + m.CARRY_LATENCY)
+            self.last_seg = self.cycle
         while any((p, self.cycle + lat - 1) in self.busy for p in ports(op['code'])):
             self.cycle += 1
         land = self.cycle + lat - 1
@@ -308,7 +314,7 @@ def main():
     rng = random.Random(args.seed)
     stream = Stream(rng)
 
-    burst = 0            # segmented ops still to come back to back
+    burst = 0            # segmented ops still to come, chained through the carry
     for _ in range(args.ops):
         op = stream.next_op()
         if burst:

@@ -35,10 +35,14 @@ ROUNDING = [sf.RoundingMode.NEAR_EVEN, sf.RoundingMode.MIN_MAG, sf.RoundingMode.
             sf.RoundingMode.MAX, sf.RoundingMode.NEAR_MAX_MAG]
 
 
+# Fewest bundles from a segmented op to the next one that reads a carry it left non-empty
+CARRY_LATENCY = 3
+
+
 def latency(code, sub):
     """Latency class of an op in bundles, from the specification's latency table."""
     if code in SEG_OPS:
-        return 15
+        return 16
     if code == A_CVT:
         return 4
     if code in (A_EXTRACT,) or 0x18 <= code <= 0x21 or 0x28 <= code <= 0x2F:

@@ -1,4 +1,5 @@
 rtl/common/pds_pkg.sv
+rtl/common/pds_fp_pkg.sv
 rtl/common/pds_vissue_if.sv
 rtl/common/pds_vrf_rd_if.sv
 rtl/common/pds_vrf_wr_if.sv
