@@ -1,6 +1,7 @@
 // One floating-point fused multiply-add lane, five stages from registered operands to a packed result.
 module pds_vfma_fp_lane
   import pds_pkg::*;
+  import pds_fp_pkg::*;
 #(
   parameter int unsigned EXP_W  = 5,
   parameter int unsigned FRAC_W = 10,
@@ -36,16 +37,6 @@ module pds_vfma_fp_lane
   localparam logic [FMT_W-1:0] QNAN      = {1'b0, EXP_ONES, 1'b1, {(FRAC_W - 1){1'b0}}};
 
   typedef logic signed [XEXP_W-1:0] xexp_t;
-
-  function automatic logic round_up(rmode_e rmode, logic sign, logic lsb, logic rnd, logic stk);
-    case (rmode)
-      RM_RTZ:  round_up = 1'b0;
-      RM_RDN:  round_up = sign && (rnd || stk);
-      RM_RUP:  round_up = !sign && (rnd || stk);
-      RM_RMM:  round_up = rnd;
-      default: round_up = rnd && (stk || lsb);
-    endcase
-  endfunction
 
   // ---------------------------------------------------------------------------
   // E1 UNPACK AND EXPONENTS
@@ -233,133 +224,187 @@ module pds_vfma_fp_lane
   assign diff          = {1'b0, prod_lo} + {1'b0, prod_hi} - {1'b0, s2_add};
   assign diff_rev      = s2_add - prod_lo - prod_hi;
 
-  logic [W-1:0]   s3_fwd;
-  logic [W-1:0]   s3_rev;
-  logic           s3_use_rev;
-  xexp_t          s3_sub_shift;
-  logic           s3_sign;
-  logic           s3_zero_sign;
-  logic           s3_nan, s3_invalid, s3_inf, s3_inf_sign;
-  rmode_e         s3_rmode;
+  // NORMALIZE AMOUNTS
+  // Both depend on the exponent alone, so they are ready before the sum. A result
+  // below the normal range is shifted right by -sub_shift, and the left shift is
+  // capped at sub_shift by a marker bit that the leading-zero count stops at.
+  logic              right;
+  logic [SH_W-1:0]   right_amount;
+  logic [W-1:0]      cap;
+
+  assign right        = s2_sub_shift < 0;
+  assign right_amount = !right ? '0
+                      : (-s2_sub_shift > xexp_t'(W)) ? SH_W'(W)
+                      : SH_W'(-s2_sub_shift);
+
+  always_comb begin
+    cap = '0;
+    if (s2_sub_shift <= 0) begin
+      cap[W-1] = 1'b1;
+    end else if (s2_sub_shift < xexp_t'(W)) begin
+      cap[W - 1 - int'(s2_sub_shift)] = 1'b1;
+    end
+  end
+
+  logic [W-1:0]    s3_fwd;
+  logic [W-1:0]    s3_rev;
+  logic            s3_use_rev;
+  xexp_t           s3_sub_shift;
+  logic            s3_right;
+  logic [SH_W-1:0] s3_right_amount;
+  logic [W-1:0]    s3_cap;
+  logic            s3_sign;
+  logic            s3_zero_sign;
+  logic            s3_nan, s3_invalid, s3_inf, s3_inf_sign;
+  rmode_e          s3_rmode;
 
   always_ff @(posedge clk_i) begin
-    s3_fwd       <= effective_sub ? diff[W-1:0] : sum;
-    s3_rev       <= diff_rev;
-    s3_use_rev   <= effective_sub && diff[W];
-    s3_sub_shift <= s2_sub_shift;
-    s3_sign      <= (effective_sub && diff[W]) ? s2_add_sign : s2_prod_sign;
-    s3_zero_sign <= effective_sub ? (s2_rmode == RM_RDN) : s2_prod_sign;
-    s3_nan       <= s2_nan;
-    s3_invalid   <= s2_invalid;
-    s3_inf       <= s2_inf;
-    s3_inf_sign  <= s2_inf_sign;
-    s3_rmode     <= s2_rmode;
+    s3_fwd          <= effective_sub ? diff[W-1:0] : sum;
+    s3_rev          <= diff_rev;
+    s3_use_rev      <= effective_sub && diff[W];
+    s3_sub_shift    <= s2_sub_shift;
+    s3_right        <= right;
+    s3_right_amount <= right_amount;
+    s3_cap          <= cap;
+    s3_sign         <= (effective_sub && diff[W]) ? s2_add_sign : s2_prod_sign;
+    s3_zero_sign    <= effective_sub ? (s2_rmode == RM_RDN) : s2_prod_sign;
+    s3_nan          <= s2_nan;
+    s3_invalid      <= s2_invalid;
+    s3_inf          <= s2_inf;
+    s3_inf_sign     <= s2_inf_sign;
+    s3_rmode        <= s2_rmode;
   end
 
   // ---------------------------------------------------------------------------
-  // E4 MAGNITUDE, LEADING ZEROS AND NORMALIZE
+  // E4 LEADING ZEROS AND NORMALIZE
   // ---------------------------------------------------------------------------
+  // Both orders of the difference are counted, so the select between them runs
+  // beside the counters instead of ahead of them.
   logic [W-1:0]    magnitude;
-  logic [SH_W-1:0] lead_zeros;
+  logic [SH_W-1:0] fwd_zeros;
+  logic [SH_W-1:0] rev_zeros;
+  logic [SH_W-1:0] shift_left;
+  logic [W-1:0]    left_win;
+  logic [2*W-1:0]  right_win;
 
   assign magnitude = s3_use_rev ? s3_rev : s3_fwd;
 
   pds_vfma_lzc #(
     .WIDTH (W),
     .CNT_W (SH_W)
-  ) u_lzc (
-    .value_i (magnitude),
-    .count_o (lead_zeros)
+  ) u_lzc_fwd (
+    .value_i (s3_fwd | s3_cap),
+    .count_o (fwd_zeros)
   );
 
-  // NORMALIZE
-  // A result below the normal range is aligned to the subnormal LSB, which may need
-  // a right shift. Only one of the two shifts is ever non-zero, so they run side by side.
-  xexp_t           lz_signed;
-  logic            normal;
-  xexp_t           shift;
-  logic [SH_W-1:0] shift_left;
-  logic [SH_W-1:0] shift_right;
-  logic [W-1:0]    left_win;
-  logic [2*W-1:0]  right_win;
+  pds_vfma_lzc #(
+    .WIDTH (W),
+    .CNT_W (SH_W)
+  ) u_lzc_rev (
+    .value_i (s3_rev | s3_cap),
+    .count_o (rev_zeros)
+  );
 
-  assign lz_signed   = xexp_t'(lead_zeros);
-  assign normal      = (lz_signed <= s3_sub_shift);
-  assign shift       = normal ? lz_signed : s3_sub_shift;
-  assign shift_left  = (shift >= 0) ? SH_W'(shift) : '0;
-  assign shift_right = (shift >= 0) ? '0
-                     : (-shift > xexp_t'(W)) ? SH_W'(W)
-                     : SH_W'(-shift);
-  assign left_win    = magnitude << shift_left;
-  assign right_win   = {magnitude, {W{1'b0}}} >> shift_right;
+  assign shift_left = s3_use_rev ? rev_zeros : fwd_zeros;
+  assign left_win   = magnitude << shift_left;
+  assign right_win  = {magnitude, {W{1'b0}}} >> s3_right_amount;
+
+  // Exponent field less one of a normal result, and the fields with the hidden bit and its carry
+  logic [XEXP_W-1:0] exp_m1;
+
+  assign exp_m1 = XEXP_W'(s3_sub_shift - xexp_t'(shift_left));
 
   logic [W-1:0]      s4_window;
   logic              s4_right_sticky;
   logic              s4_mag_zero;
-  logic              s4_normal;
-  logic [XEXP_W-1:0] s4_exp_m1;
-  logic              s4_one_below;   // exactly one binade below the normal range
+  logic [EXP_W-1:0]  s4_exp [1:2];
+  logic              s4_exp_huge [1:2];
   logic              s4_sign;
   logic              s4_zero_sign;
   logic              s4_nan, s4_invalid, s4_inf, s4_inf_sign;
   rmode_e            s4_rmode;
 
   always_ff @(posedge clk_i) begin
-    s4_window         <= (shift < 0) ? right_win[2*W-1:W] : left_win;
-    s4_right_sticky   <= (shift < 0) && (|right_win[W-1:0]);
-    s4_mag_zero       <= (magnitude == '0);
-    s4_normal         <= normal;
-    s4_exp_m1         <= normal ? XEXP_W'(s3_sub_shift - lz_signed) : '0;
-    s4_one_below      <= (lz_signed == s3_sub_shift + xexp_t'(1));
-    s4_sign           <= s3_sign;
-    s4_zero_sign      <= s3_zero_sign;
-    s4_nan            <= s3_nan;
-    s4_invalid        <= s3_invalid;
-    s4_inf            <= s3_inf;
-    s4_inf_sign       <= s3_inf_sign;
-    s4_rmode          <= s3_rmode;
+    s4_window       <= s3_right ? right_win[2*W-1:W] : left_win;
+    s4_right_sticky <= s3_right && (|right_win[W-1:0]);
+    s4_mag_zero     <= (magnitude == '0);
+    for (int k = 1; k <= 2; k++) begin
+      s4_exp[k]      <= EXP_W'(exp_m1 + XEXP_W'(k));
+      s4_exp_huge[k] <= (exp_m1 + XEXP_W'(k)) >= XEXP_W'(EXP_ONES);
+    end
+    s4_sign         <= s3_sign;
+    s4_zero_sign    <= s3_zero_sign;
+    s4_nan          <= s3_nan;
+    s4_invalid      <= s3_invalid;
+    s4_inf          <= s3_inf;
+    s4_inf_sign     <= s3_inf_sign;
+    s4_rmode        <= s3_rmode;
   end
 
   // ---------------------------------------------------------------------------
   // E5 ROUND AND PACK
   // ---------------------------------------------------------------------------
-  logic [P-1:0]            sig;
-  logic                    rnd_bit;
-  logic                    sticky;
-  logic                    inexact;
-  logic                    increment;
-  logic [XEXP_W+FRAC_W-1:0] packed_value;
-  logic                    overflow;
-  logic                    overflow_to_inf;
-  logic                    carry_unbounded;
-  logic                    tiny;
+  // The rounded significand is taken from an incrementer beside the rounding
+  // decision. Its carry into the hidden bit and beyond comes from an AND of the
+  // low bits, so no select here waits on the incrementer.
+  logic              normal;
+  logic [P-1:0]      sig;
+  logic              rnd_bit;
+  logic              sticky;
+  logic              inexact;
+  logic              increment;
+  logic [FRAC_W-1:0] sig_plus_one;
+  logic [FRAC_W-1:0] frac;
+  logic              low_ones;
+  logic [1:0]        top;            // bits P and P-1 of the rounded significand
+  logic [EXP_W-1:0]  exp_field;
+  logic              overflow;
+  logic              carry_unbounded;
+  logic              one_below;      // exactly one binade below the normal range
+  logic              tiny;
 
-  assign sig       = s4_window[W-1 -: P];
-  assign rnd_bit   = s4_window[W-1-P];
-  assign sticky    = (|s4_window[W-2-P:0]) || s4_right_sticky;
-  assign inexact   = rnd_bit || sticky;
-  assign increment = round_up(s4_rmode, s4_sign, sig[0], rnd_bit, sticky);
-
-  // The significand's hidden bit carries into the exponent field, so a rounding carry
-  // moves a subnormal to the normal range or a normal to the next binade.
-  assign packed_value = {s4_exp_m1, {FRAC_W{1'b0}}} + (XEXP_W+FRAC_W)'(sig) + (XEXP_W+FRAC_W)'(increment);
-  assign overflow     = (packed_value[XEXP_W+FRAC_W-1:FRAC_W] >= XEXP_W'(EXP_ONES));
+  assign normal       = s4_window[W-1];
+  assign sig          = s4_window[W-1 -: P];
+  assign rnd_bit      = s4_window[W-1-P];
+  assign sticky       = (|s4_window[W-2-P:0]) || s4_right_sticky;
+  assign inexact      = rnd_bit || sticky;
+  assign increment    = round_up(s4_rmode, s4_sign, sig[0], rnd_bit, sticky);
+  assign sig_plus_one = sig[FRAC_W-1:0] + FRAC_W'(1);
+  assign frac         = increment ? sig_plus_one : sig[FRAC_W-1:0];
+  assign low_ones     = &sig[FRAC_W-1:0];
 
   always_comb begin
-    case (s4_rmode)
-      RM_RTZ:  overflow_to_inf = 1'b0;
-      RM_RDN:  overflow_to_inf = s4_sign;
-      RM_RUP:  overflow_to_inf = !s4_sign;
-      default: overflow_to_inf = 1'b1;
+    if (increment && low_ones) begin
+      top = {sig[P-1], !sig[P-1]};
+    end else begin
+      top = {1'b0, sig[P-1]};
+    end
+  end
+
+  // A normal window always has its hidden bit, and a subnormal one no exponent beyond it.
+  always_comb begin
+    exp_field = '0;
+    overflow  = 1'b0;
+    case (top)
+      2'b10: begin
+        exp_field = s4_exp[2];
+        overflow  = s4_exp_huge[2];
+      end
+      2'b01: begin
+        exp_field = normal ? s4_exp[1] : EXP_W'(1);
+        overflow  = normal && s4_exp_huge[1];
+      end
+      default: exp_field = '0;
     endcase
   end
 
   // Tininess is judged after rounding with an unbounded exponent. Only a result one binade
   // below the normal range can round up out of it, and its P-bit rounding is read one bit higher.
+  assign one_below       = !s4_window[W-1] && s4_window[W-2];
   assign carry_unbounded = (&s4_window[W-2 -: P])
                         && round_up(s4_rmode, s4_sign, s4_window[W-1-P], s4_window[W-2-P],
                                     (|s4_window[W-3-P:0]) || s4_right_sticky);
-  assign tiny = !s4_normal && !(s4_one_below && carry_unbounded);
+  assign tiny = !normal && !(one_below && carry_unbounded);
 
   always_comb begin
     flags_o = '0;
@@ -371,12 +416,12 @@ module pds_vfma_fp_lane
     end else if (s4_mag_zero) begin
       result_o = {s4_zero_sign, {(FMT_W - 1){1'b0}}};
     end else if (overflow) begin
-      result_o   = overflow_to_inf ? {s4_sign, EXP_ONES, {FRAC_W{1'b0}}}
-                                   : {s4_sign, EXP_ONES - EXP_W'(1), {FRAC_W{1'b1}}};
+      result_o   = overflow_to_inf(s4_rmode, s4_sign) ? {s4_sign, EXP_ONES, {FRAC_W{1'b0}}}
+                                                      : {s4_sign, EXP_ONES - EXP_W'(1), {FRAC_W{1'b1}}};
       flags_o.of = 1'b1;
       flags_o.nx = 1'b1;
     end else begin
-      result_o   = {s4_sign, packed_value[EXP_W+FRAC_W-1:0]};
+      result_o   = {s4_sign, exp_field[EXP_W-1:0], frac};
       flags_o.nx = inexact;
       flags_o.uf = tiny && inexact;
     end
