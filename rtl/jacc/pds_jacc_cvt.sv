@@ -1,6 +1,7 @@
-// One accumulator value to fp32: carry resolve, magnitude, leading zeros, then round and pack.
+// One accumulator value to fp32: carry resolve, magnitude, normalize, then round and pack.
 module pds_jacc_cvt
   import pds_pkg::*;
+  import pds_fp_pkg::*;
   import pds_jacc_pkg::*;
 (
   input  logic        clk_i,
@@ -20,16 +21,6 @@ module pds_jacc_cvt
 
   function automatic int unsigned seg_width(input int unsigned seg);
     return (seg == SEGS - 1) ? TOP_W : SEG_W;
-  endfunction
-
-  function automatic logic round_up(rmode_e rmode, logic sign, logic lsb, logic rnd, logic stk);
-    case (rmode)
-      RM_RTZ:  round_up = 1'b0;
-      RM_RDN:  round_up = sign && (rnd || stk);
-      RM_RUP:  round_up = !sign && (rnd || stk);
-      RM_RMM:  round_up = rnd;
-      default: round_up = rnd && (stk || lsb);
-    endcase
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -105,9 +96,12 @@ module pds_jacc_cvt
   end
 
   // ---------------------------------------------------------------------------
-  // LEADING ZEROS
+  // LEADING ZEROS AND NORMALIZE
   // ---------------------------------------------------------------------------
-  logic [LZ_W-1:0] lead_zeros;
+  // The rounding add has a stage of its own, so this stage ends with the
+  // significand, its round bit and the sticky bit of everything below.
+  logic [LZ_W-1:0]  lead_zeros;
+  logic [ACC_W-1:0] window;
 
   always_comb begin
     lead_zeros = LZ_W'(ACC_W);
@@ -116,40 +110,36 @@ module pds_jacc_cvt
     end
   end
 
-  logic [ACC_W-1:0] norm_magnitude_q;
-  logic [LZ_W-1:0]  norm_lead_zeros_q;
+  assign window = magnitude_q << lead_zeros;
+
+  logic [SIG_W-1:0] norm_significand_q;
+  logic             norm_rnd_q;
+  logic             norm_sticky_q;
+  logic [7:0]       norm_exp_m1_q;
   logic             norm_zero_q;
   logic             norm_sign_q;
 
   always_ff @(posedge clk_i) begin
-    norm_magnitude_q  <= magnitude_q;
-    norm_lead_zeros_q <= lead_zeros;
-    norm_zero_q       <= (magnitude_q == '0);
-    norm_sign_q       <= sign_q;
+    norm_significand_q <= window[ACC_W-1 -: SIG_W];
+    norm_rnd_q         <= window[ACC_W-1-SIG_W];
+    norm_sticky_q      <= |window[ACC_W-2-SIG_W:0];
+    norm_exp_m1_q      <= 8'(EXP_BASE - 1) - 8'(lead_zeros);
+    norm_zero_q        <= (magnitude_q == '0);
+    norm_sign_q        <= sign_q;
   end
 
   // ---------------------------------------------------------------------------
-  // NORMALIZE, ROUND AND PACK
+  // ROUND AND PACK
   // ---------------------------------------------------------------------------
   // The hidden bit lands in the exponent field, so a rounding carry out of the significand
   // moves the value to the next binade. The exponent stays far inside the fp32 range.
-  logic [ACC_W-1:0] window;
-  logic [SIG_W-1:0] significand;
-  logic             rnd_bit;
-  logic             sticky;
-  logic             increment;
-  logic [7:0]       exp_m1;
-  logic [30:0]      packed_value;
+  logic        increment;
+  logic [30:0] packed_value;
 
-  assign window       = norm_magnitude_q << norm_lead_zeros_q;
-  assign significand  = window[ACC_W-1 -: SIG_W];
-  assign rnd_bit      = window[ACC_W-1-SIG_W];
-  assign sticky       = |window[ACC_W-2-SIG_W:0];
-  assign increment    = round_up(rmode_i, norm_sign_q, significand[0], rnd_bit, sticky);
-  assign exp_m1       = 8'(EXP_BASE - 1) - 8'(norm_lead_zeros_q);
-  assign packed_value = {exp_m1, 23'b0} + 31'(significand) + 31'(increment);
+  assign increment    = round_up(rmode_i, norm_sign_q, norm_significand_q[0], norm_rnd_q, norm_sticky_q);
+  assign packed_value = {norm_exp_m1_q, 23'b0} + 31'(norm_significand_q) + 31'(increment);
 
   assign result_o  = norm_zero_q ? '0 : {norm_sign_q, packed_value};
-  assign inexact_o = !norm_zero_q && (rnd_bit || sticky);
+  assign inexact_o = !norm_zero_q && (norm_rnd_q || norm_sticky_q);
 
 endmodule
