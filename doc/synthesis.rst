@@ -113,7 +113,13 @@ Run K was made after the CSR walk engine and JACC were wired into the top level,
 Changes for timing
 ------------------
 
-No change alters a latency of the specification's latency table.
+Only the floating-point change of run M alters the specification's latency table: segmented ops go from 15 to 16 bundles, and the carry-to-carry latency of 3 bundles is new. The other changes keep every latency.
+
+- Floating-point adds (run M). Every add of the ALU slot's segmented reduction now has three phases in separate stages. Align compares the exponents and shifts each operand by its own exponent difference, so the shifters do not wait for the compare, and the compare only picks a shifted operand and the order. Add forms the exact sum and two sums with the rounding injected at the two places the result LSB can take (bits 4 and 3 of the sum for an addition, 3 and 2 for a subtraction), counts the leading zeros of a near-path difference with a cap at the subnormal limit, and decides from the exact sum's top bits which rounded sum is the result. Select takes that sum, clears the LSB of a tie under ties-to-even, picks a precomputed exponent by the rounding carry, and shifts a near-path difference by the registered count. The near path (a subtraction with exponents at most one apart that loses its top bit) is exact, so it never rounds, and the far path never shifts by more than one place, so no stage holds a carry-propagate add with a full-width shift or with a wide select that waits on its carry. Select shares a stage with the next add's align, so a tree level still takes two stages, and the carry join's two adds ((first + head) + second) take four. The segmented latency grows by one bundle to 16. The carry loop (old first + tail) closes in three cycles, which the specification states as the carry-to-carry latency. The other combinations (integer sums, minimum and maximum) start from registered operands in the add stage.
+- FMA slot, E4 and E5 (run M). Both normalize amounts now come from the exponent alone in E3: the right shift of a result below the normal range, and a marker bit that caps the leading-zero count of the left shift. E4 counts the leading zeros of the difference and of its reverse side by side and shifts, with no compare or negation after the count and with the reverse select beside the counters. E5 takes the rounded significand from an incrementer beside the rounding decision, and the carry into the exponent from an AND of the low bits, so no select waits on the incrementer. The latency stays at 6.
+- ALU conversions (run M). The fp32 to fp16 and the integer to floating-point conversions rounded, shifted a subnormal result and selected the overflow result in one stage. The shared rounder now aligns and decides the rounding in one stage and increments and packs in the next, with the overflow and exponent chosen from precomputed values. fp32 to fp16 aligns in the stage that used to only register the operand, and integer to floating point decides in its normalize stage, so the class C latency stays at 4.
+- JACC readout conversion (run M). The normalize shift moved from the rounding stage into the leading-zero stage, so the rounding add has a stage of its own. The readout latency is unchanged.
+- The rounding decision, the overflow choice and the rounding injection are one package (``pds_fp_pkg``) for the ALU, FMA and JACC conversions.
 
 - Load-store unit, bank arbitration (run I). The fixed path's column map (which columns its access uses, their rows and the lane each column takes) is worked out in the register-read cycle and registered, so the access stage drives the arbiter from registers and the access itself stays in c+2. While a DMA or host request is aged, the scheduler is kept off every column, and an aged CSR read waits until no client is aged, so the scheduler's block no longer waits for the column decode of the DMA and host requests. The macro inputs select a granted client last, after the sources known early. A client's hole request to decode is registered, so decode sees it a cycle later and the grant no longer reaches the issue hold, and the client port's access registers load every request instead of only the granted one. The grants themselves stay in the request cycle, because a grant means that the access is made in that cycle: a DMA burst completes on its last grant, and ordering with the core rests on that. ``make -C dv vlsu`` passes, with the longest wait at 20 cycles against the bound of 48.
 
@@ -130,20 +136,20 @@ Remaining misses
 
 By the report of run H, unless another run is named, these paths fail in units that we do not change here. The bank arbitration paths of run H no longer fail in run I.
 
-- ALU slot segmented reduction (run I). The first half of the fp32 adders in the reduction tree (``u_seg.u_single_tree``, from ``wide_data_q`` and the level-1 registers to ``u_add.mid_s``) and of the join's carry loop fail the report by up to 447 ps, and the join's last adder reaches the register file through the write data (``u_vrf.slice_q``, 4,779 endpoints, -204 ps). The estimate meets both. The adder's first half holds the magnitude compare, the exponent difference, the alignment shift and the significand add.
+- ALU slot segmented reduction (run I). The first half of the fp32 adders in the reduction tree (``u_seg.u_single_tree``, from ``wide_data_q`` and the level-1 registers to ``u_add.mid_s``) and of the join's carry loop fail the report by up to 447 ps, and the join's last adder reaches the register file through the write data (``u_vrf.slice_q``, 4,779 endpoints, -204 ps). The estimate meets both. The adder's first half holds the magnitude compare, the exponent difference, the alignment shift and the significand add. The unit run M, with the adds split into three phases, no longer fails there (see Run M).
 - Scalar register write. From the decode issue registers (``u_decode.s0_q``, ``s1_q``) to ``u_scalar.regs_q``, report -336 ps. The scalar ALU result and the write-port select share one cycle.
 - Scalar multiplier partial products (``u_mul_s0``, ``u_mul_s1``, ``b_low_q`` to ``pp_high_low_q``), report -221 ps, met by the estimate (+221 ps).
 
 These misses remain in the units that we changed:
 
-- FMA slot. The E4 select (``s3_use_rev`` to ``s4_window``, 77 bits) misses the report by 751 ps and meets the estimate, because the report leaves its buffering out.
+- FMA slot. The E4 select (``s3_use_rev`` to ``s4_window``, 77 bits) misses the report by 751 ps and meets the estimate, because the report leaves its buffering out. In the unit run M it meets the report (see Run M).
 - DMA. The grant still reaches the channels' ``outstanding_q`` through the burst completion, the engine arbitration (``u_vm.last_write_q``) and the write engine's read address (``u_wr.read_addr_q``, ``beats_left_q``), at -347 ps by the report. The kernel push check (``kern_check_base_end_q`` and ``kern_check_span_q`` to a channel's ``end_q``, ``desc_q`` and ``fence_mask_q``, run E -343 ps, run H -195 ps) holds the window-end add, the ownership compares and the channel load in one cycle. It can be split only with a change of the order between a kernel push and a host push that the specification fixes, or of the one-cycle response of the DMA's register bus.
 - Host control. ``step_q`` is reached by the vector-memory grant (-316 ps), and ``state_q``, ``bus_wdata_q`` and ``rdata_q`` by the DMA's error response (up to -122 ps), both within the cones above.
 
 Unit runs
 ---------
 
-The unit runs below were made by ``make synth-units`` before the top level existed and before the changes above, and have not been repeated.
+The unit runs in the table below were made by ``make synth-units`` before the top level existed and before the changes above. Run M repeats three of them on the current RTL.
 
 ========== ======= ========= ========== ======== ========= =========== ======
 Unit       Cells   Registers Area (um2) Estimate Report    Report TNS  Target
@@ -153,6 +159,23 @@ pds_valu   237,246 10,792    26,955     -44 ps   -399 ps   -129,049 ps missed
 pds_scalar 16,992  1,496     2,329      +26 ps   +108 ps   0           met
 pds_vrf    127,240 16,608    17,637     +465 ps  +758 ps   0           met
 ========== ======= ========= ========== ======== ========= =========== ======
+
+Run M
+~~~~~
+
+Run M synthesized the three units with floating-point adds or roundings alone, after the changes marked run M under Changes for timing, with ``make synth-unit-valu``, ``make synth-unit-vfma`` and ``make synth-unit-jacc`` (``SYNTH_THREADS=4``). The full design has not been synthesized on this RTL.
+
+========== ======= ========= ========== ========= ========= =========== ======= =========================================
+Unit       Cells   Registers Area (um2) Estimate  Report    Report TNS  Failing Worst path by the report
+========== ======= ========= ========== ========= ========= =========== ======= =========================================
+pds_valu   229,764 37,677    30,661     +69 ps    -44 ps    -84 ps      2       fp32 tree, add stage (``align_q`` swap to ``lead_zeros``)
+pds_vfma   246,148 36,590    33,203     -246 ps   -174 ps   -66,087 ps  716     fp32 lane, E3 sum (``s2_clamp`` to ``s3_rev``)
+pds_jacc   176,366 31,313    24,968     +80 ps    +203 ps   0           0       readout normalize (``norm_sticky_q``)
+========== ======= ========= ========== ========= ========= =========== ======= =========================================
+
+- ALU slot. The segmented reduction's first tree level and carry loop no longer fail the report. The two failing endpoints are in the add stage of the fp32 tree's first level, where the operand order (a register with a fan-out of about 50, unbuffered in the report) selects the adder inputs and the exact difference goes through the leading-zero count. That stage holds one carry-propagate add and no shift or wide select after it. The select stages, each shared with the next add's align, meet the report by 73 ps or more.
+- FMA slot. No E4 or E5 endpoint fails the report (the E4 registers meet it by 148 ps, against -365 ps in run L). Every failing endpoint is in E3 of an fp32 lane (``s2_clamp`` and ``s2_add`` to ``s3_rev``, ``s3_fwd`` and ``s3_sign``), the significand sum with its carry-save tree, which holds no shift and no wide select. The estimate's latest path is not in the floating-point lanes. It runs from an INT16 accumulator register (``s4_stage``) to the trace port (``trace.acc_data``), an output port with the unit constraint's 600 ps output delay, and misses by 246 ps. We have not changed that path.
+- JACC. Every endpoint meets both figures, and the worst is the readout conversion's new normalize stage.
 
 Limitations
 -----------
