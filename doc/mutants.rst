@@ -483,6 +483,31 @@ m129 ctrl   control  not      ctrl   killed
 m130 ctrl   datapath const    ctrl   killed
 ==== ====== ======== ======== ====== ========= ==============================
 
+The floating-point timing changes rewrote the segmented reduction's adder,
+combination, tree and carry join, the ALU rounder, the FMA lane's last three
+stages and the JACC readout conversion, which removed or moved the lines of
+m015, m017, m018, m019, m056, m075, m096 and m097 in the ALU slot, m057 in
+the FMA slot and m038 in JACC. These ten rows left the table with
+``draw.py --drop``, and the seventh draw replaces them in kind
+(``--units valu --control 2 --datapath 6``, then ``--units vfma --control 0
+--datapath 1`` and ``--units jacc --control 0 --datapath 1``). The new rows
+have not been run yet.
+
+==== ====== ======== ======== ====== ========= ==============================
+Id   Unit   Class    Operator Test   Result    Action
+==== ====== ======== ======== ====== ========= ==============================
+m131 valu   control  stuck0   valu   not run
+m132 valu   control  not      valu   not run
+m133 valu   datapath stuck0   valu   not run
+m134 valu   datapath stuck0   valu   not run
+m135 valu   datapath stuck0   valu   not run
+m136 valu   datapath andor    valu   not run
+m137 valu   datapath stuck0   valu   not run
+m138 valu   datapath stuck0   valu   not run
+m139 vfma   datapath const    vfma   not run
+m140 jacc   datapath not      jacc   not run
+==== ====== ======== ======== ====== ========= ==============================
+
 Survivors
 ---------
 
