@@ -502,6 +502,17 @@ the host control rows by the testbench's page check and by the bound
 checkers of host control and the switch sequencer, the scalar rows by the
 scalar test's value and trace checks.
 
+The floating-point timing changes rewrote the segmented reduction's adder,
+combination, tree and carry join, the ALU rounder, the FMA lane's last three
+stages and the JACC readout conversion, which removed or moved the lines of
+m015, m017, m018, m019, m056, m075, m096 and m097 in the ALU slot, m057 in
+the FMA slot and m038 in JACC. These ten rows left the table with
+``draw.py --drop``, and a draw made beside the seventh replaces them in kind
+(``--units valu --control 2 --datapath 6``, then ``--units vfma --control 0
+--datapath 1`` and ``--units jacc --control 0 --datapath 1``). Both draws
+numbered their rows from m131, so these ten were renumbered m138 to m147 when
+the two were merged.
+
 ==== ====== ======== ======== ====== ========= ==============================
 Id   Unit   Class    Operator Test   Result    Action
 ==== ====== ======== ======== ====== ========= ==============================
@@ -519,6 +530,16 @@ m134 scalar control  stuck0   scalar killed
 m135 scalar control  eq       scalar killed
 m136 scalar datapath const    scalar killed
 m137 scalar datapath not      scalar killed
+m138 valu   control  stuck0   valu   not run
+m139 valu   control  not      valu   not run
+m140 valu   datapath stuck0   valu   not run
+m141 valu   datapath stuck0   valu   not run
+m142 valu   datapath stuck0   valu   not run
+m143 valu   datapath andor    valu   not run
+m144 valu   datapath stuck0   valu   not run
+m145 valu   datapath stuck0   valu   not run
+m146 vfma   datapath const    vfma   not run
+m147 jacc   datapath not      jacc   not run
 ==== ====== ======== ======== ====== ========= ==============================
 
 Survivors
