@@ -123,6 +123,35 @@ Tests
        uninterrupted model runs. After every switch ``CTX_STATUS``,
        ``STATUS`` and ``IRQ_STATUS`` bit 8 are checked, and the switch time
        is held to its limit
+   * - preemption with waiting walk reads (``preempt_spmv_loads``)
+     - top
+     - the pipelined SpMV loop with a unit-stride load in its free LS slot
+       of every pair period, alternating between two lines of the index
+       array so that the walk's line reads wait behind the fixed path,
+       stopped once at every bundle of the loop body. Each run's y is
+       compared with the model, with an uninterrupted model run and with
+       the exact row sums, which are exact in fp16, so a nonzero dropped or
+       counted twice is seen, and the queue positions with the
+       uninterrupted run
+   * - new walk after a walk error (``csr_restart_after_error``)
+     - top
+     - a walk fails at row 3 under unit-stride loads to its own index and
+       value lines, the kernel pops its chunk and the empty chunk after the
+       end, and a new walk on other arrays is written and started after 0
+       to 23 extra bundles. The failing walk's columns meet an x of 64, so
+       any of its entries in the new walk's queues changes a sum. Runs
+       whose new mode write issues within 16 cycles of the error interrupt
+       are counted, and at least one is required
+   * - walk error in a prefetched row_ptr line (``csr_error_prefetched``,
+       ``csr_error_prefetched_preempt``)
+     - top
+     - short rows before a failing row whose row_ptr entry lies inside the
+       second row_ptr line, with the kernel waiting 150 loop passes before
+       its first pop. Every row before the failing row must hold its exact
+       sum and every row from it on must stay zero, with the walk status
+       and positions of the model. The preempt variant stops the kernel
+       once at every bundle from the walk start to the last scatter, with a
+       kernel in the other slot that runs a walk of its own
    * - kernel switch time
      - top
      - the specification's worst case (four one-column gathers in flight,

@@ -44,7 +44,9 @@ RUNS := main_path:1 \
         fresh_start_next:1 fresh_start_same_slot:1 fresh_start_preempted:1 resume_start:1 \
         page_random:1 page_random:2 page_random:3 page_random:4 page_random:5 \
         page_random:6 page_random:7 page_random:8 stream_pointer_affine:1 \
-        resume_held_wait:1
+        resume_held_wait:1 \
+        preempt_spmv_loads:1 csr_restart_after_error:1 \
+        csr_error_prefetched:1 csr_error_prefetched:2 csr_error_prefetched_preempt:1
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
