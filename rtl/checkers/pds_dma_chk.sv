@@ -47,7 +47,19 @@ module pds_dma_chk
   input logic                           kern_calc,
   input logic                           stage_cfg_write,
   input logic                           ctx_stage_write,
-  input logic                           ctx_clear
+  input logic                           ctx_clear,
+
+  input logic [1:0]                     kern_channel,
+  input word_t [6:0]                    kern_stage,
+  input logic [VM_ADDR_W:0]             kern_end,
+  input logic [1:0]                     host_channel,
+  input word_t [6:0]                    host_stage,
+  input logic [VM_ADDR_W:0]             host_end,
+  input logic [DMA_CHANNELS-1:0][1:0]   count,
+  input logic [DMA_CHANNELS-1:0]        stopped,
+  input logic [2*DMA_CHANNELS-1:0]      slot_finish,
+  input logic [DMA_CHANNELS-1:0]        burst_fire,
+  input logic [DMA_CHANNELS-1:0]        burst_done
 );
 
   localparam int unsigned MAX_OUTSTANDING = 4;
@@ -202,6 +214,124 @@ module pds_dma_chk
     end
   end
 
+  // PUSH RULES
+  // The window of a pushed descriptor, from its fields as the specification
+  // gives it, half open and 34 bits wide so that nothing wraps.
+  localparam logic [33:0] CTX_LO = 34'(CTX_AREA0_BASE);
+  localparam logic [33:0] VM_END = 34'h4_0000;
+
+  // The rules read only some bits of each field.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [33:0] window_end(word_t [6:0] desc);
+    return 34'(desc[1][VM_ADDR_W-1:0]) + 34'(desc[3][15:0] - 16'd1) * 34'(desc[5][15:0]) + 34'(desc[2][15:0]);
+  endfunction
+
+  function automatic logic well_formed(word_t [6:0] desc);
+    return desc[0][3:0] == '0 && desc[1][3:0] == '0 && desc[2][3:0] == '0 && desc[4][3:0] == '0
+           && desc[5][3:0] == '0 && desc[2][15:0] != '0 && desc[3][15:0] != '0
+           && desc[1][31:VM_ADDR_W] == '0 && desc[2][31:16] == '0 && desc[3][31:16] == '0
+           && desc[4][31:16] == '0 && desc[5][31:16] == '0 && window_end(desc) <= VM_END;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic        kern_accept;
+  logic        host_accept;
+  logic [33:0] kern_window_end;
+  logic [33:0] host_window_end;
+  logic        kern_clash;
+  logic        host_clash;
+
+  assign kern_accept     = kern_check && kern_result == DMA_OK;
+  assign host_accept     = host_check && host_result == DMA_OK;
+  assign kern_window_end = window_end(kern_stage);
+  assign host_window_end = window_end(host_stage);
+
+  always_comb begin
+    kern_clash = kern_window_end > CTX_LO;
+    host_clash = host_window_end > CTX_LO;
+    for (int s = 0; s < 2 * DMA_CHANNELS; s++) begin
+      if (slot_valid[s] && 2'(s >> 1) != kern_channel && 34'(kern_stage[1][VM_ADDR_W-1:0]) < 34'(slot_end[s])
+          && 34'(slot_lo[s]) < kern_window_end) begin
+        kern_clash = 1'b1;
+      end
+      if (slot_valid[s] && 2'(s >> 1) != host_channel && 34'(host_stage[1][VM_ADDR_W-1:0]) < 34'(slot_end[s])
+          && 34'(slot_lo[s]) < host_window_end) begin
+        host_clash = 1'b1;
+      end
+    end
+    if (kern_accept && kern_channel != host_channel
+        && 34'(kern_stage[1][VM_ADDR_W-1:0]) < host_window_end
+        && 34'(host_stage[1][VM_ADDR_W-1:0]) < kern_window_end) begin
+      host_clash = 1'b1;
+    end
+  end
+
+  // An accepted descriptor is well formed, finds room on a running channel,
+  // and its window meets no live window of another channel and no context
+  // area. The end kept for it is the end of that window.
+  a_kern_accept_own: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    kern_accept |-> well_formed(kern_stage) && !kern_clash && count[kern_channel] < 2'd2 && !stopped[kern_channel]
+                    && 34'(kern_end) == kern_window_end
+  ) else $error("dma.go on channel %0d accepted against the push rules", kern_channel);
+
+  a_host_accept_own: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    host_accept |-> well_formed(host_stage) && !host_clash && !stopped[host_channel]
+                    && count[host_channel] + 2'(kern_accept && kern_channel == host_channel) < 2'd2
+                    && 34'(host_end) == host_window_end
+  ) else $error("host push on channel %0d accepted against the push rules", host_channel);
+
+  // A channel's queue changes only by an accepted push or a finish, so a
+  // refused push leaves every slot and window as it was.
+  for (genvar s = 0; s < 2 * DMA_CHANNELS; s++) begin : g_queue
+    logic               pushed;
+    logic               held_q;         // previous cycle, after reset, without a push
+    logic               kept_q;         // valid and not finishing in the previous cycle
+    vmaddr_t            lo_q;
+    logic [VM_ADDR_W:0] end_q;
+
+    assign pushed = (kern_accept && kern_channel == 2'(s >> 1)) || (host_accept && host_channel == 2'(s >> 1));
+
+    always_ff @(posedge clk_i) begin
+      held_q <= rst_ni && !pushed;
+      kept_q <= slot_valid[s] && !slot_finish[s];
+      lo_q   <= slot_lo[s];
+      end_q  <= slot_end[s];
+    end
+
+    a_queue_model: assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      held_q |-> slot_valid[s] == kept_q && (!kept_q || (slot_lo[s] == lo_q && slot_end[s] == end_q))
+    ) else $error("slot %0d changed without an accepted push", s);
+
+    a_finish_live: assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      slot_finish[s] |-> slot_valid[s]
+    ) else $error("slot %0d finished while empty", s);
+  end
+
+  // PROGRESS
+  // While a descriptor is held and QUIESCE is off, some channel starts a
+  // burst, completes one or finishes a descriptor at least once in
+  // FINISH_WAIT cycles. The test memories answer far sooner.
+  localparam int unsigned FINISH_WAIT = 4096;
+
+  int unsigned stall;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || slot_valid == '0 || quiesce || burst_fire != '0 || burst_done != '0 || slot_finish != '0) begin
+      stall <= 0;
+    end else begin
+      stall <= stall + 1;
+    end
+  end
+
+  a_finish_bound: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    stall < FINISH_WAIT
+  ) else $error("DMA holds descriptors without progress for %0d cycles", stall);
+
   // REGISTER BUS
   // The host window sizes are recomputed in the cycle after a staging write,
   // which relies on requests being at least two cycles apart.
@@ -281,5 +411,16 @@ bind pds_dma pds_dma_chk u_pds_dma_chk (
   .kern_calc       (kern_calc_q),
   .stage_cfg_write (cfg.wr_en && cfg.wr_group == CFG_GRP_DMA),
   .ctx_stage_write (ctx_stage_wr),
-  .ctx_clear       (ctx_req_i.clear)
+  .ctx_clear       (ctx_req_i.clear),
+  .kern_channel    (kern_check_channel_q),
+  .kern_stage      (kern_check_stage_q),
+  .kern_end        (kern_end),
+  .host_channel    (host_check_channel_q),
+  .host_stage      (host_check_stage),
+  .host_end        (host_end),
+  .count           (ch_count),
+  .stopped         (ch_stopped),
+  .slot_finish     (slot_finish),
+  .burst_fire      (ch_burst_valid & ch_burst_ready),
+  .burst_done      (ch_burst_done)
 );
