@@ -177,7 +177,8 @@ FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_c
                csr/csr_cursor.sby:row_progress csr/csr_cursor.sby:index_progress \
                csr/csr_cursor.sby:row_cover \
                fifo/fifo.sby:depth2 fifo/fifo.sby:depth4 \
-               switch/switch.sby:prove switch/switch.sby:cover
+               switch/switch.sby:prove switch/switch.sby:cover \
+               dma/dma_own.sby:own dma/dma_own.sby:cover
 
 FORMAL_JOBS ?= 2
 

@@ -130,6 +130,26 @@ Proofs
        with a halt request kept are reached.
      - cover, depth 40
      - as above
+   * - ``dma_own`` own task (DMA push checks and queues)
+     - A descriptor accepted by ``dma.go`` or a host push is well formed,
+       finds room in its channel's queue on a channel that is not stopped,
+       and its window overlaps no context area and no window of a descriptor
+       accepted on the other channel and not yet finished
+       (``a_kern_accept_own``, ``a_host_accept_own``). The result of
+       ``dma.go`` comes exactly two cycles after it. The queues hold exactly
+       the accepted descriptors that have not finished, with their windows,
+       so a refused push changes no queue, window or count
+       (``a_queue_model``). A descriptor finishes only from a non-empty
+       queue (``a_finish_live``), and channels 2 and 3 stay empty.
+     - bmc, depth 9
+     - channels 0 and 1, windows of up to three rows of 48 bytes, three
+       address regions
+   * - ``dma_own`` cover task
+     - A ``dma.go`` accepted on channel 1, a host push accepted on channel
+       0, both queues holding descriptors, a push refused for overlap with a
+       live window and a descriptor finished are reached.
+     - cover, depth 13
+     - as above
 
 Environment
 -----------
@@ -202,6 +222,42 @@ the harness assumes the refusal. The two switch tasks took 8 and 35 seconds when
 alone. The arbiter also passed with four reads in flight, in a run of about
 three minutes that the target leaves out.
 
+The DMA harness instantiates ``pds_dma`` whole. The channel count and the
+vector-memory size are package constants without parameters, so the harness
+drives only channels 0 and 1 and keeps the windows small by building every
+staged field from 12 free bits: ``VM_ADDR`` in the first 256 bytes of memory,
+just below the context areas (0x3BF00) or at the top (0x3FF00), ``ROW_LEN``
+below 64, ``ROWS`` below 4, both pitches below 128, and the address bits
+below 16 free, so that every refusal code can be reached. Channels 2 and 3
+keep their full logic but are never written. The host writes one register at
+most every other cycle, never sets ``QUIESCE``, and may push on either
+channel in any cycle, also together with a ``dma.go``. The kernel staging
+is written a field at a time by ``cfg``, or at once by a context restore or
+clear that meets no ``cfg`` write and no ``dma.go``. The harness keeps its
+own copy of both stagings and an ordered model of each channel's accepted
+windows, which a descriptor leaves when the DMA reports it finished. The own
+and cover tasks keep the read, write and vector-memory engines, which meet
+an AXI slave that returns bursts in order with any response code and a
+memory port that grants and answers, each within two cycles.
+
+A ``dma.go`` is first accepted in cycle 5 and a host push in cycle 7, and
+both queues hold a descriptor from cycle 7. At depth 9 the own task therefore
+checks the first accepts and refusals on both channels, several ``dma.go``
+accepts against each other and one host push against them. It does not
+reach a descriptor that finishes, which the cover task first reaches in
+cycle 12.
+
+Run alone on the shared machine, the own task passed in 103 seconds (71
+seconds of processor time) and the cover task in 408 seconds (251 seconds
+of processor time, much of it spent writing the traces). Two copies of the
+DMA with planted faults failed the own task: a push check that ignored the
+context areas failed ``a_kern_accept_own`` at step 5, and host pushes queued
+whatever their result failed ``a_queue_model`` at step 4. The same two
+copies failed ``a_host_accept_own``, ``a_kern_accept_own`` and
+``a_queue_model`` in the DMA unit test under both simulators, and a copy
+that never requested a read burst failed ``a_finish_bound`` there. These
+runs were made by hand and are not part of the target.
+
 Simulation counterparts
 -----------------------
 
@@ -222,6 +278,20 @@ in ``make -C dv csr`` and ``make -C dv csr-sim``:
   within 128 cycles in which the port is not stalled.
 
 The checker does not see ``row_ptr``, so it does not check the failing row.
+
+The DMA checker (``pds_dma_chk``) holds the push rules and the queue rule
+under the same names for all four channels. ``a_kern_accept_own`` and
+``a_host_accept_own`` compute each window from the staged fields with the
+full product and also check that the DMA keeps that window's end, and
+``a_queue_model`` checks that a slot changes only by an accepted push on its
+channel or its own finish. ``a_finish_bound`` is the progress rule in the
+form the test memories allow: while the DMA holds a descriptor and
+``QUIESCE`` is off, some channel starts or completes a burst or finishes a
+descriptor at least once every 4,096 cycles. They run in ``make -C dv dma``
+and in the top-level tests, and hold in every cycle of those runs rather
+than up to a depth. The DMA unit test passed with them under both
+simulators, and the top-level runs that were repeated with them passed in
+the Verilator build.
 
 Left out
 --------
@@ -250,7 +320,14 @@ Left out
 - The decode rule that a halt request holds issue in the cycle it is seen,
   which turns ``a_halt_first_bundle`` into a halt before the first bundle.
   The ctrl unit test and ``switch_halt_bank`` check that end to end.
-- The DMA window ownership. A proof that an accepted descriptor moves no
-  byte of another channel's window or of the context areas was written for
-  the push check, and it was undecided after 300 seconds (it relates two
-  16-bit products), so it is not in the target.
+- DMA progress as a proof. The property that every accepted descriptor
+  finishes or ends in error within a bound when AXI answers within two
+  cycles is in the harness (``a_finish_bound``, bit 2 of ``CHECKS``) but
+  in no task, because a
+  descriptor first finishes in cycle 12 and the bound needs a depth of at
+  least 25. A bounded run of the whole DMA spent 385 seconds on step 8
+  alone, and ``abc pdr`` on the own task did not finish in 600 seconds, so
+  neither is in the target. The simulation form above is the only check
+  of progress.
+- DMA ownership beyond depth 9, descriptors of more than three rows or of
+  pitches of 128 bytes or more, and windows at other addresses.
