@@ -48,7 +48,9 @@ RUNS := main_path:1 \
         csr_pop_before_walk:1 csr_gather_before_walk:1 csr_val_before_walk:1 csr_scatter_before_walk:1 \
         jacc_rd_walk_error:1 jacc_rd_mode_write:1 jacc_rd_trailing_empty:1 \
         jacc_walk_strided_rows:1 jacc_walk_strided_rows:2 jacc_any_order:1 jacc_any_order:2 \
-        random_csr:1 random_csr:2 random_csr:3
+        random_csr:1 random_csr:2 random_csr:3 \
+        preempt_spmv_loads:1 csr_restart_after_error:1 \
+        csr_error_prefetched:1 csr_error_prefetched:2 csr_error_prefetched_preempt:1
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
