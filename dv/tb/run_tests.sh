@@ -5,6 +5,8 @@
 # because the two simulators' suites run at the same time under make -j.
 # With COVERAGE_DIR set, a coverage build writes each run's data there as
 # TEST.seedN.dat, known issues included.
+# Each run leaves its log, its verdict, its wall seconds and its CPU seconds
+# (user and system) in LOG_DIR as TEST.seedN.log, .verdict, .seconds and .cpu.
 set -u
 binary=$1
 logs=$2
@@ -32,8 +34,10 @@ run_one() {
     rm -f "${COVERAGE_DIR}/${test}.seed${seed}.dat"
     coverage=(+verilator+coverage+file+"${COVERAGE_DIR}/${test}.seed${seed}.dat")
   fi
-  "${binary}" --test "${test}" --seed "${seed}" +verilator+seed+"${seed}" +verilator+rand+reset+2 "${coverage[@]}" > "${log}" 2>&1
-  local status=$?
+  local status
+  local TIMEFORMAT='%U %S'
+  { time "${binary}" --test "${test}" --seed "${seed}" +verilator+seed+"${seed}" +verilator+rand+reset+2 "${coverage[@]}" \
+      > "${log}" 2>&1; status=$?; } 2> "${logs}/${test}.seed${seed}.cpu"
   echo $(( SECONDS - start )) > "${logs}/${test}.seed${seed}.seconds"
   local listed=0
   if [[ "${known}" == *" ${test} "* || "${known}" == *" ${run} "* ]]; then
