@@ -60,29 +60,57 @@ TARGETS = {
     "front": ("dv", lambda tree: ["../build/dv/front/tb"]),
 }
 
+# CPU seconds of one copy of each target, build and test, with a cold compiler cache.
+# They only set the order of the copies.
+COST = {
+    "ctrl": 190, "vlsu": 160, "jacc": 180, "csr": 100, "vfma": 67, "valu": 56, "scalar": 53,
+    "front": 45, "fetch": 44, "regs": 44, "agu": 42, "dma": 35, "fifo": 17,
+}
+
 
 # Under make -j the caller's MAKEFLAGS would hand its job count and jobserver to
 # every copy, so the copies run without them and --build-jobs alone sets the width.
 CHILD_ENV = {key: value for key, value in os.environ.items()
              if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 
+# COMPILER CACHE
+# The copies of one target differ in one line, so most of their generated C++ and the
+# simulator's run-time library compile the same. With ccache on the PATH every compile
+# goes through it. Paths are hashed relative to the copies' folder, so one copy's objects
+# serve the next, and the cache is kept under build/ apart from the user's own.
+CCACHE_ENV = {
+    "OBJCACHE": "ccache",
+    "CCACHE_DIR": str(ROOT / "build" / "ccache"),
+    "CCACHE_BASEDIR": str(WORK),
+    "CCACHE_NOHASHDIR": "1",
+    "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+    "CCACHE_MAXSIZE": "5G",
+}
+
 
 def run_logged(command, cwd, log, deadline):
-    """Run a command into log. Returns the exit code, or None when the deadline passes."""
-    remaining = deadline - time.monotonic()
-    if remaining <= 0:
-        return None
+    """Run a command into log. Returns the exit code, or None when the deadline passes, and
+    the CPU seconds (user and system) of the command and every process it waited for."""
+    if deadline - time.monotonic() <= 0:
+        return None, 0.0
     with open(log, "a") as out:
         out.write(f"$ {' '.join(command)}\n")
         out.flush()
         process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
                                    start_new_session=True, env=CHILD_ENV)
-        try:
-            return process.wait(timeout=remaining)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+
+        # The child is reaped here rather than by Popen, because only wait4 gives its usage.
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return process.returncode, usage.ru_utime + usage.ru_stime
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return None, usage.ru_utime + usage.ru_stime
+            time.sleep(0.2)
 
 
 def export_tree(rev, tree):
@@ -130,7 +158,7 @@ def run_one(name, row, target, args):
     log.unlink(missing_ok=True)
     started = time.monotonic()
     deadline = started + args.timeout
-    result = {"name": name, "target": target, "detail": ""}
+    result = {"name": name, "target": target, "detail": "", "build_cpu": 0.0, "test_cpu": 0.0}
 
     export_tree(args.rev, tree)
     if row is not None and not apply_row(tree, row):
@@ -140,14 +168,15 @@ def run_one(name, row, target, args):
 
     directory, goals = TARGETS[target]
     jobs = f"JOBS={args.build_jobs}"
-    status = run_logged(["make", "-C", str(tree / directory), jobs] + goals(tree), tree, log, deadline)
+    status, result["build_cpu"] = run_logged(["make", "-C", str(tree / directory), jobs] + goals(tree),
+                                             tree, log, deadline)
     if status is None:
         result.update(result="time-out", detail="build passed the wall-clock limit")
     elif status != 0:
         result.update(result="does not build")
     else:
         start = log.stat().st_size
-        status = run_logged(["make", "-C", str(tree / "dv"), jobs, target], tree, log, deadline)
+        status, result["test_cpu"] = run_logged(["make", "-C", str(tree / "dv"), jobs, target], tree, log, deadline)
         if status is None:
             result.update(result="time-out", detail="test passed the wall-clock limit")
         elif status != 0:
@@ -175,6 +204,7 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=1, help="compile jobs inside one build")
     parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds for one copy")
     parser.add_argument("--keep", action="store_true", help="keep the copies after the run")
+    parser.add_argument("--no-ccache", action="store_true", help="compile without the compiler cache")
     args = parser.parse_args()
 
     rows = read_csv(TABLE)
@@ -197,40 +227,58 @@ def main():
                               check=True, capture_output=True, text=True).stdout.strip()
     print(f"copies of {args.rev}", flush=True)
 
+    if not args.no_ccache and shutil.which("ccache"):
+        CHILD_ENV.update(CCACHE_ENV)
+        subprocess.run(["ccache", "--zero-stats"], env=CHILD_ENV, check=True, capture_output=True)
+        print(f"compiler cache {CCACHE_ENV['CCACHE_DIR']}", flush=True)
+    else:
+        print("no compiler cache", flush=True)
+
+    # SCHEDULE
+    # Baselines go first, and then the rows of the costliest targets, so that the copies
+    # left running at the end are short ones. A target's rows are ready once its
+    # baseline passes.
     WORK.mkdir(parents=True, exist_ok=True)
-    targets = sorted({row["test"] for row in rows})
+    targets = sorted({row["test"] for row in rows}, key=lambda target: -COST[target])
+    ready = [(f"base_{target}", None, target) for target in targets]
+    results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        # The rows of a target are queued as soon as its own baseline passes.
-        pending = {pool.submit(run_one, f"base_{target}", None, target, args): target for target in targets}
-        baseline = {}
-        futures = {}
-        for future in concurrent.futures.as_completed(pending):
-            target = pending[future]
-            result = baseline[target] = future.result()
-            print(f"baseline {target}: {'passes' if result['result'] == 'survived' else result['result']} "
-                  f"({result['seconds']} s)", flush=True)
-            if result["result"] == "survived":
-                for row in rows:
-                    if row["test"] == target:
-                        futures[row["id"]] = pool.submit(run_one, row["id"], row, row["test"], args)
-        results = {}
-        for row in rows:
-            if row["id"] in futures:
-                results[row["id"]] = futures[row["id"]].result()
-            else:
-                results[row["id"]] = {"result": "baseline fails", "detail": f"{row['test']} fails unmutated",
-                                      "seconds": 0}
-            result = results[row["id"]]
-            print(f"{row['id']} {row['test']:5} {result['result']:14} {result['seconds']:4} s  {result['detail']}",
-                  flush=True)
+        running = {}
+        while ready or running:
+            while ready and len(running) < args.parallel:
+                name, row, target = ready.pop(0)
+                running[pool.submit(run_one, name, row, target, args)] = (name, row, target)
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                name, row, target = running.pop(future)
+                result = future.result()
+                cpu = f"CPU {result['build_cpu']:.0f} s build, {result['test_cpu']:.0f} s test"
+                if row is None:
+                    passed = result["result"] == "survived"
+                    print(f"baseline {target}: {'passes' if passed else result['result']} "
+                          f"({result['seconds']} s, {cpu})", flush=True)
+                    if passed:
+                        ready += [(row["id"], row, target) for row in rows if row["test"] == target]
+                        ready.sort(key=lambda job: (job[1] is not None, -COST[job[2]]))
+                else:
+                    results[row["id"]] = result
+                    print(f"{row['id']} {row['test']:6} {result['result']:14} {result['seconds']:4} s "
+                          f"({cpu})  {result['detail']}", flush=True)
+
+    for row in rows:
+        if row["id"] not in results:
+            results[row["id"]] = {"result": "baseline fails", "detail": f"{row['test']} fails unmutated",
+                                  "seconds": 0, "build_cpu": 0.0, "test_cpu": 0.0}
+            print(f"{row['id']} {row['test']:6} baseline fails", flush=True)
 
     with open(WORK / "results.csv", "w", newline="") as out:
         writer = csv.writer(out, lineterminator="\n")
-        writer.writerow(["id", "test", "class", "operator", "result", "seconds", "detail"])
+        writer.writerow(["id", "test", "class", "operator", "result", "seconds", "build_cpu", "test_cpu", "detail"])
         for row in rows:
             result = results[row["id"]]
             writer.writerow([row["id"], row["test"], row["class"], row["operator"],
-                             result["result"], result["seconds"], result["detail"]])
+                             result["result"], result["seconds"], round(result["build_cpu"]),
+                             round(result["test_cpu"]), result["detail"]])
 
     # VERDICT
     # A survivor listed in known.csv is a known issue and does not fail the run.
@@ -244,6 +292,13 @@ def main():
         if outcome == "survived" and row["id"] in known:
             continue
         failures.append(f"{row['id']} {outcome}")
+
+    if "OBJCACHE" in CHILD_ENV:
+        stats = subprocess.run(["ccache", "--print-stats"], env=CHILD_ENV, capture_output=True, text=True).stdout
+        values = dict(line.split("\t", 1) for line in stats.splitlines() if "\t" in line)
+        hits = sum(int(values.get(key, 0)) for key in ("direct_cache_hit", "preprocessed_cache_hit"))
+        misses = int(values.get("cache_miss", 0))
+        print(f"compiler cache: {hits} hits, {misses} misses")
 
     counts = {}
     for result in results.values():
