@@ -2,7 +2,10 @@ ROOT := ..
 include $(ROOT)/tools/tools.mk
 
 BUILD     := build/dv
-VL_FLAGS  := --binary --assert --timing --timescale 1ns/1ps rtl/lint_waivers.vlt
+
+# The testbenches compile at -O0, because their runs take seconds and their builds minutes.
+VL_FLAGS  := --binary --assert --timing --timescale 1ns/1ps rtl/lint_waivers.vlt \
+             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # FIFO widths and depths, as WIDTHxDEPTH
 FIFO_CONFIGS := 8x4 33x2 64x16

@@ -2,12 +2,14 @@ ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/csr
 SEEDS ?= 1 2 3 4 5
 TOP   := tb_pds_csr
+JOBS  ?= 2
 
 FILES := $(addprefix $(ROOT)/,$(shell cat files.f))
 
+# -O1, because the five walks take several times longer at -O0
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   -O1 -j 2 --x-assign unique --x-initial unique \
-                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+                   -O1 -j $(JOBS) --x-assign unique --x-initial unique \
+                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
                    --top-module $(TOP) -Mdir $(BUILD)/obj
 
 .PHONY: test build clean

@@ -1,12 +1,13 @@
 ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/unit/dma
 SEED  ?= 1
+JOBS  ?= 2
 
 FILES := $(addprefix $(ROOT)/,$(shell cat files.f))
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   -O1 -j 0 --x-assign unique --x-initial unique \
-                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+                   -O1 -j $(JOBS) --x-assign unique --x-initial unique \
+                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
                    --top-module tb_pds_dma -Mdir $(BUILD)/obj
 
 .PHONY: test build clean

@@ -6,7 +6,9 @@ JOBS   ?= 2
 
 include $(ROOT)/tools/tools.mk
 
-VL_FLAGS := --binary --assert --timing --timescale 1ns/1ps --top-module tb_pds_jacc rtl/lint_waivers.vlt
+# -O1, because the long block runs take several times longer at -O0
+VL_FLAGS := --binary --assert --timing --timescale 1ns/1ps --top-module tb_pds_jacc rtl/lint_waivers.vlt \
+            -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 SOURCES := $(addprefix $(ROOT)/,$(shell sed -e 's|//.*||' $(ROOT)/$(LIST)))
 

@@ -5,7 +5,7 @@ SEEDS := 1 2 3 4
 JOBS  ?= 2
 
 VL_FLAGS := --binary --assert --timing --timescale 1ns/1ps --top-module tb_pds_scalar \
-            -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+            -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 SOURCES := $(addprefix $(ROOT)/,$(shell sed -e 's|//.*||' $(ROOT)/$(LIST)))
 

@@ -12,8 +12,11 @@ RTL := $(ROOT)/rtl/common/pds_pkg.sv \
        $(filter-out %/pds_valu_pkg.sv,$(wildcard $(ROOT)/rtl/valu/*.sv)) \
        $(ROOT)/rtl/checkers/pds_valu_chk.sv
 
+JOBS    ?= 2
+
 VFLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style --assert \
-          --top-module tb_pds_valu -j 2 -CFLAGS -O0 --Mdir $(BUILD)/obj
+          --top-module tb_pds_valu -j $(JOBS) --Mdir $(BUILD)/obj \
+          -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: test deps clean
 

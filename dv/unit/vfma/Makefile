@@ -4,7 +4,8 @@ LIST   := dv/unit/vfma/files.f
 SEEDS  := 1 2
 JOBS   ?= 8
 
-VL_FLAGS := --binary --assert --timing --timescale 1ns/1ps --top-module tb_pds_vfma
+VL_FLAGS := --binary --assert --timing --timescale 1ns/1ps --top-module tb_pds_vfma \
+            -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 SOURCES := $(addprefix $(ROOT)/,$(shell sed -e 's|//.*||' $(ROOT)/$(LIST)))
 

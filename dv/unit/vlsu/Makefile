@@ -2,8 +2,9 @@ ROOT    := $(abspath ../../..)
 BUILD   ?= $(ROOT)/build/vlsu
 TOP     := tb_pds_vlsu
 FILES   := $(shell sed 's|^|$(ROOT)/|' files.f)
+# -O1, because the test takes several times longer at -O0
 VFLAGS   = --binary --timing --assert -O2 --top-module $(TOP) -Wno-fatal -Wno-lint -Wno-style \
-           -CFLAGS -O2 -j $(JOBS) -Mdir $(BUILD)/obj_dir
+           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(JOBS) -Mdir $(BUILD)/obj_dir
 COVERAGE ?= 0
 JOBS    ?= $(shell nproc)
 
