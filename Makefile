@@ -56,9 +56,10 @@ test:
 	$(MAKE) -C dv $(TEST_TARGETS)
 
 # Every test but the top-level Verilator runs, which CI takes from the coverage build. The
-# second simulator's top-level runs take longest, so they are started first under make -j.
+# second simulator runs the short top-level list of dv/top/Makefile (CI_SIM_TESTS) here,
+# and make test runs all of it.
 test-units:
-	$(MAKE) -C dv $(filter top-sim,$(TEST_TARGETS)) $(filter-out top top-sim,$(TEST_TARGETS))
+	$(MAKE) -C dv $(if $(filter top-sim,$(TEST_TARGETS)),top-sim-ci) $(filter-out top top-sim,$(TEST_TARGETS))
 
 # The front end of synthesis refuses latches, loops, and undriven or multiply driven nets.
 elab:

@@ -95,7 +95,7 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma regs scalar vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
+.PHONY: ctrl ctrl-sim valu vfma regs scalar vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim top-sim-ci
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
@@ -122,6 +122,8 @@ top:
 	$(MAKE) -C top test
 top-sim:
 	$(MAKE) -C top test-sim
+top-sim-ci:
+	$(MAKE) -C top test-sim-ci
 
 # FETCH ALIGN BUFFER
 FETCH_SEEDS := 1 2 3 4

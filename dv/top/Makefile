@@ -54,9 +54,29 @@ KNOWN_ISSUES :=
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
 
-# Runs of several minutes start first, so that none of them is left running alone at the end.
-FIRST_RUNS   := preempt_jacc:1 jacc_batch:1 preempt_random:2 preempt_random:3 page_random:1 page_random:2
-ORDERED_RUNS := $(filter $(FIRST_RUNS),$(RUNS)) $(filter-out $(FIRST_RUNS),$(RUNS))
+# Runs of several minutes start first, longest first, so that none of them is left running
+# alone at the end. An entry is TEST:SEED, or TEST for every seed of it, and the order comes
+# from the CPU seconds of the coverage runs (TEST.seedN.cpu in the log folder).
+FIRST_RUNS   := preempt_spmv preempt_random switch_pingpong preempt_jacc page_random \
+                jacc_min_blocks random_lockstep
+FIRST_LISTED := $(foreach first,$(FIRST_RUNS),$(filter $(first) $(first):%,$(RUNS)))
+ORDERED_RUNS := $(FIRST_LISTED) $(filter-out $(FIRST_LISTED),$(RUNS))
+
+# SECOND SIMULATOR IN CI
+# CI runs the first seed in RUNS of each test named here, at least one test of every
+# feature group, and make test runs all of RUNS.
+CI_SIM_TESTS := main_path reset_mid_traffic illegal_bundles \
+                random_lockstep \
+                debug_run_control random_runctl \
+                dma_refusals dma_wait_error \
+                frm_kernel \
+                sched_overlap gather_interlock \
+                csr_spmv_ops csr_jacc_ops jacc_batch \
+                commit_live_stream page_at_start bank_swap_next \
+                preempt_gather switch_pingpong switch_dma preempt_refused
+first_seed   = $(firstword $(filter $(1):%,$(RUNS)))
+CI_SIM_RUNS  := $(foreach test,$(CI_SIM_TESTS),$(call first_seed,$(test)))
+CI_SIM_LOST  := $(strip $(foreach test,$(CI_SIM_TESTS),$(if $(call first_seed,$(test)),,$(test))))
 
 # SOURCES
 # Until the shipped list names the top, the units are taken from their folders.
@@ -85,13 +105,18 @@ VL_ARGS := --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-in
            -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
            $(SV_SRCS) $(CPP_SRCS) -o $(TB_BIN)
 
-.PHONY: test test-sim build build-sim build-trace
+.PHONY: test test-sim test-sim-ci build build-sim build-trace
 
 test: build
 	@cd $(ROOT) && dv/tb/run_tests.sh $(BUILD)/vl/$(TB_BIN) $(BUILD)/logs "$(KNOWN_ISSUES)" $(ORDERED_RUNS)
 
 test-sim: build-sim
 	@cd $(ROOT) && dv/tb/run_tests.sh $(BUILD)/sim/$(TB_BIN) $(BUILD)/logs_sim "$(KNOWN_ISSUES_SIM)" $(ORDERED_RUNS)
+
+# A name that is no longer in RUNS fails the target rather than shrinking the list.
+test-sim-ci: build-sim
+	@test -z "$(CI_SIM_LOST)" || { echo "CI_SIM_TESTS names tests that are not in RUNS: $(CI_SIM_LOST)"; exit 1; }
+	@cd $(ROOT) && dv/tb/run_tests.sh $(BUILD)/sim/$(TB_BIN) $(BUILD)/logs_sim "$(KNOWN_ISSUES_SIM)" $(CI_SIM_RUNS)
 
 HEADERS := $(wildcard $(addsuffix /*.h,$(addprefix $(ROOT)/dv/,tb tests model asm gen)))
 
