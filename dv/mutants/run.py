@@ -63,7 +63,7 @@ TARGETS = {
 # CPU seconds of one copy of each target, build and test, with a cold compiler cache.
 # They only set the order of the copies.
 COST = {
-    "ctrl": 190, "vlsu": 160, "jacc": 180, "csr": 100, "vfma": 67, "valu": 56, "scalar": 53,
+    "ctrl": 190, "vlsu": 135, "jacc": 100, "csr": 100, "vfma": 67, "valu": 56, "scalar": 53,
     "front": 45, "fetch": 44, "regs": 44, "agu": 42, "dma": 35, "fifo": 17,
 }
 
