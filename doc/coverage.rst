@@ -66,7 +66,12 @@ What was run
 The top-level runs go through the same script as ``make test``, with the
 same verdicts and known issues, several at a time (``TEST_JOBS``, half the
 cores unless set), and CI takes its Verilator verdicts of the top level from
-them. The unit runs and their seeds are repeated in ``dv/Makefile`` under
+them. CI sets ``TEST_JOBS`` to the number of cores, because these runs are
+most of the CPU time of its test stage and the second simulator runs only a
+short list there. Every run of ``RUNS`` in ``dv/top/Makefile`` is a coverage
+run, a new test included. The script writes each run's CPU seconds (user and
+system) next to its log as ``TEST.seedN.cpu``, which is what the order of
+``FIRST_RUNS`` is taken from. The unit runs and their seeds are repeated in ``dv/Makefile`` under
 the coverage section, so a change to a unit's test list must be made there
 too. The CSR walk, the register files and fetch with decode have no unit
 coverage build, and their RTL is measured by the top-level runs. The cover modules for opcodes and the DMA channel are bound in the top-level

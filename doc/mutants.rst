@@ -124,16 +124,32 @@ make output of each is kept in ``build/mutants/<id>.log`` with a summary in
 every copy, so a ``make -j`` around it does not set the build width.
 
 ``make mutants`` runs the rows of every test target in ``MUTANT_TESTS`` of the
-top Makefile (fifo, ctrl, fetch, valu, vfma, vlsu, jacc, dma, csr, agu, regs
-and front). It runs one copy per core (``MUTANT_PARALLEL``, ``nproc`` by
-default), and a copy is stopped after 1200 s (``MUTANT_TIMEOUT``), because
-the host control test, with its switch cases, builds for about 5 minutes
-when every core is busy. A copy
-builds with one job, except where its test's Makefile fixes the width (two
-for the VALU, the CSR walk and the stream generators, one per core for the
-DMA). CI runs it after the lint, tests and elaboration. A unit is added to
-the list in the change where its rows are drawn, which is after its own tests
-pass.
+top Makefile (fifo, ctrl, fetch, valu, vfma, vlsu, jacc, dma, csr, agu, regs,
+scalar and front). It runs one copy per core (``MUTANT_PARALLEL``, ``nproc``
+by default), and a copy is stopped after 1200 s (``MUTANT_TIMEOUT``). A copy
+builds with one compile job. CI runs it after the lint, tests and
+elaboration. A unit is added to the list in the change where its rows are
+drawn, which is after its own tests pass.
+
+Most of a copy's time is its build, so the copies are set up for build time:
+
+- The unit testbenches are compiled at ``-O0``, and the simulator's run-time
+  library at ``-O1``. The CSR walk, JACC and VLSU tests run long enough that
+  their testbenches are compiled at ``-O1``, so that a row that hangs one of
+  them still reaches the testbench's watchdog well inside the time limit.
+  ``make test`` uses the same options.
+- When ``ccache`` is on the path, every compile of a copy goes through it,
+  with the cache in ``build/ccache``. A row's copy then takes the run-time
+  library and every generated file that its line does not change from the
+  cache. ``.ci/run`` installs ``ccache``. Without it the copies still run,
+  and the script says so.
+- The baselines start first, and then the rows of the targets whose copies
+  take the most CPU time (``COST`` in ``run.py``, used only for this order),
+  so that the copies left running at the end are short ones.
+
+The script prints each copy's CPU seconds for its build and its test, and
+the cache's hits and misses at the end. ``results.csv`` has the same
+figures.
 
 ============== ==============================================================
 Result         Meaning
@@ -686,15 +702,24 @@ Limits
   targets were not used for mutants.
 - A fault can stay silent in one test target and show only at the top level.
   Those rows still count as survivors of their unit.
-- The DMA test's build asks the simulator for one compile job per core, and
-  ``--build-jobs`` does not reach it, so its copies can use more cores than
-  ``MUTANT_PARALLEL`` suggests for a short while.
-- On a machine with 2 cores the mutant run alone took about 24 minutes with
-  the rows of the third draw, which leaves too little of the half hour that
-  CI aims at. Most of a copy's time is its own build, and the VLSU copies
-  take about 3 minutes each. The table now holds 64 rows over twelve test
-  targets, and a full ``make mutants`` has not been run since the fourth
-  draw, so its time is not known.
+- The build options were chosen from one baseline and one row of each
+  target, run with ``python3 dv/mutants/run.py --parallel 2`` on a machine
+  shared with other builds. Compiling the host control testbench at ``-O0``
+  instead of the default ``-Os`` took its build from 355 to 129 CPU seconds,
+  and its test from 1 to 2. In their baseline copies the VLSU, JACC and CSR
+  tests took 85, 137 and 70 CPU seconds at ``-O0`` against 20, 31 and 7 at
+  ``-O1``, and a VLSU row (m027) was stopped by hand after it had run for
+  over 700 CPU seconds at ``-O0``, which is why those three stay at ``-O1``.
+- How much the cache saves depends on the row. A line in a module that the
+  simulator keeps apart changes only its own files (m091, m049 and m118
+  built in 5 to 18 CPU seconds), but a line in a module that is inlined into
+  the top changes every generated file, and the copy builds in full (m115,
+  146 CPU seconds against 185 for its baseline).
+- With ``-O1`` the VLSU row m027 was killed by the testbench's cycle
+  watchdog after 186 CPU seconds of its test, so a row that hangs one of the
+  long tests costs minutes even so.
+- A full ``make mutants`` has not been run with these options, so the
+  stage's time is known only from the CPU seconds of the rows above.
 - A row whose line moves shows as ``line gone`` and fails ``make mutants``
   until it is dropped and replaced. The host control block and the
   load-store slot are being changed now, so their rows may move next.
