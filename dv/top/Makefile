@@ -57,7 +57,7 @@ KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
 # Runs of several minutes start first, longest first, so that none of them is left running
 # alone at the end. An entry is TEST:SEED, or TEST for every seed of it, and the order comes
 # from the CPU seconds of the coverage runs (TEST.seedN.cpu in the log folder).
-FIRST_RUNS   := preempt_spmv preempt_random switch_pingpong preempt_jacc page_random \
+FIRST_RUNS   := preempt_spmv jacc_batch preempt_random switch_pingpong preempt_jacc page_random \
                 jacc_min_blocks random_lockstep
 FIRST_LISTED := $(foreach first,$(FIRST_RUNS),$(filter $(first) $(first):%,$(RUNS)))
 ORDERED_RUNS := $(FIRST_LISTED) $(filter-out $(FIRST_LISTED),$(RUNS))
