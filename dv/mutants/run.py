@@ -60,11 +60,12 @@ TARGETS = {
     "front": ("dv", lambda tree: ["../build/dv/front/tb"]),
 }
 
-# CPU seconds of one copy of each target, build and test, with a cold compiler cache.
-# They only set the order of the copies.
+# CPU seconds of the costliest copy measured for each target, build and test. A row that
+# hangs its test until the watchdog costs more than the baseline (vlsu and dma). They only
+# set the order of the copies.
 COST = {
-    "ctrl": 190, "vlsu": 135, "jacc": 100, "csr": 100, "vfma": 67, "valu": 56, "scalar": 53,
-    "front": 45, "fetch": 44, "regs": 44, "agu": 42, "dma": 35, "fifo": 17,
+    "vlsu": 272, "ctrl": 189, "dma": 108, "jacc": 77, "csr": 77, "vfma": 67, "valu": 56,
+    "scalar": 53, "front": 45, "fetch": 44, "regs": 44, "agu": 42, "fifo": 17,
 }
 
 
