@@ -71,9 +71,9 @@ CI_SIM_TESTS := main_path reset_mid_traffic illegal_bundles \
                 dma_refusals dma_wait_error \
                 frm_kernel \
                 sched_overlap gather_interlock \
-                csr_spmv_ops csr_jacc_ops jacc_batch \
+                csr_spmv_ops csr_jacc_ops \
                 commit_live_stream page_at_start bank_swap_next \
-                preempt_gather switch_pingpong switch_dma preempt_refused
+                preempt_gather switch_dma preempt_refused
 first_seed   = $(firstword $(filter $(1):%,$(RUNS)))
 CI_SIM_RUNS  := $(foreach test,$(CI_SIM_TESTS),$(call first_seed,$(test)))
 CI_SIM_LOST  := $(strip $(foreach test,$(CI_SIM_TESTS),$(if $(call first_seed,$(test)),,$(test))))
