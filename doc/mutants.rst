@@ -161,6 +161,8 @@ line gone      the line no longer holds the old text, so the row leaves it
 time-out       the copy passed the wall-clock limit (``--timeout``,
                1200 s under ``make mutants``), which is not a kill
 baseline fails the test fails without the fault, so the row was not run
+stopped        the copy's make was ended by a signal from outside the
+               script, so the test gave no verdict, which is not a kill
 ============== ==============================================================
 
 A survivor is listed in ``dv/mutants/known.csv`` with its planned action until

@@ -173,6 +173,8 @@ def run_one(name, row, target, args):
                                              tree, log, deadline)
     if status is None:
         result.update(result="time-out", detail="build passed the wall-clock limit")
+    elif status < 0:
+        result.update(result="stopped", detail=f"build ended by signal {-status}")
     elif status != 0:
         result.update(result="does not build")
     else:
@@ -180,6 +182,9 @@ def run_one(name, row, target, args):
         status, result["test_cpu"] = run_logged(["make", "-C", str(tree / "dv"), jobs, target], tree, log, deadline)
         if status is None:
             result.update(result="time-out", detail="test passed the wall-clock limit")
+        elif status < 0:
+            # Make itself was ended from outside, so the test gave no verdict.
+            result.update(result="stopped", detail=f"test ended by signal {-status}")
         elif status != 0:
             result.update(result="killed", detail=reason_of(log, start))
         else:
