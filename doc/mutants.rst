@@ -722,6 +722,10 @@ Limits
   long tests costs minutes even so.
 - A full ``make mutants`` has not been run with these options, so the
   stage's time is known only from the CPU seconds of the rows above.
+- A copy that is ended from outside the script shows as ``stopped`` only
+  when make itself dies by the signal. When make outlives its ended child,
+  the copy shows as ``killed`` or ``does not build``, and that result says
+  nothing about the row.
 - A row whose line moves shows as ``line gone`` and fails ``make mutants``
   until it is dropped and replaced. The host control block and the
   load-store slot are being changed now, so their rows may move next.
