@@ -2,7 +2,10 @@ ROOT := ..
 include $(ROOT)/tools/tools.mk
 
 BUILD     := build/dv
-VL_FLAGS  := --binary --assert --timing --timescale 1ns/1ps rtl/lint_waivers.vlt
+
+# The testbenches compile at -O0, because their runs take seconds and their builds minutes.
+VL_FLAGS  := --binary --assert --timing --timescale 1ns/1ps rtl/lint_waivers.vlt \
+             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # FIFO widths and depths, as WIDTHxDEPTH
 FIFO_CONFIGS := 8x4 33x2 64x16
@@ -92,7 +95,7 @@ ctrl-sim:
 	done
 
 # UNITS WITH MAKEFILES OF THEIR OWN
-.PHONY: ctrl ctrl-sim valu vfma regs scalar vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim
+.PHONY: ctrl ctrl-sim valu vfma regs scalar vlsu dma agu jacc jacc-sim csr csr-sim model top top-sim top-sim-ci
 valu:
 	$(MAKE) -C unit/valu test
 vfma:
@@ -119,6 +122,8 @@ top:
 	$(MAKE) -C top test
 top-sim:
 	$(MAKE) -C top test-sim
+top-sim-ci:
+	$(MAKE) -C top test-sim-ci
 
 # FETCH ALIGN BUFFER
 FETCH_SEEDS := 1 2 3 4
