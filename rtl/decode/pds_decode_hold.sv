@@ -50,7 +50,8 @@ module pds_decode_hold
   output logic                    interlock_o
 );
 
-  localparam int unsigned RESV_W = MAX_LAT + 1;
+  // One entry for every value of a latency field, so no read can pass the end
+  localparam int unsigned RESV_W = 1 << LAT_W;
 
   // Unit status only covers ops received up to the previous cycle, so ops
   // issued in the last two cycles are tracked here as well.
