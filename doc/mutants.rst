@@ -491,21 +491,27 @@ the FMA slot and m038 in JACC. These ten rows left the table with
 ``draw.py --drop``, and the seventh draw replaces them in kind
 (``--units valu --control 2 --datapath 6``, then ``--units vfma --control 0
 --datapath 1`` and ``--units jacc --control 0 --datapath 1``). The new rows
-have not been run yet.
+were run with ``python3 dv/mutants/run.py --parallel 2 --build-jobs 1
+--timeout 900`` on copies of the change that describes them. The three
+baselines passed, and nine rows were killed. m139 survived. It sets
+``half_exp`` to all ones in the branch of ``pds_vfma_unpack`` that is built
+where ``WIDEN`` is 0, and there ``half_exp`` is read only under
+``WIDEN && half_i``, which is constant false. It looks equivalent, but no
+proof was run, so it is listed in ``known.csv`` and not waived.
 
 ==== ====== ======== ======== ====== ========= ==============================
 Id   Unit   Class    Operator Test   Result    Action
 ==== ====== ======== ======== ====== ========= ==============================
-m131 valu   control  stuck0   valu   not run
-m132 valu   control  not      valu   not run
-m133 valu   datapath stuck0   valu   not run
-m134 valu   datapath stuck0   valu   not run
-m135 valu   datapath stuck0   valu   not run
-m136 valu   datapath andor    valu   not run
-m137 valu   datapath stuck0   valu   not run
-m138 valu   datapath stuck0   valu   not run
-m139 vfma   datapath const    vfma   not run
-m140 jacc   datapath not      jacc   not run
+m131 valu   control  stuck0   valu   killed
+m132 valu   control  not      valu   killed
+m133 valu   datapath stuck0   valu   killed
+m134 valu   datapath stuck0   valu   killed
+m135 valu   datapath stuck0   valu   killed
+m136 valu   datapath andor    valu   killed
+m137 valu   datapath stuck0   valu   killed
+m138 valu   datapath stuck0   valu   killed
+m139 vfma   datapath const    vfma   survived  listed in known.csv
+m140 jacc   datapath not      jacc   killed
 ==== ====== ======== ======== ====== ========= ==============================
 
 Survivors
