@@ -529,7 +529,14 @@ the FMA slot and m038 in JACC. These ten rows left the table with
 (``--units valu --control 2 --datapath 6``, then ``--units vfma --control 0
 --datapath 1`` and ``--units jacc --control 0 --datapath 1``). Both draws
 numbered their rows from m131, so these ten were renumbered m138 to m147 when
-the two were merged.
+the two were merged. The ten rows were run, under their first numbers, with
+``python3 dv/mutants/run.py --parallel 2 --build-jobs 1
+--timeout 900`` on copies of the change that describes them. The three
+baselines passed, and nine rows were killed. m146 survived. It sets
+``half_exp`` to all ones in the branch of ``pds_vfma_unpack`` that is built
+where ``WIDEN`` is 0, and there ``half_exp`` is read only under
+``WIDEN && half_i``, which is constant false. It looks equivalent, but no
+proof was run, so it is listed in ``known.csv`` and not waived.
 
 ==== ====== ======== ======== ====== ========= ==============================
 Id   Unit   Class    Operator Test   Result    Action
@@ -548,16 +555,16 @@ m134 scalar control  stuck0   scalar killed
 m135 scalar control  eq       scalar killed
 m136 scalar datapath const    scalar killed
 m137 scalar datapath not      scalar killed
-m138 valu   control  stuck0   valu   not run
-m139 valu   control  not      valu   not run
-m140 valu   datapath stuck0   valu   not run
-m141 valu   datapath stuck0   valu   not run
-m142 valu   datapath stuck0   valu   not run
-m143 valu   datapath andor    valu   not run
-m144 valu   datapath stuck0   valu   not run
-m145 valu   datapath stuck0   valu   not run
-m146 vfma   datapath const    vfma   not run
-m147 jacc   datapath not      jacc   not run
+m138 valu   control  stuck0   valu   killed
+m139 valu   control  not      valu   killed
+m140 valu   datapath stuck0   valu   killed
+m141 valu   datapath stuck0   valu   killed
+m142 valu   datapath stuck0   valu   killed
+m143 valu   datapath andor    valu   killed
+m144 valu   datapath stuck0   valu   killed
+m145 valu   datapath stuck0   valu   killed
+m146 vfma   datapath const    vfma   survived  listed in known.csv
+m147 jacc   datapath not      jacc   killed
 ==== ====== ======== ======== ====== ========= ==============================
 
 Survivors
