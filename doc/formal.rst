@@ -28,7 +28,9 @@ engine proof passed their time limits (the row-number proof had reached step
 13 of 14), so CI now runs them on half the cores, and the time limits of
 the cursor and engine proofs were raised from 400 and 300 seconds to 900.
 After the switch proof was widened, a run with two at a time took 413
-seconds on a less loaded machine.
+seconds on a less loaded machine. With the DMA proof added, a run with two
+at a time took 949 seconds at a load average of about 12 and every proof
+passed, the DMA own task in 147 seconds and its cover task in 267.
 
 Proofs
 ------
