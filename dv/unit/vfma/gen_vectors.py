@@ -278,6 +278,7 @@ class Generator:
         self.stim = []
         self.expect = []
         self.acc = [[0] * LANES16 for _ in range(2)]
+        self.plant = None
         self.last_acc_write = [-100, -100]
         self.summary = {}
 
@@ -313,6 +314,7 @@ class Generator:
         two_operand = (op & 7) in (5, 6, 7)
         va = vb = vc = 0
         results = []
+        per_lane = []
         flags = 0
         for lane, (a, b, c) in enumerate(operands):
             if op == F_WIDEN:
@@ -324,6 +326,7 @@ class Generator:
             vc |= c << (width * lane)
             result, lane_flags = fp_reference(op, fmt, a, b, c, rmode)
             results.append(result)
+            per_lane.append(lane_flags)
             if mask >> lane & 1:
                 flags |= lane_flags
         sub = 0
@@ -333,21 +336,33 @@ class Generator:
             va |= self.rng.getrandbits(256) << (0 if sub else 256)
             count = LANES32
         used = 3 if fused else 2 if two_operand else 1
-        port_a, port_b, port_c = self.ports(used)
-        if op == F_WIDEN:
-            lane_en = join([0b11 if mask >> j & 1 else 0 for j in range(LANES32)], 2)
-            data = join(results, 32)
-        elif fmt is FP32:
-            lane_en = join([0b11 if mask >> j & 1 else 0 for j in range(LANES32)], 2)
-            data = join(results, 32)
-        else:
-            lane_en = mask
-            data = join(results, 16)
-        self.emit({"op": op, "pred": pred, "vd": self.rng.randrange(32), "vb": self.rng.randrange(32),
-                   "sub": sub, "rmode": rmode, "port_a": port_a, "port_b": port_b, "port_c": port_c,
-                   "mask": mask, "coef": self.rng.getrandbits(32), "va": va, "vbdata": vb, "vcdata": vc},
-                  {"wr_en": 1, "lane_en": lane_en, "data": data, "ff_en": 1, "flags": flags})
+        wide = op == F_WIDEN or fmt is FP32
+        data = join(results, 32 if wide else 16)
+
+        def lanes_of(lane_mask):
+            if wide:
+                return join([0b11 if lane_mask >> j & 1 else 0 for j in range(LANES32)], 2)
+            return lane_mask
+
+        def issue(pred, lane_mask, lane_flags):
+            port_a, port_b, port_c = self.ports(used)
+            self.emit({"op": op, "pred": pred, "vd": self.rng.randrange(32), "vb": self.rng.randrange(32),
+                       "sub": sub, "rmode": rmode, "port_a": port_a, "port_b": port_b, "port_c": port_c,
+                       "mask": lane_mask, "coef": self.rng.getrandbits(32), "va": va, "vbdata": vb, "vcdata": vc},
+                      {"wr_en": 1, "lane_en": lanes_of(lane_mask), "data": data, "ff_en": 1, "flags": lane_flags})
+
+        issue(pred, mask, flags)
         self.count(OP_NAMES[op])
+
+        # The unit reports one flag set an op, the OR over its enabled lanes.
+        # Each enabled lane of a wider op is issued again alone, so a wrong
+        # flag in one lane cannot hide behind another lane's.
+        enabled = [lane for lane in range(count) if mask >> lane & 1]
+        if len(enabled) > 1:
+            for lane in enabled:
+                lane_flags = flags if self.plant == "ored-flags" else per_lane[lane]
+                issue(self.rng.randint(1, 7), 1 << lane, lane_flags)
+                self.count("lane flags")
 
     def fp_tests(self, random_ops):
         jobs = []
@@ -616,10 +631,13 @@ def main():
     parser.add_argument("--fp-random", type=int, default=6, help="random ops per op, format and mode")
     parser.add_argument("--int-random", type=int, default=1500)
     parser.add_argument("--ctx-rounds", type=int, default=4)
+    parser.add_argument("--plant", choices=["ored-flags"],
+                        help="deliberate test bug: expect the lanes' OR in each single-lane flag check")
     args = parser.parse_args()
 
     sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
     gen = Generator(random.Random(args.seed))
+    gen.plant = args.plant
     gen.reset_tests()
     gen.int_tests(args.int_random)
     gen.ctx_tests(args.ctx_rounds)
