@@ -7,6 +7,8 @@
 #include <functional>
 #include <memory>
 #include <random>
+#include <set>
+#include <tuple>
 
 #include "../asm/pds_asm.h"
 
@@ -178,6 +180,12 @@ class Generator {
   void branch_block(unsigned depth);
   void dma_block();
   void config_block();
+
+  // ILLEGAL BUNDLES AND STOPPED CHANNELS
+  Syl filler(unsigned slot);
+  void illegal_bundle(unsigned cause);
+  void illegal_tail();
+  void stopped_channel_block();
 
   // DMA
   struct Descriptor {
@@ -1047,12 +1055,189 @@ void Generator::config_block() {
   }
 }
 
+// ILLEGAL BUNDLES
+// A legal syllable for a slot. The destinations of the slots differ, so that
+// a bundle built from them breaks no rule by chance.
+Syl in_s1(Syl syl) {
+  syl.slot = S1;
+  return syl;
+}
+
+Syl Generator::filler(unsigned slot) {
+  switch (slot) {
+    case S0: return addi(R{static_cast<uint8_t>(6 + pick(8))}, R{static_cast<uint8_t>(pick(32))}, static_cast<int32_t>(pick(64)));
+    case S1: return in_s1(add(R{static_cast<uint8_t>(14 + pick(8))}, R{static_cast<uint8_t>(pick(32))}, R{static_cast<uint8_t>(pick(32))}));
+    case LS: return vld(V{static_cast<uint8_t>(pick(10))}, R{kBaseReg}, static_cast<int32_t>(pick(64)));
+    case FMA: return fadd_h(V{static_cast<uint8_t>(10 + pick(10))}, V{static_cast<uint8_t>(vsrc())}, V{static_cast<uint8_t>(vsrc())});
+    default: return vadd(V{static_cast<uint8_t>(20 + pick(10))}, V{static_cast<uint8_t>(vsrc())}, V{static_cast<uint8_t>(vsrc())});
+  }
+}
+
+// One bundle that breaks the given rule of the illegal-bundle table, with
+// random content around it. Some also break a second rule, and the model
+// decides which cause is reported.
+void Generator::illegal_bundle(unsigned cause) {
+  auto random_args = [&] { return static_cast<uint32_t>(rng_() & 0x1FFFFF); };
+  auto ascending = [&](unsigned count) {
+    std::vector<unsigned> slots = {S0, S1, LS, FMA, ALU};
+    std::shuffle(slots.begin(), slots.end(), rng_);
+    slots.resize(count);
+    std::sort(slots.begin(), slots.end());
+    return slots;
+  };
+  Bundle b = program_.bundle();
+  switch (cause) {
+    case 1: {
+      std::vector<unsigned> slots = ascending(2 + pick(3));
+      if (chance(50)) std::swap(slots[pick(static_cast<unsigned>(slots.size()) - 1)], slots.back());
+      else {
+        unsigned twice = slots[pick(static_cast<unsigned>(slots.size()))];
+        slots.insert(slots.begin() + pick(static_cast<unsigned>(slots.size())), twice);
+      }
+      if (std::is_sorted(slots.begin(), slots.end()) && slots.size() == std::set<unsigned>(slots.begin(), slots.end()).size()) {
+        std::reverse(slots.begin(), slots.end());
+      }
+      for (unsigned slot : slots) b.put(filler(slot));
+      break;
+    }
+    case 2: {
+      // a slot field of 5 to 7 ends an ascending bundle; placed earlier it also breaks the order
+      std::vector<unsigned> slots = ascending(pick(3));
+      size_t at = chance(75) ? slots.size() : pick(static_cast<unsigned>(slots.size()) + 1);
+      for (size_t k = 0; k <= slots.size(); ++k) {
+        if (k == at) b.put(raw(static_cast<uint8_t>(5 + pick(3)), static_cast<uint8_t>(pick(64)), random_args()));
+        if (k < slots.size()) b.put(filler(slots[k]));
+      }
+      break;
+    }
+    case 3:
+    case 4: {
+      static const std::pair<uint8_t, uint8_t> reserved[] = {{S0, 0x3F}, {S1, 0x3F}, {LS, 0x32}, {LS, 0x33},
+                                                             {ALU, 0x3C}, {ALU, 0x3D}, {ALU, 0x3E}, {ALU, 0x3F}};
+      uint8_t slot = 0, op = 0;
+      if (cause == 4) {
+        std::tie(slot, op) = reserved[pick(8)];
+      } else {
+        do {
+          slot = static_cast<uint8_t>(pick(5));
+          op = static_cast<uint8_t>(pick(64));
+        } while (mnemonic(slot, op) != nullptr);
+      }
+      for (unsigned other : ascending(1 + pick(4))) {
+        if (other < slot) b.put(filler(other));
+      }
+      b.put(raw(slot, op, random_args()));
+      for (unsigned other : ascending(1 + pick(4))) {
+        if (other > slot) b.put(filler(other));
+      }
+      break;
+    }
+    case 5: {
+      static const uint8_t control_ops[] = {0x28, 0x29, 0x2A, 0x2B, 0x2C, 0x2D, 0x2E, 0x2F, 0x30, 0x31,
+                                            0x34, 0x35, 0x36, 0x38, 0x39, 0x3C, 0x3D, 0x3E};
+      uint8_t op = control_ops[pick(sizeof control_ops)];
+      if (chance(50)) b.put(filler(S0));
+      Syl s1 = raw(S1, op, random_args());
+      if (op == 0x35 || chance(20)) s1.with_ext(static_cast<uint32_t>(rng_()));
+      b.put(s1);
+      if (chance(50)) b.put(filler(LS + pick(3)));
+      break;
+    }
+    case 6: {
+      if (chance(50)) b.put(vscatter(V{static_cast<uint8_t>(vsrc())}, R{kBaseReg}, V{static_cast<uint8_t>(vsrc())}));
+      else b.put(vst(V{static_cast<uint8_t>(vsrc())}, R{kBaseReg}, static_cast<int32_t>(pick(64))));
+      b.put(fma_h(V{static_cast<uint8_t>(10 + pick(10))}, V{static_cast<uint8_t>(vsrc())}, V{static_cast<uint8_t>(vsrc())}));
+      b.put(vsub(V{static_cast<uint8_t>(20 + pick(10))}, V{static_cast<uint8_t>(vsrc())}, V{static_cast<uint8_t>(vsrc())}));
+      break;
+    }
+    case 7: {
+      R r{static_cast<uint8_t>(1 + pick(31))};
+      V v{static_cast<uint8_t>(vsrc())};
+      switch (pick(5)) {
+        case 0: b.put(addi(r, r0, 1)).put(in_s1(add(r, r0, r0))); break;
+        case 1: b.put(vld(v, R{kBaseReg}, 0)).put(vmov(v, V{static_cast<uint8_t>(vsrc())})); break;
+        case 2: b.put(fmul_h(v, V{static_cast<uint8_t>(vsrc())}, V{static_cast<uint8_t>(vsrc())})).put(vadd(v, V{static_cast<uint8_t>(vsrc())}, V{static_cast<uint8_t>(vsrc())})); break;
+        case 3: b.put(addi(r, r0, 1)).put(lw(r, R{kBaseReg}, 0)); break;
+        default: b.put(add(r, r0, r0)).put(filler(LS)).put(vext(r, V{static_cast<uint8_t>(vsrc())}, pick(32))); break;
+      }
+      break;
+    }
+    case 8: {
+      if (chance(30)) {
+        b.put(raw(S0, 0x35, random_args()));
+        if (chance(50)) b.put(filler(LS));
+      } else {
+        std::vector<Syl> syllables = {lui(R{static_cast<uint8_t>(6 + pick(8))}, 0x10000 + pick(0x10000)),
+                                      in_s1(lui(R{static_cast<uint8_t>(14 + pick(8))}, 0x10000 + pick(0x10000))),
+                                      vld_ext(V{static_cast<uint8_t>(pick(10))}, R{kBaseReg}, static_cast<int32_t>(0x1000 + 2 * pick(0x100)))};
+        if (chance(30)) std::swap(syllables[0], syllables[2]);   // out of order as well
+        for (const Syl& syl : syllables) b.put(syl);
+      }
+      break;
+    }
+    default: {
+      // seven words with no end bit; extension words may lie among them
+      b.omit_end();
+      unsigned words = 0;
+      while (words < 7) {
+        Syl syl = chance(20) ? raw(static_cast<uint8_t>(pick(8)), static_cast<uint8_t>(pick(64)), random_args()) : filler(pick(5));
+        if (words < 6 && chance(20)) syl.with_ext(static_cast<uint32_t>(rng_()) & 0x7FFFFFFFu);
+        b.put(syl);
+        words += syl.has_ext ? 2 : 1;
+      }
+      break;
+    }
+  }
+  b.end();
+}
+
+// The program ends on an illegal bundle, sometimes after a taken branch
+// over another one that must never fault.
+void Generator::illegal_tail() {
+  unsigned cause = options_.illegal_cause ? options_.illegal_cause : 1 + pick(9);
+  if (chance(40)) {
+    Label& skip = label();
+    control(beq(r0, r0, skip));
+    illegal_bundle(1 + pick(9));
+    program_.bind(skip);
+  }
+  illegal_bundle(cause);
+}
+
+// STOPPED CHANNEL
+// A push whose bursts get error responses stops its channel, which then
+// refuses every push with result 4 until the host clears it, so the later
+// DMA blocks on that channel see 4 as well. A read from AXI writes only the
+// free region, which no load reads.
+void Generator::stopped_channel_block() {
+  drain();
+  unsigned channels = std::max(1u, std::min(options_.dma_channels, 4u));
+  unsigned channel = pick(channels);
+  Descriptor d = window_descriptor();
+  d.fields[0] = kAxiErrorBase + 16 * pick(0x100);
+  d.fields[6] = chance(50) ? 1u : 0u;
+  if (d.fields[6] == 0) d.fields[1] = kFreeBase + 16 * pick(0x400);
+  stage(d);
+  push(channel, 30);
+  wait(channel);
+  control(cfgi(5, 0, kAxiBase + 16 * pick(0x100)));
+  push(channel, 31, chance(20));
+  wait(channel);
+}
+
 constexpr size_t kBankWords = 8192;
 
 Image Generator::run() {
   prologue();
-  block(options_.bundles, 0);
+  if (options_.dma_stop) {
+    block(options_.bundles / 2, 0);
+    stopped_channel_block();
+    block(options_.bundles - options_.bundles / 2, 0);
+  } else {
+    block(options_.bundles, 0);
+  }
   drain();
+  if (options_.illegal) illegal_tail();
   control(done());
   program_.finish();
   image_.words = program_.words();

@@ -13,6 +13,9 @@ struct Options {
   bool loops = true;
   bool branches = true;
   unsigned dma_channels = 4;       // the kernel pushes to the channels below this number
+  bool illegal = false;            // an illegal bundle before the final done
+  unsigned illegal_cause = 0;      // the cause it is built for, 1 to 9, or 0 for any
+  bool dma_stop = false;           // one push meets AXI error responses, and its channel then refuses pushes
 };
 
 // Data region of the vector memory that loads and stores use.
@@ -20,6 +23,9 @@ constexpr uint32_t kDataBase = 0x10000;
 constexpr uint32_t kDataBytes = 0x10000;
 constexpr uint32_t kDmaVmBase = 0x30000;    // DMA destination window
 constexpr uint32_t kAxiBase = 0x80000000;   // AXI image of the DMA source
+// AXI addresses that the test answers with error responses (dma_stop).
+constexpr uint32_t kAxiErrorBase = 0x90000000;
+constexpr uint32_t kAxiErrorBytes = 0x10000;
 // Vector memory that no generated program reads or writes.
 constexpr uint32_t kFreeBase = 0x20000;
 constexpr uint32_t kFreeBytes = 0x10000;
