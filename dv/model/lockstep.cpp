@@ -54,6 +54,11 @@ bool Lockstep::fail(const Record* record, const std::string& op, const std::stri
   if (!mismatch_.empty()) return false;
   mismatch_ = (record ? where(*record) : std::string("no bundle")) + ", op " + op +
               ": expected " + expected + ", seen " + seen;
+  if (issues_.size() > 16) {
+    mismatch_ += " (" + std::to_string(issues_.size()) + " issues not stepped" + (held_ ? ", held" : "") +
+                 (order_open_ ? ", page order open" : "") + ", next pc " + hex(issues_.front().pc) + ", " +
+                 std::to_string(host_events_.size()) + " host events waiting)";
+  }
 
   // A result the program left undefined may differ later on, so the first
   // program error goes with the mismatch.
@@ -68,6 +73,10 @@ bool Lockstep::fail(const Record* record, const std::string& op, const std::stri
 // ISSUE
 bool Lockstep::issue(uint8_t tag, uint32_t pc, unsigned nwords) {
   if (failed()) return false;
+  if (issues_.size() >= 192) {
+    return fail(nullptr, "issue", "fewer than 192 issues waiting to be stepped, so that no tag is reused",
+                std::to_string(issues_.size()) + (held_ ? ", held" : ""));
+  }
   issues_.push_back({tag, pc, nwords});
   return step_pending();
 }
@@ -85,9 +94,10 @@ bool Lockstep::step_pending() {
       starts_seen_ = model_.kernel_starts();
       fp_seen_ = model_.fp_status();
     }
-    if (issues_.empty() || held_) return true;
+    if (issues_.empty() || held_ || order_open_) return true;
     if (model_.stopped() && model_.fault() == Fault::none && model_dones_ > 0) return true;
     if (model_.next_needs_dma_result()) return true;
+    if (commit_wait_ && !flushing_ && issues_.size() == 1 && is_commit(issues_.front().pc)) return true;
     IssueEvent e = issues_.front();
     issues_.pop_front();
     Record& rec = records_[e.tag];
@@ -150,11 +160,31 @@ bool Lockstep::step_pending() {
   return !failed();
 }
 
+bool Lockstep::is_commit(uint32_t pc) const {
+  for (const std::string& op : model_.peek(pc).ops)
+    if (op == "commit") return true;
+  return false;
+}
+
+void Lockstep::flush_commit() {
+  flushing_ = true;
+  step_pending();
+  flushing_ = false;
+}
+
 bool Lockstep::deliver(const Event& event) {
   if (failed()) return false;
+  if (window_open_) {
+    ++window_writes_;
+    window_events_.push_back({windows_opened_ - 1, event});
+    return check_windows();
+  }
   bool queued = false;
-  for (const IssueEvent& e : issues_)
+  for (const IssueEvent& e : issues_) {
     if (e.tag == event.tag) queued = true;
+    // a commit's page FP status comes with the next tag, and the commit may still wait
+    if (event.kind == Event::Kind::fpstat && static_cast<uint8_t>(e.tag + 1) == event.tag) queued = true;
+  }
   if (queued) {
     early_.push_back(event);
     return true;
@@ -435,6 +465,129 @@ bool Lockstep::page_write(uint64_t after_issues, unsigned slot, uint32_t offset,
   return add_host_event({HostEvent::Kind::page_write, after_issues, slot, offset, value, resp});
 }
 
+bool Lockstep::page_write_at_commit(uint64_t after_issues, unsigned slot, uint32_t offset, uint32_t value,
+                                    unsigned resp) {
+  if (after_issues == 0) return page_write(after_issues, slot, offset, value, resp);
+  HostEvent event{HostEvent::Kind::page_write, after_issues - 1, slot, offset, value, resp};
+  event.at_commit = true;
+  return add_host_event(event);
+}
+
+bool Lockstep::page_write_fits(const Model& model, const HostEvent& event) const {
+  HostPrediction prediction = model.predict_page_write(event.slot, event.offset);
+  unsigned expected = prediction.result == HostResult::okay ? 0 : 2;
+  return prediction.either || event.resp == expected;
+}
+
+namespace {
+
+// Page and page error bits as the host reads them.
+std::vector<uint32_t> page_view(const Model& model, unsigned slot) {
+  std::vector<uint32_t> view;
+  for (uint32_t offset = 0; offset < 0xF08; offset += 4) {
+    uint32_t value = 0;
+    if (model.page_read(slot, offset, value)) view.push_back(value);
+  }
+  view.push_back(model.err_status());
+  return view;
+}
+
+}  // namespace
+
+// The model stands before the commit bundle. The branch after the apply is
+// a copy that steps it.
+bool Lockstep::place_at_commit(const HostEvent& event) {
+  // Writes keep their order, so none goes before an apply that an earlier
+  // write was placed after.
+  if (after_placed_ == event.after + 1) {
+    HostEvent later = event;
+    later.at_commit = false;
+    later.after = event.after + 1;
+    ++after_apply_;
+    auto at = host_events_.end();
+    while (at != host_events_.begin() && (at - 1)->after > later.after) --at;
+    host_events_.insert(at, later);
+    return true;
+  }
+  Model after(model_);
+  after.step();
+  bool before_fits = page_write_fits(model_, event), after_fits = page_write_fits(after, event);
+  HostEvent later = event;
+  later.at_commit = false;
+  later.after = event.after + 1;
+  auto defer = [&] {
+    ++after_apply_;
+    after_placed_ = later.after;
+    auto at = host_events_.end();
+    while (at != host_events_.begin() && (at - 1)->after > later.after) --at;
+    host_events_.insert(at, later);
+    return true;
+  };
+  auto now = [&] {
+    ++before_apply_;
+    model_.page_write(event.slot, event.offset, event.value, event.resp == 2);
+    return true;
+  };
+  std::string name = "shadow page " + std::to_string(event.slot) + " offset " + hex(event.offset) +
+                     " written during the commit after issue " + std::to_string(event.after);
+  if (!before_fits && !after_fits) {
+    return fail(nullptr, name, "the response of the write before or after the apply", "resp " + std::to_string(event.resp));
+  }
+  if (!before_fits) return defer();
+  if (!after_fits) return now();
+  Model before(model_);
+  before.page_write(event.slot, event.offset, event.value, event.resp == 2);
+  before.step();
+  after.page_write(event.slot, event.offset, event.value, event.resp == 2);
+  if (page_view(before, event.slot) == page_view(after, event.slot)) return now();
+  order_open_ = true;
+  open_event_ = event;
+  return true;
+}
+
+bool Lockstep::choose_page_order(uint32_t page_ctrl, uint32_t page_status) {
+  if (!order_open_ || failed()) return !failed();
+  order_open_ = false;
+  const HostEvent& event = open_event_;
+  Model before(model_), after(model_);
+  before.page_write(event.slot, event.offset, event.value, event.resp == 2);
+  before.step();
+  after.step();
+  after.page_write(event.slot, event.offset, event.value, event.resp == 2);
+  auto fits = [&](const Model& branch) {
+    uint32_t control = 0, status = 0;
+    branch.page_read(event.slot, 0xF00, control);
+    branch.page_read(event.slot, 0xF04, status);
+    return control == page_ctrl && status == page_status;
+  };
+  if (fits(before)) {
+    ++before_apply_;
+    model_.page_write(event.slot, event.offset, event.value, event.resp == 2);
+  } else if (fits(after)) {
+    ++after_apply_;
+    HostEvent later = event;
+    later.at_commit = false;
+    later.after = event.after + 1;
+    after_placed_ = later.after;
+    auto at = host_events_.end();
+    while (at != host_events_.begin() && (at - 1)->after > later.after) --at;
+    host_events_.insert(at, later);
+  } else {
+    uint32_t control[2] = {}, status[2] = {};
+    before.page_read(event.slot, 0xF00, control[0]);
+    before.page_read(event.slot, 0xF04, status[0]);
+    after.page_read(event.slot, 0xF00, control[1]);
+    after.page_read(event.slot, 0xF04, status[1]);
+    return fail(nullptr, "shadow page " + std::to_string(event.slot) + " after the write of " + hex(event.value) +
+                " to offset " + hex(event.offset) + " (resp " + std::to_string(event.resp) + ") during the commit after issue " +
+                std::to_string(event.after),
+                "PAGE_CTRL " + hex(control[0]) + ", PAGE_STATUS " + hex(status[0]) + " (write before the apply) or " +
+                hex(control[1]) + ", " + hex(status[1]) + " (after)",
+                "PAGE_CTRL " + hex(page_ctrl) + ", PAGE_STATUS " + hex(page_status));
+  }
+  return step_pending();
+}
+
 bool Lockstep::next(uint64_t after_issues, unsigned slot, bool queued, unsigned resp) {
   return add_host_event({HostEvent::Kind::next, after_issues, slot, 0, queued ? 1u : 0u, resp});
 }
@@ -457,6 +610,7 @@ bool Lockstep::apply(const HostEvent& event) {
   std::string where_text = "host event after issue " + std::to_string(event.after);
   switch (event.kind) {
     case HostEvent::Kind::page_write: {
+      if (event.at_commit) return place_at_commit(event);
       HostPrediction prediction = model_.predict_page_write(event.slot, event.offset);
       unsigned expected = prediction.result == HostResult::okay ? kOkay : kSlverr;
       std::string name = "shadow page " + std::to_string(event.slot) + " offset " + hex(event.offset);
@@ -483,10 +637,136 @@ bool Lockstep::apply(const HostEvent& event) {
       }
       return true;
     }
-    case HostEvent::Kind::preempt:
+    case HostEvent::Kind::preempt: {
+      SwitchImage image = switch_begin(model_.active_slot() ^ 1);
+      image.outgoing = true;
+      saved_fp_[model_.active_slot()] = model_.fp_status();
       if (!model_.preempt()) return fail(nullptr, "preemption (" + where_text + ")", "a running kernel", "a switch");
       fp_seen_ = model_.fp_status();
+      switch_end(image);
+      return check_windows();
+    }
+  }
+  return true;
+}
+
+bool Lockstep::start_kernel(unsigned slot, bool fresh) {
+  if (failed()) return false;
+  SwitchImage image = switch_begin(slot);
+  if (fresh) {
+    image.fresh = true;
+    image.image_fp = 0;
+  }
+  if (!model_.start_kernel(slot, fresh)) return false;
+  switch_end(image);
+  return check_windows();
+}
+
+// SWITCH WINDOWS
+Lockstep::SwitchImage Lockstep::switch_begin(unsigned to_slot) const {
+  SwitchImage image;
+  image.from_slot = model_.active_slot();
+  image.to_slot = to_slot & 1;
+  image.fresh = !model_.image_valid(to_slot);
+  image.image_fp = image.fresh ? 0 : saved_fp_[to_slot & 1];
+  for (unsigned i = 0; i < kNumSregs; ++i) image.sreg_out[i] = model_.sreg(i);
+  for (unsigned i = 0; i < kNumVregs; ++i) image.vreg_out[i] = model_.vreg(i);
+  return image;
+}
+
+void Lockstep::switch_end(SwitchImage& image) {
+  image.final_fp = model_.fp_status();
+  for (unsigned i = 0; i < kNumSregs; ++i) image.sreg_in[i] = model_.sreg(i);
+  for (unsigned i = 0; i < kNumVregs; ++i) image.vreg_in[i] = model_.vreg(i);
+  for (unsigned i = 0; i < kNumPregs; ++i) image.preg_in[i] = model_.preg(i);
+  for (unsigned i = 0; i < 2; ++i) image.acc_in[i] = model_.acc(i);
+  switches_.push_back(image);
+}
+
+void Lockstep::open_window() {
+  window_open_ = true;
+  ++windows_opened_;
+}
+
+void Lockstep::close_window() { window_open_ = false; }
+
+bool Lockstep::check_windows() {
+  while (!failed() && !window_events_.empty() && window_events_.front().window < switches_.size()) {
+    WindowEvent pending = window_events_.front();
+    window_events_.erase(window_events_.begin());
+    if (!check_window_event(switches_[pending.window], pending.event)) return false;
+  }
+  return !failed();
+}
+
+// A resumed kernel's registers are the model's after the switch. Those of a
+// fresh start are undefined, except the INT16 accumulators, which it clears.
+// A store may only be a row of the outgoing kernel's image in its context
+// area: vector registers in rows 0 to 15, scalar registers in row 39.
+bool Lockstep::check_window_event(const SwitchImage& image, const Event& ev) {
+  std::string op = "write between slot " + std::to_string(image.from_slot) + "'s stop and slot " +
+                   std::to_string(image.to_slot) + "'s first issue, tag " + std::to_string(ev.tag);
+  switch (ev.kind) {
+    case Event::Kind::fpstat: {
+      uint32_t value = ev.value & 0xF;
+      if (value == image.image_fp || value == image.final_fp) return true;
+      return fail(nullptr, op + ", FP status", hex(image.image_fp) + " (image) or " + hex(image.final_fp) + " (page applied)",
+                  hex(value));
+    }
+    case Event::Kind::sreg:
+      if (ev.index == 0 || image.fresh || ev.value == image.sreg_in[ev.index % kNumSregs]) return true;
+      return fail(nullptr, op + ", r" + std::to_string(ev.index), hex(image.sreg_in[ev.index % kNumSregs]), hex(ev.value));
+    case Event::Kind::vreg: {
+      if (ev.enables == 0 || image.fresh) return true;
+      const VReg& expected = image.vreg_in[ev.index % kNumVregs];
+      for (unsigned i = 0; i < kLanes; ++i)
+        if ((ev.enables >> i & 1) && lane(expected, i) != lane(ev.data, i)) {
+          return fail(nullptr, op + ", v" + std::to_string(ev.index), lanes_text(expected, ev.enables),
+                      lanes_text(ev.data, ev.enables));
+        }
       return true;
+    }
+    case Event::Kind::preg: {
+      if (ev.index == 0 || ev.enables == 0 || image.fresh) return true;
+      uint32_t expected = image.preg_in[ev.index % kNumPregs];
+      if (((expected ^ ev.value) & ev.enables) == 0) return true;
+      return fail(nullptr, op + ", p" + std::to_string(ev.index), hex(expected & ev.enables), hex(ev.value & ev.enables));
+    }
+    case Event::Kind::acc: {
+      const uint64_t mask = (uint64_t(1) << 40) - 1;
+      for (unsigned i = 0; i < kLanes; ++i) {
+        if (!(ev.enables >> i & 1)) continue;
+        uint64_t expected = image.fresh ? 0 : uint64_t(image.acc_in[ev.index & 1][i]) & mask;
+        if ((uint64_t(ev.acc[i]) & mask) != expected) {
+          return fail(nullptr, op + ", acc" + std::to_string(ev.index) + " lane " + std::to_string(i), hex(expected),
+                      hex(uint64_t(ev.acc[i]) & mask));
+        }
+      }
+      return true;
+    }
+    case Event::Kind::store: {
+      uint32_t area = kContextBase + kContextBytes * image.from_slot;
+      for (unsigned k = 0; k < kVectorBytes; ++k) {
+        if (!(ev.enables >> k & 1)) continue;
+        uint32_t a = (ev.address + k) % kVmBytes;
+        if (!image.outgoing || a < area || a >= area + kContextBytes) {
+          return fail(nullptr, op + ", store", image.outgoing ? "a byte of slot " + std::to_string(image.from_slot) +
+                      "'s context area" : "no store", "byte " + hex(a) + " = " + hex(ev.data[k]));
+        }
+        uint32_t offset = a - area;
+        int expected = -1;
+        if (offset < 0x800) expected = image.vreg_out[2 * (offset / 128) + (offset % 128) / 64][offset % 64];
+        if (offset >= 0x1380 && offset < 0x1400) {
+          unsigned reg = (offset - 0x1380) / 4;
+          expected = reg ? static_cast<int>(image.sreg_out[reg] >> (8 * (offset % 4)) & 0xFF) : 0;
+        }
+        if (expected >= 0 && ev.data[k] != expected) {
+          return fail(nullptr, op + ", context row " + std::to_string(offset / 128) + " byte " + hex(offset),
+                      hex(static_cast<unsigned>(expected)), hex(ev.data[k]));
+        }
+      }
+      return true;
+    }
   }
   return true;
 }
@@ -499,12 +779,19 @@ bool Lockstep::settled() const {
 }
 
 bool Lockstep::finish() {
-  if (failed() || !step_pending()) return false;
+  flushing_ = true;
+  bool stepped = !failed() && step_pending();
+  flushing_ = false;
+  if (!stepped) return false;
   if (!issues_.empty()) {
     return fail(nullptr, "finish", "every issue stepped", std::to_string(issues_.size()) +
                 " issues waiting for a dma.go result");
   }
   if (!early_.empty()) return fail(nullptr, "finish", "no write without an issue", "tag " + std::to_string(early_.front().tag));
+  if (!window_events_.empty()) {
+    return fail(nullptr, "finish", "a switch for every write between kernels",
+                "tag " + std::to_string(window_events_.front().event.tag) + " in a window with no switch");
+  }
   for (unsigned t = 0; t < 256; ++t) {
     std::string missing;
     if (live_[t] && !record_complete(records_[t], &missing)) return fail(&records_[t], "finish", missing, "nothing");

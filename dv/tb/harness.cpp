@@ -235,16 +235,58 @@ bool Harness::start_kernel(unsigned slot, uint32_t entry) {
   return write32(kRegStart, slot & 1);
 }
 
-bool Harness::write_page(unsigned slot, uint32_t offset, uint32_t data) {
-  uint64_t at = lockstep_->issues();
+bool Harness::write_page(unsigned slot, uint32_t offset, uint32_t data, uint64_t at_cycle) {
+  uint32_t address = kPageBase + 0x1000 * (slot & 1) + offset;
+  // Stepping is held only from just before the write is raised, so that
+  // the issues waiting in the lock-step engine never reuse a tag.
+  while (at_cycle > cycle_ + 1 && !failed()) step();
   lockstep_->hold(true);
-  auto access = host.write(kPageBase + 0x1000 * (slot & 1) + offset, data);
-  bool complete = run_until([&] { return access->complete; }, 2000, "host write to page offset " + hex(offset));
+  auto access = at_cycle ? host.write_at(address, data, at_cycle) : host.write(address, data);
+  if (!run_until([&] { return access->complete; }, 2000, "host write to page offset " + hex(offset))) {
+    lockstep_->hold(false);
+    return false;
+  }
+
+  // PLACE IN THE BUNDLE ORDER
   // The event goes in before the hold ends, so bundles that issued during
   // the write are stepped after it.
-  bool ok = !complete || lockstep_->page_write(at, slot, offset, data, access->resp);
+  uint64_t later = 0;
+  const IssueEvent* before = nullptr;
+  for (auto it = issue_history_.rbegin(); it != issue_history_.rend(); ++it) {
+    if (it->cycle < access->accepted_at) {
+      before = &*it;
+      break;
+    }
+    if (it->cycle == access->accepted_at && lockstep_->is_commit_pc(it->pc)) {
+      ++page_writes_at_commit;
+      // deliberate test bug: the commit of the same cycle goes first
+      if (options_.plant == "page-order") {
+        before = &*it;
+        break;
+      }
+    }
+    ++later;
+  }
+  uint64_t at = lockstep_->issues() - std::min(later, lockstep_->issues());
+  bool in_apply = kernel_running_ && before && at > lockstep_->bundles_checked() && lockstep_->is_commit_pc(before->pc);
+  if (options_.plant == "page-order") in_apply = false;
+  note("page " + std::to_string(slot) + " offset " + hex(offset) + " = " + hex(data) + " resp " +
+       std::to_string(access->resp) + " taken in cycle " + std::to_string(access->accepted_at) + " after issue " +
+       std::to_string(at) + (before ? " (last issue pc " + hex(before->pc) + " in cycle " + std::to_string(before->cycle) + ")" : "") +
+       (in_apply ? ", during a commit's apply" : ""));
+  page_writes_in_apply += in_apply;
+  bool ok = in_apply ? lockstep_->page_write_at_commit(at, slot, offset, data, access->resp)
+                     : lockstep_->page_write(at, slot, offset, data, access->resp);
   lockstep_->hold(false);
-  if (!complete) return false;
+
+  // The model reaches the commit once the hold ends. Where the order stays
+  // open, bundles wait until the page has been read.
+  if (ok && lockstep_->page_order_open()) {
+    uint32_t control = 0, status = 0;
+    uint32_t page = kPageBase + 0x1000 * (slot & 1);
+    if (!read32(page + 0xF00, control) || !read32(page + 0xF04, status)) return false;
+    ok = lockstep_->choose_page_order(control, status);
+  }
   if (!ok || lockstep_->failed()) return fail("lock-step: " + lockstep_->mismatch());
   return true;
 }
@@ -288,10 +330,12 @@ bool Harness::set_entry(unsigned slot, uint32_t entry) {
 }
 
 bool Harness::start_slot(unsigned slot, bool fresh) {
-  if (lockstep_enabled && !model_->start_kernel(slot, fresh)) {
+  if (lockstep_enabled && !lockstep_->start_kernel(slot, fresh)) {
+    if (lockstep_->failed()) return fail("lock-step: " + lockstep_->mismatch());
     return fail("START of slot " + std::to_string(slot) + " while the model runs a kernel");
   }
   quiet_ = true;
+  if (lockstep_enabled) lockstep_->open_window();
   active_slot_ = slot & 1;
   kernel_running_ = true;
   images_[slot & 1] = false;
@@ -315,12 +359,15 @@ bool Harness::preempt(SwitchRecord* record, const SwitchOptions& options) {
   auto access = host.write(kRegPreempt, 1);
   if (options.after_request) options.after_request();
   if (!run_until([&] { return access->complete; }, 2000, "host write to PREEMPT")) return false;
-  if (access->resp != kRespOkay) {
-    return fail("PREEMPT answered resp " + std::to_string(access->resp) + " while slot " +
-                std::to_string(entry.from_slot) + " runs after pc " + hex(last_issue_pc));
-  }
+  unsigned resp = access->resp;
+  if (options_.plant == "preempt-resp" && options.may_meet_done) resp ^= kRespSlverr;
   entry.request_cycle = access->accepted_at;
   entry.response_cycle = access->responded_at;
+  if (resp == kRespSlverr && options.may_meet_done) return preempt_met_done(entry, dones_before, switches_before, record);
+  if (resp != kRespOkay) {
+    return fail("PREEMPT answered resp " + std::to_string(resp) + " while slot " +
+                std::to_string(entry.from_slot) + " runs after pc " + hex(last_issue_pc));
+  }
 
   // STOP AND SWITCH
   // CTX_STATUS is read over and over, and a read made wholly between the
@@ -333,6 +380,9 @@ bool Harness::preempt(SwitchRecord* record, const SwitchOptions& options) {
       entry.stop_cycle = last_switch_cycle;
       entry.stop_issues = last_switch_issues;
       entry.last_pc = last_issue_pc;
+      if (options.may_meet_done && done_events != dones_before) {
+        fail("PREEMPT accepted, but the kernel reached done before its stop");
+      }
     }
     if (options.poll_busy && !failed()) {
       if (busy_read && busy_read->complete) {
@@ -393,12 +443,34 @@ bool Harness::preempt(SwitchRecord* record, const SwitchOptions& options) {
   return !failed();
 }
 
+// The kernel's done reached the issue boundary before the request, so the
+// core was idle when the request arrived: no switch, the done seen, and
+// ERR_STATUS bit 1 set. No NEXT is queued in these runs.
+bool Harness::preempt_met_done(SwitchRecord& entry, uint64_t dones_before, uint64_t switches_before,
+                               SwitchRecord* record) {
+  entry.refused = true;
+  if (done_events == dones_before) {
+    return fail("PREEMPT refused while slot " + std::to_string(entry.from_slot) + " ran, its done not seen (last pc " +
+                hex(last_issue_pc) + ")");
+  }
+  uint32_t error = 0, status = 0;
+  if (!read32(kRegErrStatus, error) || !read32(kRegStatus, status)) return false;
+  if (!(error & kErrRunControl)) return fail("PREEMPT refused at done, ERR_STATUS " + hex(error) + " with bit 1 clear");
+  if (status & 1) return fail("PREEMPT refused at done, STATUS " + hex(status) + " shows a kernel running");
+  if (!write32(kRegErrStatus, kErrRunControl)) return false;
+  run(200);
+  if (switch_events != switches_before) return fail("a PREEMPT refused at done switched kernels");
+  note("PREEMPT after pc " + hex(last_issue_pc) + " of slot " + std::to_string(entry.from_slot) + " refused at its done");
+  if (record) *record = entry;
+  return !failed();
+}
+
 // Bundles of the stopped kernel that issued after the PREEMPT response. The
 // newest entry is the other kernel's first bundle.
 uint64_t Harness::issues_after_response(const SwitchRecord& record) const {
   uint64_t late = 0;
-  for (uint64_t cycle : issue_cycles_)
-    if (cycle > record.response_cycle && cycle < record.first_issue_cycle) ++late;
+  for (const IssueEvent& issue : issue_history_)
+    if (issue.cycle > record.response_cycle && issue.cycle < record.first_issue_cycle) ++late;
   return late;
 }
 
@@ -507,11 +579,12 @@ void Harness::on_issue(unsigned tag, unsigned pc, unsigned nwords) {
   ++issues;
   if (quiet_) {
     quiet_ = false;
+    if (lockstep_enabled) lockstep_->close_window();
     first_issue_after_switch_ = cycle_;
     first_pc_after_switch_ = pc;
   }
-  issue_cycles_.push_back(cycle_);
-  if (issue_cycles_.size() > 64) issue_cycles_.pop_front();
+  issue_history_.push_back({cycle_, pc});
+  if (issue_history_.size() > 256) issue_history_.pop_front();
   last_issue_cycle = cycle_;
   last_issue_pc = pc;
   if (trace_issues) issue_trace.push_back({cycle_, pc});
@@ -521,11 +594,9 @@ void Harness::on_issue(unsigned tag, unsigned pc, unsigned nwords) {
 }
 
 void Harness::on_sreg(unsigned port, unsigned tag, unsigned index, uint32_t data) {
+  if (options_.plant == "dma-code" && port == 0 && data == 4) data = 0;   // deliberate test bug
   if (sreg_observer) sreg_observer(port, index, data);
-  if (quiet_) {
-    ++quiet_writes;
-    return;
-  }
+  if (quiet_) ++quiet_writes;
   if (lockstep_enabled) lockstep_result(lockstep_->sreg_write(static_cast<pds::ScalarPort>(port & 3), uint8_t(tag), index, data));
 }
 
@@ -534,24 +605,31 @@ void Harness::on_vreg(unsigned port, unsigned tag, unsigned index, const pds::VR
     ++quiet_writes;
     note("cycle " + std::to_string(cycle_) + ": v" + std::to_string(index) + " write on port " + std::to_string(port) +
          " with tag " + std::to_string(tag) + " between a stop and the next issue");
+  } else if (options_.plant == "late-write") {
+    // deliberate test bug: each vector write goes in one write later, so the
+    // last one before a stop lands in the switch window
+    std::swap(planted_port_, port);
+    std::swap(planted_tag_, tag);
+    std::swap(planted_index_, index);
+    pds::VReg held = planted_data_;
+    planted_data_ = data;
+    std::swap(planted_lanes_, lanes);
+    bool was_held = planted_late_;
+    planted_late_ = true;
+    if (!was_held) return;
+    if (lockstep_enabled) lockstep_result(lockstep_->vreg_write(static_cast<pds::VectorPort>(port), uint8_t(tag), index, held, lanes));
     return;
   }
   if (lockstep_enabled) lockstep_result(lockstep_->vreg_write(static_cast<pds::VectorPort>(port), uint8_t(tag), index, data, lanes));
 }
 
 void Harness::on_preg(unsigned tag, unsigned index, uint32_t data, uint32_t lanes) {
-  if (quiet_) {
-    ++quiet_writes;
-    return;
-  }
+  if (quiet_) ++quiet_writes;
   if (lockstep_enabled) lockstep_result(lockstep_->preg_write(uint8_t(tag), index, data, lanes));
 }
 
 void Harness::on_acc(unsigned tag, unsigned index, const pds::AccReg& data, uint32_t lanes) {
-  if (quiet_) {
-    ++quiet_writes;
-    return;
-  }
+  if (quiet_) ++quiet_writes;
   if (lockstep_enabled) lockstep_result(lockstep_->acc_write(uint8_t(tag), index, data, lanes));
 }
 
@@ -560,21 +638,18 @@ void Harness::on_fpstat(unsigned tag, uint32_t value) {
     ++quiet_writes;
     note("cycle " + std::to_string(cycle_) + ": FP status " + hex(value) + " with tag " + std::to_string(tag) +
          " between a stop and the next issue");
-    return;
   }
   if (lockstep_enabled) lockstep_result(lockstep_->fpstat(uint8_t(tag), value));
 }
 
 void Harness::on_store(unsigned tag, uint32_t address, const pds::VReg& data, uint64_t bytes) {
   if (store_observer) store_observer(address, data, bytes);
-  if (quiet_) {
-    ++quiet_writes;
-    return;
-  }
+  if (quiet_) ++quiet_writes;
   if (lockstep_enabled) lockstep_result(lockstep_->store(uint8_t(tag), address, data, bytes));
 }
 
 void Harness::on_fault(unsigned cause, unsigned pc) {
+  if (options_.plant == "fault-cause") cause = cause % 9 + 1;   // deliberate test bug
   ++fault_events;
   last_fault_cause = cause;
   last_fault_pc = pc;
@@ -588,7 +663,8 @@ void Harness::on_done() {
 }
 
 // Every bundle of the stopped kernel has been reported and none of the
-// next one, so the switch is placed at the current issue count.
+// next one, so the switch is placed at the current issue count. Writes up
+// to the next issue go to the lock-step engine's switch window.
 void Harness::on_switch() {
   ++switch_events;
   last_switch_cycle = cycle_;
@@ -597,7 +673,14 @@ void Harness::on_switch() {
   images_[active_slot_] = true;
   active_slot_ ^= 1;
   images_[active_slot_] = false;
-  if (lockstep_enabled) lockstep_result(lockstep_->preempt(lockstep_->issues()));
+  if (!lockstep_enabled) return;
+  lockstep_result(lockstep_->preempt(lockstep_->issues()));
+  lockstep_->open_window();
+  if (planted_late_) {
+    planted_late_ = false;
+    lockstep_result(lockstep_->vreg_write(static_cast<pds::VectorPort>(planted_port_), uint8_t(planted_tag_), planted_index_,
+                                          planted_data_, planted_lanes_));
+  }
 }
 
 }  // namespace tb

@@ -69,6 +69,7 @@ struct SwitchRecord {
   uint32_t last_pc = 0;              // last bundle of the stopped kernel
   uint32_t first_pc = 0;
   unsigned busy_reads = 0;           // CTX_STATUS reads made inside the switch
+  bool refused = false;              // done came first and the request was refused
   uint64_t cycles() const { return first_issue_cycle - request_cycle; }
 };
 
@@ -78,6 +79,7 @@ struct SwitchOptions {
   bool check_time = true;            // fail past kSwitchLimit cycles
   uint64_t limit = 20000;            // cycles to wait for the other kernel's first bundle
   std::function<void()> after_request;   // called once the PREEMPT write is queued, to queue more host traffic
+  bool may_meet_done = false;        // the kernel may reach done first, and then the request is refused
 };
 
 // One bundle of the issue trace.
@@ -92,6 +94,7 @@ struct Options {
   uint64_t max_cycles = 3000000;
   bool verbose = false;
   std::string vcd;                   // waveform file, in a build with tracing
+  std::string plant;                 // deliberate testbench fault, to show that a check fails
 };
 
 class Harness;
@@ -139,10 +142,16 @@ class Harness {
   bool load_program(unsigned bank, uint32_t word_address, const std::vector<uint32_t>& words);
   bool write_vm(uint32_t address, const std::vector<uint32_t>& words);
   bool start_kernel(unsigned slot, uint32_t entry);
-  // Shadow page and NEXT writes, checked by the model in lock-step. The
-  // event is placed at the issue count when the write is sent, so a bundle
-  // that issues while the write is in flight counts as after it.
-  bool write_page(unsigned slot, uint32_t offset, uint32_t data);
+  // Shadow page and NEXT writes, checked by the model in lock-step. A page
+  // write takes effect in the cycle its address and data are both taken:
+  // after every bundle issued before that cycle and before any issued in it
+  // or later. A page write taken after a commit bundle and before the next
+  // issue may land before or after that commit's apply. With a cycle given,
+  // AW and W are raised together in that cycle. A NEXT write is placed at
+  // the issue count when it is sent.
+  bool write_page(unsigned slot, uint32_t offset, uint32_t data, uint64_t at_cycle = 0);
+  uint64_t page_writes_at_commit = 0;     // taken in the issue cycle of a commit
+  uint64_t page_writes_in_apply = 0;      // taken after a commit issued and before the next issue
   bool write_next(unsigned slot, bool queued);
   bool wait_irq(uint64_t limit);
   bool finish_kernel();
@@ -208,7 +217,7 @@ class Harness {
   uint64_t last_switch_issues = 0;
   uint64_t last_issue_cycle = 0;
   uint32_t last_issue_pc = 0;
-  uint64_t quiet_writes = 0;          // write events between a stop or START and the next issue, not delivered
+  uint64_t quiet_writes = 0;          // write events between a stop or START and the next issue
   uint64_t issues = 0;
   uint64_t done_events = 0;
   uint64_t fault_events = 0;
@@ -249,8 +258,13 @@ class Harness {
   bool switch_irq_left_ = false;      // IRQ_STATUS bit 8 of an unchecked switch may still be set
   uint64_t first_issue_after_switch_ = 0;
   uint32_t first_pc_after_switch_ = 0;
-  std::deque<uint64_t> issue_cycles_;  // cycles of the latest issues
+  std::deque<IssueEvent> issue_history_;  // the latest issues
+  bool planted_late_ = false;         // plant late-write: the last vector write before a stop is held
+  unsigned planted_port_ = 0, planted_tag_ = 0, planted_index_ = 0;
+  pds::VReg planted_data_{};
+  uint32_t planted_lanes_ = 0;
   uint64_t issues_after_response(const SwitchRecord& record) const;
+  bool preempt_met_done(SwitchRecord& entry, uint64_t dones_before, uint64_t switches_before, SwitchRecord* record);
   bool in_reset_ = false;
   bool clocked_in_reset_ = false;     // a clock edge has been seen in this reset
   bool powered_up_ = false;

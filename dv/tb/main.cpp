@@ -13,7 +13,7 @@
 namespace {
 
 void usage() {
-  std::printf("usage: pds_top_tb --test NAME [--seed N] [--max-cycles N] [--verbose] [--vcd FILE] [+verilator+...]\n"
+  std::printf("usage: pds_top_tb --test NAME [--seed N] [--max-cycles N] [--verbose] [--vcd FILE] [--plant NAME] [+verilator+...]\n"
               "       pds_top_tb --list\n");
 }
 
@@ -32,6 +32,8 @@ int main(int argc, char** argv) {
       options.max_cycles = std::strtoull(argv[++k], nullptr, 0);
     } else if (arg == "--vcd" && k + 1 < argc) {
       options.vcd = argv[++k];
+    } else if (arg == "--plant" && k + 1 < argc) {
+      options.plant = argv[++k];
     } else if (arg == "--verbose") {
       options.verbose = true;
     } else if (arg == "--list") {

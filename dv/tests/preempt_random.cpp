@@ -10,7 +10,7 @@ namespace {
 
 constexpr unsigned kBundles = 700;
 constexpr uint64_t kRunLimit = 400000;
-constexpr unsigned kTailBundles = 40;      // no request this close to the final done
+constexpr unsigned kTailBundles = 40;      // requests aimed at the last bundles before done
 
 // Kernel pages: the rounding mode and flags, and stream 2's affine walk
 // inside the generator's data region.
@@ -42,8 +42,6 @@ bool inject_page(Harness& h, unsigned& armed) {
   return true;
 }
 
-// A PREEMPT that the kernel's done wins is refused, so no request is made
-// from the last bundles of a kernel.
 SlotProgram make_slot(unsigned slot, uint64_t seed, bool dma) {
   pds::gen::Options options;
   options.bundles = kBundles;
@@ -54,14 +52,17 @@ SlotProgram make_slot(unsigned slot, uint64_t seed, bool dma) {
   program.words = image.words;
   program.bundle_pcs = image.bundle_pcs;
   append_fp_epilogue(program.words, program.bundle_pcs);
-  size_t tail = program.bundle_pcs.size() > kTailBundles ? program.bundle_pcs.size() - kTailBundles : 0;
-  program.unsafe_pcs.insert(program.bundle_pcs.begin() + static_cast<std::ptrdiff_t>(tail), program.bundle_pcs.end());
   return program;
 }
 
-bool request_allowed(const SlotProgram& program, uint32_t last_pc) {
-  return std::binary_search(program.bundle_pcs.begin(), program.bundle_pcs.end(), last_pc) &&
-         !program.unsafe_pcs.count(last_pc);
+bool at_bundle(const SlotProgram& program, uint32_t last_pc) {
+  return std::binary_search(program.bundle_pcs.begin(), program.bundle_pcs.end(), last_pc);
+}
+
+// A bundle in the last kTailBundles of the program, counted back from done.
+uint32_t tail_pc(Harness& h, const SlotProgram& program) {
+  size_t back = 1 + h.rng() % std::min<size_t>(kTailBundles, program.bundle_pcs.size());
+  return program.bundle_pcs[program.bundle_pcs.size() - back];
 }
 
 // Two generated kernels, one of them with DMA, switched back and forth at
@@ -91,40 +92,45 @@ bool preempt_random(Harness& h) {
   if (!h.start_slot(first, false)) return false;
 
   // SWITCHES
-  unsigned armed = 0, pages = 0, dones = 0;
+  // A request aimed at the tail may meet the kernel's done. Whichever
+  // reaches the issue boundary first wins, and a request that finds the
+  // core idle is refused.
+  unsigned armed = 0, pages = 0, tail_requests = 0, refused_at_done = 0;
   uint64_t start = h.cycle();
-  while (dones < 2) {
-    unsigned running = h.active_slot();
-    uint64_t target = h.issues + 20 + h.rng() % 300;
-    bool ended = false;
-    uint64_t dones_before = h.done_events;
-    auto ready = [&] {
-      return h.issues >= target && request_allowed(programs[h.active_slot()], h.last_issue_pc);
-    };
-    if (!run_until_or_done(h, ready, kRunLimit, "a request point")) return false;
+  SwitchOptions request;
+  request.may_meet_done = true;
+  while (true) {
     if (h.fault_events) return h.fail("kernel faulted, cause " + std::to_string(h.last_fault_cause));
-    ended = h.done_events != dones_before;
-    if (ended) {
-      ++dones;
-      if (dones == 2) break;
+    if (!h.kernel_running()) {
+      if (h.done_events >= 2) break;
       // The other kernel resumes from its image, or starts if it never ran.
-      unsigned other = running ^ 1;
+      unsigned other = h.active_slot() ^ 1;
       if (!h.run_until([&] { return h.lockstep().settled(); }, 20000, "the ended kernel's last writes")) return false;
       if (!h.start_slot(other, false)) return false;
-      if (!h.run_until([&] { return h.done_events != dones_before + 1 || h.fault_events; }, kRunLimit,
-                       "the last kernel's done")) {
-        return false;
-      }
-      if (h.fault_events) return h.fail("kernel faulted, cause " + std::to_string(h.last_fault_cause));
-      ++dones;
-      break;
+      continue;
     }
-    if (h.rng() % 4 == 0) {
+    const SlotProgram& program = programs[h.active_slot()];
+    // Near its end a kernel is mostly stopped in its tail, so that one
+    // request after another can meet its done.
+    size_t near = std::min<size_t>(program.bundle_pcs.size(), 150);
+    bool tail = h.last_issue_pc >= program.bundle_pcs[program.bundle_pcs.size() - near] && h.rng() % 4 != 0;
+    uint32_t tail_at = tail_pc(h, program);
+    uint64_t target = h.issues + 20 + h.rng() % 300;
+    auto ready = [&] {
+      if (!at_bundle(program, h.last_issue_pc)) return false;
+      return tail ? h.last_issue_pc >= tail_at : h.issues >= target;
+    };
+    if (!run_until_or_done(h, ready, kRunLimit, "a request point")) return false;
+    if (!h.kernel_running() || h.fault_events) continue;
+    if (!tail && h.rng() % 4 == 0) {
       if (!inject_page(h, armed)) return false;
       ++pages;
       continue;
     }
-    if (!h.preempt()) return false;
+    SwitchRecord record;
+    if (!h.preempt(&record, request)) return false;
+    tail_requests += tail;
+    refused_at_done += record.refused;
     if (h.cycle() - start > kRunLimit) return h.fail("run longer than " + std::to_string(kRunLimit) + " cycles");
   }
   if (!h.run_until([&] { return h.top_irq(); }, 1000, "irq_o after the last done")) return false;
@@ -132,8 +138,10 @@ bool preempt_random(Harness& h) {
   if (!h.finish_kernels(2)) return false;
   if (h.switch_log.size() < 2) return h.fail("only " + std::to_string(h.switch_log.size()) + " switches took place");
   report_switches(h, "preempt_random");
-  std::printf("preempt_random: DMA in slot %u, %u page injections (%u armed), %llu quiet writes\n", dma_slot, pages,
-              armed, static_cast<unsigned long long>(h.quiet_writes));
+  std::printf("preempt_random: DMA in slot %u, %u page injections (%u armed), %u requests in a kernel's last %u "
+              "bundles, %u of them refused at done, %llu writes between a stop and the next issue checked\n",
+              dma_slot, pages, armed, tail_requests, kTailBundles, refused_at_done,
+              static_cast<unsigned long long>(h.lockstep().window_writes()));
   if (!h.compare_vm(pds::gen::kDataBase, pds::gen::kDataBytes)) return false;
   if (!h.compare_vm(pds::gen::kDmaVmBase, 0x5000)) return false;
   return h.compare_axi();

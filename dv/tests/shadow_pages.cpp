@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "directed.h"
 
 namespace tb {
@@ -318,16 +320,17 @@ bool bank_swap_next(Harness& h) {
 // RANDOM HOST CONFIGURATION IN LOCK-STEP
 // The kernel loops over a commit, a read of every page field with rdcfg, one
 // use of each stream and a write of stream 3's mode, which keeps stream 3
-// live from the first pass on. The host halts the kernel, writes, arms and
-// withdraws pages while no bundle issues, so each host write has one place
-// in the bundle order and the model's pages decide every response, every
-// commit and every value read. A directed prefix makes sure of a commit
+// live from the first pass on. The host first writes, arms and withdraws
+// pages while the kernel is halted, then while it runs, where the harness
+// places each write at the cycle it was taken. The model's pages decide
+// every response, every commit and every value read. A directed prefix makes sure of a commit
 // refusing a live stream, a commit between two halves of a write sequence,
 // a write to an armed page and a withdraw before and after a commit.
 constexpr uint32_t kStreamArea = 0x10000;     // 36 KiB that the streams may address
 constexpr uint32_t kStreamAreaBytes = 0x9000;
 constexpr unsigned kRandomPasses = 400;
-constexpr unsigned kRandomHalts = 40;
+constexpr unsigned kRandomHalts = 25;
+constexpr unsigned kLiveOps = 160;
 
 const std::vector<std::pair<unsigned, unsigned>>& page_fields() {
   static const std::vector<std::pair<unsigned, unsigned>> fields = [] {
@@ -342,9 +345,10 @@ const std::vector<std::pair<unsigned, unsigned>>& page_fields() {
   return fields;
 }
 
-std::vector<uint32_t> build_page_kernel(Label& last) {
+std::vector<uint32_t> build_page_kernel(Label& last, uint32_t& commit_pc) {
   Program p;
   p.s0(loopi(0, kRandomPasses, last)).end();
+  commit_pc = p.here();
   commit(p);
   const auto& fields = page_fields();
   for (size_t k = 0; k < fields.size(); ++k) {
@@ -367,7 +371,11 @@ class PageHost {
 
   unsigned pick(unsigned n) { return static_cast<unsigned>(h_.rng() % n); }
 
-  bool write(unsigned slot, uint32_t offset, uint32_t value) { return h_.write_page(slot, offset, value); }
+  bool write(unsigned slot, uint32_t offset, uint32_t value) {
+    uint64_t cycle = at_cycle;
+    at_cycle = 0;
+    return h_.write_page(slot, offset, value, cycle);
+  }
   bool field(unsigned slot, unsigned group, unsigned fieldno, uint32_t value) {
     return write(slot, 0x80 * group + 4 * fieldno, value);
   }
@@ -416,6 +424,7 @@ class PageHost {
   // model. The core is halted or idle, so the model has seen every bundle.
   bool compare(const std::string& where, bool every_field) {
     pds::Model& model = h_.model();
+    h_.lockstep().flush_commit();
     if (h_.lockstep().issues() != h_.lockstep().bundles_checked()) return h_.fail(where + ": bundles not yet stepped");
     std::vector<uint32_t> offsets = {0xF00, 0xF04};
     if (every_field)
@@ -448,10 +457,13 @@ class PageHost {
     uint32_t status = 0;
     if (!h_.write32(kRegDbgCtrl, kDbgHalt)) return false;
     if (!wait_status(h_, kStatusHalted, kStatusHalted, 4000, status)) return false;
+    // A halted kernel has applied the page of its last commit.
+    h_.lockstep().flush_commit();
     return h_.write32(kRegIrqStatus, kIrqHalted);
   }
   bool resume() { return h_.write32(kRegDbgCtrl, kDbgResume); }
 
+  uint64_t at_cycle = 0;            // the next write raises AW and W in this cycle
   unsigned ops = 0;
   unsigned refusals_seen = 0;
   unsigned withdrawals_seen = 0;
@@ -466,7 +478,8 @@ bool page_random(Harness& h) {
   // below it wraps to the top of vector memory.
   if (!fill_vm(h, kStreamArea, kStreamAreaBytes) || !fill_vm(h, 0, 0x1000) || !fill_vm(h, 0x3F000, 0x1000)) return false;
   Label last;
-  std::vector<uint32_t> kernel = build_page_kernel(last);
+  uint32_t commit_pc = 0;
+  std::vector<uint32_t> kernel = build_page_kernel(last, commit_pc);
   if (!h.load_program(0, 0, kernel)) return false;
   if (!check_program(h, 100000)) return false;
   pds::Model copy = h.model();
@@ -477,6 +490,7 @@ bool page_random(Harness& h) {
     ++total;
   }
   if (!h.write32(kRegIrqStatus, 0x1FF) || !h.write32(kRegErrStatus, 0xFFF)) return false;
+  h.lockstep().set_commit_wait(true);
 
   PageHost host(h);
   auto run_for = [&](uint64_t cycles) {
@@ -519,12 +533,47 @@ bool page_random(Harness& h) {
     if (!host.compare("random halt " + std::to_string(halts), host.pick(4) == 0) || !host.resume()) return false;
   }
 
+  // LIVE TRAFFIC
+  // Host operations while the kernel runs. Half of them raise their first
+  // write around the cycle the next commit should issue, from the period
+  // of the loop, so that writes meet commits in their issue cycle and
+  // during their apply. The pages are compared at a halt now and then.
+  std::vector<uint64_t> commit_cycles;
+  h.issue_observer = [&](uint32_t pc) {
+    if (pc == commit_pc) commit_cycles.push_back(h.cycle());
+  };
+  unsigned live_ops = 0;
+  unsigned live_before = host.ops;
+  for (; live_ops < kLiveOps && h.lockstep().issues() + 800 < total; ++live_ops) {
+    if (!run_for(1 + host.pick(60))) return false;
+    size_t n = commit_cycles.size();
+    if (n >= 3 && host.pick(2) == 0) {
+      // the shorter of the last two periods, as a halt may lie in one
+      uint64_t period = std::min(commit_cycles[n - 1] - commit_cycles[n - 2], commit_cycles[n - 2] - commit_cycles[n - 3]);
+      uint64_t next = commit_cycles[n - 1] + period;
+      while (period && next < h.cycle() + 4) next += period;
+      host.at_cycle = next + host.pick(6) - 3;
+    }
+    if (!host.random_op()) return false;
+    if (live_ops % 16 == 15) {
+      if (!host.halt() || !host.compare("live traffic " + std::to_string(live_ops), host.pick(4) == 0) || !host.resume()) {
+        return false;
+      }
+    }
+  }
+  h.issue_observer = nullptr;
+
   if (!h.run_until([&] { return h.done_events > 0; }, 400000, "the page kernel's done")) return false;
   uint32_t status = 0;
   if (!wait_status(h, kStatusRunning | kStatusHalted, 0, 1000, status)) return false;
   if (!h.finish_kernel() || !host.compare("after the kernel", true)) return false;
-  std::printf("page_random: %u random halts, %u random host operations, %u refusals at a commit seen\n", halts, host.ops,
-              host.refusals_seen);
+  std::printf("page_random: %u random halts, %u random host operations (%u while running), %u refusals at a commit "
+              "seen, page writes taken in a commit's issue cycle %llu and during its apply %llu (placed before the "
+              "apply %llu, after %llu)\n",
+              halts, host.ops, host.ops - live_before, host.refusals_seen,
+              static_cast<unsigned long long>(h.page_writes_at_commit), static_cast<unsigned long long>(h.page_writes_in_apply),
+              static_cast<unsigned long long>(h.lockstep().page_writes_before_apply()),
+              static_cast<unsigned long long>(h.lockstep().page_writes_after_apply()));
   return true;
 }
 
