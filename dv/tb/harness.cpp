@@ -594,7 +594,8 @@ void Harness::on_issue(unsigned tag, unsigned pc, unsigned nwords) {
 }
 
 void Harness::on_sreg(unsigned port, unsigned tag, unsigned index, uint32_t data) {
-  if (options_.plant == "dma-code" && port == 0 && data == 4) data = 0;   // deliberate test bug
+  // deliberate test bug: a dma.go result of 4 in r30 or r31 is reported as 0
+  if (options_.plant == "dma-code" && port == 0 && index >= 30 && data == 4) data = 0;
   if (sreg_observer) sreg_observer(port, index, data);
   if (quiet_) ++quiet_writes;
   if (lockstep_enabled) lockstep_result(lockstep_->sreg_write(static_cast<pds::ScalarPort>(port & 3), uint8_t(tag), index, data));
@@ -683,6 +684,13 @@ void Harness::on_switch() {
   }
 }
 
+// At power-up the trace holds no state yet, so only later resets count.
+void Harness::on_reset_store(uint32_t address, uint64_t bytes) {
+  if (!bytes || !powered_up_) return;
+  if (!reset_stores++) first_reset_store = address;
+  note("cycle " + std::to_string(cycle_) + ": store to " + hex(address) + " while rst_ni is low");
+}
+
 }  // namespace tb
 
 // DPI-C
@@ -732,6 +740,10 @@ void pds_mon_fault(unsigned int cause, unsigned int pc) {
 
 void pds_mon_done() {
   if (tb::current) tb::current->on_done();
+}
+
+void pds_mon_reset_store(unsigned int address, unsigned long long byte_en) {
+  if (tb::current) tb::current->on_reset_store(address, byte_en);
 }
 
 // Called by the monitor once the core has stopped issue for a preemption.

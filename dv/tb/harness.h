@@ -211,6 +211,9 @@ class Harness {
   void on_fault(unsigned cause, unsigned pc);
   void on_done();
   void on_switch();                  // the core stopped issue and switched kernels
+  void on_reset_store(uint32_t address, uint64_t bytes);
+  uint64_t reset_stores = 0;          // store events while rst_ni was low
+  uint32_t first_reset_store = 0;
 
   uint64_t switch_events = 0;
   uint64_t last_switch_cycle = 0;

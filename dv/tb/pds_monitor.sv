@@ -32,6 +32,7 @@ module pds_monitor
   import "DPI-C" function void pds_mon_fault(input int unsigned cause, input int unsigned pc);
   import "DPI-C" function void pds_mon_done();
   import "DPI-C" function void pds_mon_switch();
+  import "DPI-C" function void pds_mon_reset_store(input int unsigned address, input longint unsigned byte_en);
 
   vreg_t                   store_data_flat;
   logic [LANES16*40-1:0]   acc_data_flat;
@@ -108,6 +109,19 @@ module pds_monitor
       end
       if (runctl_if.done) begin
         pds_mon_done();
+      end
+    end else begin
+
+      // STORES IN RESET
+      // A store the trace shows while rst_ni is low is a memory write from
+      // a transfer started before the reset.
+      if (trace.store) begin
+        pds_mon_reset_store(32'(trace.store_addr), trace.store_be);
+      end
+      for (int k = 0; k < VM_BANKS * VM_COLS; k++) begin
+        if (trace.sched_store[k]) begin
+          pds_mon_reset_store(32'({trace.sched_store_row[k], 6'(k), 1'b0}), 64'h3);
+        end
       end
     end
   end

@@ -217,12 +217,13 @@ bool reset_core_mid_traffic(Harness& h) {
       else host_reads.push_back(h.host.read(kVmBase + address));
     }
     h.step();
-    bool write_in_flight = !host_writes.empty() && !host_writes.back().access->complete;
+    bool write_in_flight = !host_writes.empty() && host_writes.back().access->accepted_at != 0 &&
+                           !host_writes.back().access->complete;
     ready = h.issues > 300 && h.kernel_running() && h.axi.reads_outstanding() > 0 && h.axi.writes_outstanding() > 0 &&
             write_in_flight;
   }
   if (h.failed()) return false;
-  if (!ready) return h.fail("never had a kernel, both DMA directions and a host-window write in flight together");
+  if (!ready) return h.fail("never had a kernel, both DMA directions and a taken host-window write in flight together");
   if (h.done_events) return h.fail("the kernel ended before the reset");
 
   // RESET
@@ -333,7 +334,9 @@ bool reset_core_mid_traffic(Harness& h) {
       {kKernelRegion, std::min<uint32_t>(kernel_bytes, 64 * static_cast<uint32_t>(stores_seen / 7 + 16))},
       {kReadWindow, kWindowBytes}, {kWriteWindow, kWindowBytes}, {kHostRegion, kHostBytes},
       {kQuietRegion, kQuietBytes}, {kLaterWindow, 1024}};
-  unsigned either_old = 0, either_new = 0;
+  unsigned either_old = 0, either_new = 0, wrong_bytes = 0;
+  uint32_t last_wrong = 0;
+  std::string wrong;
   for (const auto& [base, bytes] : ranges) {
     for (uint32_t offset = 0; offset < bytes; offset += 4) {
       uint32_t word = 0;
@@ -351,10 +354,23 @@ bool reset_core_mid_traffic(Harness& h) {
           ++either_new;
           continue;
         }
-        return h.fail("vector memory byte " + hex_text(address) + " after reset: expected " + hex_text(want) +
-                      (it != either.end() ? " or a value written before the reset" : "") + ", seen " + hex_text(seen));
+        if (wrong_bytes < 4) {
+          wrong += std::string(wrong.empty() ? "" : "; ") + hex_text(address) + " expected " + hex_text(want) +
+                   (it != either.end() ? " or a value written before the reset" : "") + ", seen " + hex_text(seen);
+        }
+        ++wrong_bytes;
+        last_wrong = address;
       }
     }
+  }
+  if (wrong_bytes) {
+    return h.fail(std::to_string(wrong_bytes) + " vector memory bytes wrong after reset, up to " + hex_text(last_wrong) +
+                  ": " + wrong + "; " + std::to_string(h.reset_stores) + " store events while rst_ni was low" +
+                  (h.reset_stores ? ", the first to " + hex_text(h.first_reset_store) : ""));
+  }
+  if (h.reset_stores) {
+    return h.fail(std::to_string(h.reset_stores) + " store events while rst_ni was low, the first to " +
+                  hex_text(h.first_reset_store));
   }
   if (!h.compare_axi()) return false;
   std::printf("reset_core_mid_traffic: reset after %llu kernel bundles, %u host-window bytes taken and not answered, %u bytes of "
