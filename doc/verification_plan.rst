@@ -17,6 +17,23 @@ engine steps the model at each issued bundle, checks the PC, and matches each
 write of the design against the model's write of the same tag. A test ends
 with every expected write seen and the touched memory compared.
 
+Between a kernel's stop (or a ``START``) and the next issue no bundle owns a
+write. The engine takes a write in that window as the context engine's and
+checks it against the image layout once the model has switched: the FP
+status must be the incoming image's or the value after its page is applied,
+registers must equal the resumed image (a fresh start leaves them undefined
+but clears the INT16 accumulators), and a store must hit the outgoing slot's
+context area with its vector and scalar register rows as saved. Any other
+write there fails the test.
+
+A host write to a shadow page takes effect in the cycle that its address and
+data are both taken, after the bundles issued before that cycle. A write
+taken in the issue cycle of a ``commit`` therefore lands before the apply.
+The specification does not order a write taken after the commit issued and
+before the next bundle, so the engine accepts it on either side of the
+apply, as its response and, where both fit, the page read back at once
+show.
+
 Only the hardest units get a testbench of their own: the VFMA against
 softfloatpy vectors, the VALU conversions and segmented reductions, the VLSU
 scheduler and arbiter, and the DMA against the AXI memory model. The fetch
@@ -46,7 +63,9 @@ Tests
    * - VFMA vectors
      - unit
      - every fp op, format and rounding mode against softfloatpy, with
-       specials and random operands; INT16 and FIR against an integer model;
+       specials and random operands, the sticky flags checked lane by lane
+       (each enabled lane of a wider op is issued again alone, because the
+       unit reports one flag set an op); INT16 and FIR against an integer model;
        accumulator context rows saved, restored from saved and from random
        images, and cleared, each followed by readouts and accumulation
    * - VALU vectors
@@ -87,10 +106,25 @@ Tests
      - top
      - random legal programs on fixed seeds over every release-1 op and slot
        with AXI backpressure, compared at every architectural write
+   * - random faults
+     - top
+     - generated programs that end on an illegal bundle built for each cause
+       in turn (some with a second cause, some after a branch over another
+       illegal bundle), the halt, cause and PC taken from the model; and
+       programs whose push meets AXI error responses, so that ``dma.wait``
+       returns 1 and later pushes to that channel get result 4
    * - reset
      - top
      - reset in mid-traffic on both AXI ports (the AXI path reset with it),
-       and an access in the first cycle after reset ends
+       and an access in the first cycle after reset ends; the core reset
+       while a kernel runs, both DMA directions have bursts outstanding and a
+       host-window access is in flight, then vector memory compared byte by
+       byte (exact outside the aborted read window, where a byte may keep
+       its old value or take the AXI data), no store on the trace while
+       ``rst_ni`` is low, the START and a host read in the first cycle after
+       reset, and every other port used right behind. DMA writes to vector
+       memory are not on the trace, so for them only the contents are
+       checked
    * - issue rate
      - top
      - each code shape run at two lengths, the cycle difference equal to
@@ -120,7 +154,10 @@ Tests
        started by the host and by ``dma.go`` running on across a switch with
        its window still refused to others. The model switches at the stop
        point that the design reports, and memory is also compared with
-       uninterrupted model runs. After every switch ``CTX_STATUS``,
+       uninterrupted model runs. Near a kernel's end most requests are aimed
+       at its last 40 bundles, where a request that meets ``done`` must either
+       stop the kernel before it or be refused with ``ERR_STATUS`` bit 1 and
+       no switch. After every switch ``CTX_STATUS``,
        ``STATUS`` and ``IRQ_STATUS`` bit 8 are checked, and the switch time
        is held to its limit
    * - kernel switch time
@@ -129,6 +166,13 @@ Tests
        JACC rows entering, host DMA and aged host reads on the same bank,
        the other slot resuming) and a typical switch, measured from the
        ``PREEMPT`` write to the other kernel's first bundle
+   * - shadow pages
+     - top
+     - directed commits against live streams, half-written pages, withdraws
+       and pages applied at a start; ``page_random`` writes, arms and
+       withdraws pages both while the kernel is halted and while it runs,
+       half of the running ones aimed at the cycle of the next ``commit``,
+       with every response, commit and ``rdcfg`` in lock-step
 
 Cover points
 ------------
@@ -141,7 +185,7 @@ unreached parts are given in the coverage notes.
   a false guard or an all-off and a partial predicate.
 - Bundles of every length from one to seven words, and a bundle straddling a
   256-bit line.
-- Every illegal-bundle cause.
+- Every illegal-bundle cause, in directed bundles and in generated ones.
 - Loops: count zero, count one, nested levels ending on one bundle, a taken
   branch out of a body, a loop set up right before its body.
 - Each FP rounding mode with each fp op class, and each FP flag raised.
@@ -149,8 +193,13 @@ unreached parts are given in the coverage notes.
 - Gather destination interlock, fifth scheduler op, ``vsync`` hold.
 - An aged DMA and an aged host-window client on a bank busy with a strided
   loop (design review DR5).
-- DMA push results of every code, a fence waiting, an error with a queued
-  descriptor behind it, quiesce then idle.
+- DMA push results of every code, result 4 from a kernel push included, a
+  fence waiting, an error with a queued descriptor behind it, quiesce then
+  idle.
+- A ``PREEMPT`` refused because the kernel reached ``done`` first, and one
+  that stops a kernel in its last bundles.
+- A shadow-page write taken in the issue cycle of a ``commit``, and one taken
+  during its apply.
 - AXI4-Lite SLVERR for an unmapped address and for a refused bank write.
 - Halt, single step, each breakpoint, and resume from a breakpoint inside a
   loop and while an interlock waits.

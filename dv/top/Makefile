@@ -8,12 +8,15 @@ RTL_DIR := $(ROOT)/rtl
 # TESTS, as NAME:SEED
 RUNS := main_path:1 \
         first_access_after_reset:1 \
-        reset_mid_traffic:1 \
+        reset_mid_traffic:1 reset_core_mid_traffic:1 reset_core_mid_traffic:2 \
         dma_refusals:1 \
         random_lockstep:1 random_lockstep:2 random_lockstep:3 random_lockstep:4 \
         random_lockstep:5 random_lockstep:6 random_lockstep:7 random_lockstep:8 \
         random_runctl:1 random_runctl:2 random_runctl:3 random_runctl:4 \
         illegal_bundles:1 \
+        random_illegal:1 random_illegal:2 random_illegal:3 random_illegal:4 random_illegal:5 \
+        random_illegal:6 random_illegal:7 random_illegal:8 random_illegal:9 \
+        random_dma_stop:1 random_dma_stop:2 \
         debug_run_control:1 \
         dma_wait_error:1 \
         gather_interlock:1 gather_interlock:2 \
@@ -49,7 +52,9 @@ RUNS := main_path:1 \
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
-KNOWN_ISSUES :=
+# reset_core_mid_traffic:1 sees a kernel vst issued before the reset write
+# its 64 bytes as zeros in the reset cycle.
+KNOWN_ISSUES := reset_core_mid_traffic:1
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
