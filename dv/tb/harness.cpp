@@ -684,9 +684,11 @@ void Harness::on_switch() {
   }
 }
 
-// At power-up the trace holds no state yet, so only later resets count.
+// Only the first clock edge of a reset after power-up counts: there the
+// trace still shows the state from before the reset, and later in the
+// reset it holds no defined value.
 void Harness::on_reset_store(uint32_t address, uint64_t bytes) {
-  if (!bytes || !powered_up_) return;
+  if (!bytes || !powered_up_ || clocked_in_reset_) return;
   if (!reset_stores++) first_reset_store = address;
   note("cycle " + std::to_string(cycle_) + ": store to " + hex(address) + " while rst_ni is low");
 }
