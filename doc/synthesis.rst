@@ -168,7 +168,7 @@ Run L fails the report in the scalar slots (decode's issue registers to the regi
 - Scalar slots. The ALU forms the sum and the difference side by side, so the op decode picks a result after the adders instead of choosing the adder's inputs, and the I-form ops reach their R-form code by clearing bit 4 rather than by a subtraction. The register file is now read through a function argument with constant indices, which the elaboration check asks for. A SAT proof (Yosys, run by hand) showed the new ALU equal to the old one.
 - Fetch. The tests of whether a bundle passes the end of its first line, and whether its fall-through PC is in the next line, are worked out for every length from the word offset alone, so the bundle length only selects a result. Both targets of a loop jump are formed before the length picks one, and the lines of the refill and the head-line pop come from line_a and line_b, not from the PC adder. An induction proof over every register (Yosys ``equiv_induct``, run by hand) showed the new fetch equal to the old one.
 
-
+=========== ======================== ====== ========== ======== ======================= =========== ==========
 Unit        RTL                      Cells  Area (um2) Estimate Report (worst endpoint) Report TNS  Failing
 =========== ======================== ====== ========== ======== ======================= =========== ==========
 pds_scalar  as in run L              21,493 2,886      +16 ps   +84 ps (write data)     0           0
@@ -180,7 +180,7 @@ pds_fetch   as committed             25,706 25,674     +8 ps    -64 ps          
 =========== ======================== ====== ========== ======== ======================= =========== ==========
 
 A unit run gives the issue fields 600 ps as input delay, so the scalar write path does not fail there, and we compare its own endpoints. The write data at the trace port went from +84 ps to +137 ps with the ALU change and to +74 ps with both changes, and the register file (``regs_q``) from +614 ps to +469 ps and +441 ps. These moves are of the size that synthesis gives any change of the text, so the runs do not show that the scalar path of run L is closed. In fetch the worst path still runs from ``al_pc_q`` through the loop-buffer lookup and the bundle length to ``fetch_line_q``, and misses the report by 64 ps against 89 ps. The first fetch change, which chose the fall-through line by a five-bit sum of offset and length, made it worse and was replaced. We did not repeat the full-design run, so run L's figures for both paths stand.
-=======
+
 Run M
 ~~~~~
 
