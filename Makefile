@@ -84,8 +84,8 @@ synth-unit-%:
 # LAYOUT
 # The full design has about 1.4 million cells, more than one layout run can take, so every unit
 # that pds_top instantiates is laid out alone from one configuration and one SDC, in the order
-# below (units under change last). Each unit's port delays come from a run of the whole design
-# with the units kept in place (make pnr-ports).
+# below. Each unit's port delays come from a run of the whole design with the units kept in
+# place (make pnr-ports).
 PNR_UNITS     ?= agu decode ctx ctrl scalar dma csr jacc fetch vlsu vrf valu vfma
 PNR_DIR       := $(BUILD)/pnr
 LAYOUT_DIR    := syn/layout
@@ -146,9 +146,11 @@ equiv:
 	  $(MAKE) --no-print-directory equiv-unit-$$unit || status=1; \
 	done; exit $$status
 
+# The macros' models declare their ports; the reference keeps them as black boxes.
 equiv-unit-%:
 	@mkdir -p $(BUILD)/equiv
-	@$(call equiv_run,pds_$*,$(SHIPPED_LIST),$(PNR_DIR)/$*/results/asap7/pds_$*/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(BUILD)/equiv/$*,$(EQUIV_LIBS),$(MACRO_CELLS))
+	@printf '%s\n' $(SHIPPED_SOURCES) $(MACRO_MODELS) > $(BUILD)/equiv/$*.f
+	@$(call equiv_run,pds_$*,$(BUILD)/equiv/$*.f,$(PNR_DIR)/$*/results/asap7/pds_$*/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(BUILD)/equiv/$*,$(EQUIV_LIBS),$(MACRO_CELLS))
 
 # GATE LEVEL
 # The synthesized pds_top is taken from an unknown state through reset in the four-state
