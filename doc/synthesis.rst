@@ -154,10 +154,123 @@ pds_scalar 16,992  1,496     2,329      +26 ps   +108 ps   0           met
 pds_vrf    127,240 16,608    17,637     +465 ps  +758 ps   0           met
 ========== ======= ========= ========== ======== ========= =========== ======
 
+Layout
+------
+
+We lay the design out unit by unit. The full design has about 1.4 million cells, far more than one run of the stock flow can place and route in reasonable time on the four threads it gets on the shared build machines, so every unit that ``pds_top`` instantiates is laid out alone, from one configuration (``syn/layout/config.mk``) and one SDC (``syn/layout/unit.sdc``). The load-store unit carries its 64 vector-memory macros (``fakeram7_2048x39``) and fetch its eight program-memory macros (``fakeram7_256x256``). The few gates of ``pds_top`` itself (the OR of the units' context read data) are not laid out.
+
+Each unit is synthesized alone against the layout SDC, and its netlist goes to the stock OpenROAD flow for ASAP7, which places it, builds the clock tree, routes it and times it at the slow (WC) and fast (BC) corners with the clock at 3.0 ns. The tool of each step is listed in the Tools notes. A unit passes when all of these hold:
+
+- every signal net with two or more pins has wires,
+- the router reports no DRC violation,
+- no setup or hold slack is negative at either corner,
+- no port or endpoint is left without a constraint.
+
+``syn/layout/check_layout.py`` reads these figures from the flow's reports and fails when a report or one of its sections is missing.
+
+Running
+~~~~~~~
+
+``make pnr`` lays out every unit into ``build/pnr/<unit>`` and prints one line of figures a unit (``make pnr-summary`` prints them again). ``make pnr PNR_UNITS="agu decode"`` takes some units only. A unit that fails does not stop the others, and the target fails at the end. The flow runs on ``NUM_CORES`` threads and synthesis on ``SYNTH_THREADS``, 4 each unless set. ``FLOW_HOME`` must point at the flow.
+
+Port delays
+~~~~~~~~~~~
+
+Every port of a unit has a maximum and a minimum delay taken from the timing of the whole design at the unit's border, so that units that meet alone also meet when joined. ``make pnr-ports`` synthesizes ``pds_top`` with every unit kept in place and with the ports of its text, times that netlist in OpenSTA against ``syn/pds_top.sdc`` (ideal clock and wires, slow corner), and writes one table a unit to ``syn/layout/ports``. The tables are generated and committed with their generator, ``syn/layout/unit_ports.tcl``.
+
+================ ===============================================================================
+Delay            Taken from
+================ ===============================================================================
+input, max       latest arrival at the unit's own loads of the port
+input, min       earliest arrival there, and not below 0
+output, max      period less the earliest setup required time at the loads outside the unit
+output, min      the latest hold required time at those loads, negated
+================ ===============================================================================
+
+The bits of a port share its worst figure. A port that the whole design leaves untimed (tied off, or read by nothing that is timed) gets 0 for both delays. The layout SDC has no timing exceptions. The tables were made on the RTL of commit ``bdc1cf7``. They leave out the wire between two units and the clock skew between them, so a joined layout still needs a timing of the whole.
+
+Results
+~~~~~~~
+
+========== ====== ====== ========== ======== ======= ======== ======= === ======= ======= =======
+Unit       Cells  Macros Area (um2) Setup WC Hold WC Setup BC Hold BC DRC Time    Threads Result
+========== ====== ====== ========== ======== ======= ======== ======= === ======= ======= =======
+pds_agu    48,869 0      6,448      +706 ps  +38 ps  +1409 ps +35 ps  0   6.1 min 2       pass
+pds_decode 10,320 0      1,182      +463 ps  +35 ps  +572 ps  +24 ps  0   2.6 min 2       pass
+pds_ctx    1,771  0      145        +1113 ps +73 ps  +1251 ps +33 ps  0   1.8 min 2       pass
+pds_ctrl   17,419 0      2,421      +789 ps  +51 ps  +984 ps  +34 ps  0   4.0 min 2       pass
+pds_scalar 25,960 0      3,278      +348 ps  +29 ps  +853 ps  +26 ps  0   7.3 min 3       pass
+pds_dma    55,223 0      7,928      +632 ps  +50 ps  +960 ps  +33 ps  0   9.7 min 3       pass
+pds_csr    53,235 0      7,337      +914 ps  +38 ps  +1123 ps +33 ps  0   8.9 min 3       pass
+pds_jacc                                                                                  not run
+pds_fetch  33,269 8      26,829     +629 ps  +90 ps  +1023 ps +18 ps  0   6.0 min 4       pass
+pds_vlsu                                                                                  not run
+pds_vrf                                                                                   not run
+pds_valu                                                                                  not run
+pds_vfma                                                                                  not run
+========== ====== ====== ========== ======== ======= ======== ======= === ======= ======= =======
+
+All figures are from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on commit ``bdd2027`` or its parents ``d032ba9`` and ``69990b8``, whose RTL is that of ``bdc1cf7`` (``pds_agu`` ran on ``69990b8``, before the pins were placed on every track, and ``pds_decode`` to ``pds_scalar`` on ``d032ba9``). Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow, on the threads given, on a machine shared with other jobs.
+
+Every unit in the table that was laid out passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner. No timing path failed, so there are no cases for the RTL from these units, and no unit needed a second attempt.
+
+The load-store unit (``pds_vlsu``, 465,882 cells in the netlist of ``make pnr-ports``), the FMA slot (``pds_vfma``, 221,893), the ALU slot (``pds_valu``, 205,251) and the register file (``pds_vrf``, 141,534) have not been laid out. The smaller units took the time we had on four threads, and by the run times above we expect the largest to take an hour or more each. The load-store unit is also the one that carries the 64 vector-memory macros, so no layout with those macros exists yet. Their port tables are committed, and ``make pnr PNR_UNITS="vlsu vrf valu vfma"`` runs them.
+
+Equivalence
+-----------
+
+``make equiv`` (or ``make equiv-unit-<unit>``) proves each routed netlist of ``make pnr`` equal to the unit's RTL. The reference is written from the RTL by synthesis' own front end, with the RAM macros as black boxes in both designs, so they are compared at their pins. The check starts both designs from a one-cycle reset, takes the stages of the unit's synthesis as hints, and lets registers without a reset power up as they like in the netlist (mode ``replace``). Where the RTL leaves a value open (an x, an undriven net, a full or parallel case), an x of the reference may take any value, and the result says so. Only a proof passes. A difference or a check that ends without an answer within ``EQUIV_WALL_S`` seconds (3,600 unless set) fails. Results go to ``build/equiv/<unit>``.
+
+========== ================== ===== =======
+Unit       x of the reference Time  Result
+========== ================== ===== =======
+pds_agu    don't care         443 s differs
+pds_decode don't care         28 s  proved
+pds_ctx    don't care         5 s   proved
+pds_ctrl   don't care         52 s  proved
+pds_scalar don't care         83 s  proved
+pds_dma    don't care         131 s proved
+pds_csr    don't care         73 s  proved
+pds_jacc                            not run
+pds_fetch  free               38 s  proved
+pds_vlsu                            not run
+pds_vrf                             not run
+pds_valu                            not run
+pds_vfma                            not run
+========== ================== ===== =======
+
+All checks were made by ``make equiv-unit-<unit>`` on the routed netlists of the table under Layout, on one thread each. The reference of every unit but fetch names an x constant, an undriven net or a parallel case, so those jobs took an x of the reference as don't care. Fetch was proved with every x of the reference free, and its eight program-memory macros were compared at their pins.
+
+``pds_agu`` differs. The check stops at ``agu.addr[11]`` in the fourth cycle after reset, and the synthesized netlist of the same run, before layout, differs from the RTL at the same output, so layout did not cause it. Synthesis' own self-check passed this unit. The reference names an x at the stream load (``load.load[k]`` is read for every stream ``k`` in ``rtl/agu/pds_agu.sv``, line 36, while the port has one bit), which is where we would look first. The waves of the difference are written to ``build/equiv/agu/difference.vcd``.
+
+Gate level
+----------
+
+``make gate`` runs two checks on the synthesized ``pds_top``, by default the netlist of ``make pnr-ports`` (1,447,867 cells, the units kept in place). ``GATE_NETLIST=build/synth/pds_top.v`` takes the flat netlist of ``make synth`` instead. The cells are simulated from models without delays that synthesis writes from the ASAP7 libraries, and the RAM macros from their own models.
+
+- ``make gate-reset`` takes the netlist from an unknown state through ten cycles of reset in the four-state simulator, with the handshake inputs low and every data input unknown. In the last reset cycle every valid and ready output must be known and low, and for 16 idle cycles after reset every valid and ready output and ``irq_o`` must be known.
+- ``make gate-main-path`` builds the top-level testbench around ``dv/gate/pds_gate_top.sv``, which runs the netlist and the RTL side by side on the same inputs. The netlist drives the bus models, and the RTL carries the monitor of the lock-step harness. The top-level test ``main_path`` then runs as in ``make -C dv top``, and every handshake output and ``irq_o`` is compared in every cycle after reset, and each payload while its valid is high. This build is two-state, so it checks the netlist's function only. The unknown states are the subject of ``gate-reset``.
+
+We measured the build on one unit first. The address generator (``pds_agu``, 33,555 cells) took under a second to compile and run in the four-state simulator and 9 s to build two-state, so both checks were run on the whole netlist.
+
+Both checks were run on the RTL of ``bdc1cf7`` with the gate-level files of ``7fff474`` and the netlist of ``make pnr-ports`` (1,447,867 cells, 174,208 registers).
+
+======================= ============================================ ==============================
+Target                  Result                                       Time
+======================= ============================================ ==============================
+``make gate-reset``     pass, every control output known after reset 27 s to build and run
+``make gate-main-path`` pass, 4,175 cycles, 96 bundles and 70 writes 11 min (10 to build, 1 to run)
+======================= ============================================ ==============================
+
+A copy of the reset testbench that never asserts ``rst_ni`` failed, with the handshake outputs unknown, so the check can fail. No planted difference between the netlist and the RTL was run through ``gate-main-path``. The netlist drives the bus models there, so a netlist that moves wrong data also fails the test's own compares of the memories and of the AXI writes.
+
 Limitations
 -----------
 
 - The clock is met at the top level by the estimate in run L (+80 ps) and missed by the report (-416 ps). The worst paths are listed above with their figures.
 - The unit runs give each port 20 % of the period, which hides the paths that cross units. The top-level run times them, and most of its misses cross units.
-- Hold is not timed, and the design has not been through layout.
-- No equivalence check was run. Synthesis checked its own netlist against the RTL in part, by proof and by simulation.
+- Synthesis does not time hold. Layout times and repairs it unit by unit (see Layout), and the units are not joined in one layout.
+- The equivalence check covers the routed units listed under Equivalence, not the joined design, and ``pds_agu`` differs from its RTL.
+- The load-store unit, the FMA and ALU slots and the register file have not been laid out.
+- The layout port delays come from a timing with ideal wires and clock, so the wire and the clock skew between two units are not budgeted.
+- The gate-level run of ``main_path`` is two-state. Only the reset check runs the netlist with unknown values.
