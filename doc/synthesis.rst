@@ -192,25 +192,25 @@ The bits of a port share its worst figure. A port that the whole design leaves u
 Results
 ~~~~~~~
 
-========== ====== ====== ========== ======== ======= ======== ======= === ======= ======= =======
-Unit       Cells  Macros Area (um2) Setup WC Hold WC Setup BC Hold BC DRC Time    Threads Result
-========== ====== ====== ========== ======== ======= ======== ======= === ======= ======= =======
-pds_agu    48,869 0      6,448      +706 ps  +38 ps  +1409 ps +35 ps  0   6.1 min 2       pass
-pds_decode 10,320 0      1,182      +463 ps  +35 ps  +572 ps  +24 ps  0   2.6 min 2       pass
-pds_ctx    1,771  0      145        +1113 ps +73 ps  +1251 ps +33 ps  0   1.8 min 2       pass
-pds_ctrl   17,419 0      2,421      +789 ps  +51 ps  +984 ps  +34 ps  0   4.0 min 2       pass
-pds_scalar 25,960 0      3,278      +348 ps  +29 ps  +853 ps  +26 ps  0   7.3 min 3       pass
-pds_dma    55,223 0      7,928      +632 ps  +50 ps  +960 ps  +33 ps  0   9.7 min 3       pass
-pds_csr    53,235 0      7,337      +914 ps  +38 ps  +1123 ps +33 ps  0   8.9 min 3       pass
-pds_jacc                                                                                  not run
-pds_fetch  33,269 8      26,829     +629 ps  +90 ps  +1023 ps +18 ps  0   6.0 min 4       pass
-pds_vlsu                                                                                  not run
-pds_vrf                                                                                   not run
-pds_valu                                                                                  not run
-pds_vfma                                                                                  not run
-========== ====== ====== ========== ======== ======= ======== ======= === ======= ======= =======
+========== ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
+Unit       Cells   Macros Area (um2) Setup WC Hold WC Setup BC Hold BC DRC Time     Threads Result
+========== ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
+pds_agu    48,869  0      6,448      +706 ps  +38 ps  +1409 ps +35 ps  0   6.1 min  2       pass
+pds_decode 10,320  0      1,182      +463 ps  +35 ps  +572 ps  +24 ps  0   2.6 min  2       pass
+pds_ctx    1,771   0      145        +1113 ps +73 ps  +1251 ps +33 ps  0   1.8 min  2       pass
+pds_ctrl   17,419  0      2,421      +789 ps  +51 ps  +984 ps  +34 ps  0   4.0 min  2       pass
+pds_scalar 25,960  0      3,278      +348 ps  +29 ps  +853 ps  +26 ps  0   7.3 min  3       pass
+pds_dma    55,223  0      7,928      +632 ps  +50 ps  +960 ps  +33 ps  0   9.7 min  3       pass
+pds_csr    53,235  0      7,337      +914 ps  +38 ps  +1123 ps +33 ps  0   8.9 min  3       pass
+pds_jacc   223,998 0      29,382     +800 ps  +47 ps  +1316 ps +14 ps  0   26.5 min 4       pass
+pds_fetch  33,269  8      26,829     +629 ps  +90 ps  +1023 ps +18 ps  0   6.0 min  4       pass
+pds_vlsu                                                                                    not run
+pds_vrf                                                                                     not run
+pds_valu                                                                                    not run
+pds_vfma                                                                                    not run
+========== ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
 
-All figures are from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on commit ``bdd2027`` or its parents ``d032ba9`` and ``69990b8``, whose RTL is that of ``bdc1cf7`` (``pds_agu`` ran on ``69990b8``, before the pins were placed on every track, and ``pds_decode`` to ``pds_scalar`` on ``d032ba9``). Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow, on the threads given, on a machine shared with other jobs.
+All figures are from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on commits whose RTL is that of ``bdc1cf7``: ``pds_agu`` on ``69990b8``, before the pins were placed on every track, ``pds_decode`` to ``pds_scalar`` on ``d032ba9``, and the rest on ``bdd2027``. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow, on the threads given, on a machine shared with other jobs.
 
 Every unit in the table that was laid out passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner. No timing path failed, so there are no cases for the RTL from these units, and no unit needed a second attempt.
 
@@ -231,7 +231,7 @@ pds_ctrl   don't care         52 s  proved
 pds_scalar don't care         83 s  proved
 pds_dma    don't care         131 s proved
 pds_csr    don't care         73 s  proved
-pds_jacc                            not run
+pds_jacc   don't care         251 s proved
 pds_fetch  free               38 s  proved
 pds_vlsu                            not run
 pds_vrf                             not run
@@ -239,7 +239,7 @@ pds_valu                            not run
 pds_vfma                            not run
 ========== ================== ===== =======
 
-All checks were made by ``make equiv-unit-<unit>`` on the routed netlists of the table under Layout, on one thread each. The reference of every unit but fetch names an x constant, an undriven net or a parallel case, so those jobs took an x of the reference as don't care. Fetch was proved with every x of the reference free, and its eight program-memory macros were compared at their pins.
+All checks were made by ``make equiv-unit-<unit>`` on ``a03052e`` or its parents (the RTL of ``bdc1cf7``), on the routed netlists of the table under Layout, one thread each. The reference of every unit but fetch names an x constant, an undriven net or a parallel case, so those jobs took an x of the reference as don't care. Fetch was proved with every x of the reference free, and its eight program-memory macros were compared at their pins.
 
 ``pds_agu`` differs. The check stops at ``agu.addr[11]`` in the fourth cycle after reset, and the synthesized netlist of the same run, before layout, differs from the RTL at the same output, so layout did not cause it. Synthesis' own self-check passed this unit. The reference names an x at the stream load (``load.load[k]`` is read for every stream ``k`` in ``rtl/agu/pds_agu.sv``, line 36, while the port has one bit), which is where we would look first. The waves of the difference are written to ``build/equiv/agu/difference.vcd``.
 
