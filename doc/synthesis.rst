@@ -205,16 +205,16 @@ pds_csr    53,235  0      7,337      +914 ps  +38 ps  +1123 ps +33 ps  0   8.9 m
 pds_jacc   223,998 0      29,382     +800 ps  +47 ps  +1316 ps +14 ps  0   26.5 min 4       pass
 pds_fetch  33,269  8      26,829     +629 ps  +90 ps  +1023 ps +18 ps  0   6.0 min  4       pass
 pds_vlsu                                                                                    not run
-pds_vrf                                                                                     not run
+pds_vrf    196,419 0      24,756     +510 ps  +45 ps  +789 ps  +39 ps  0   14.0 min 4       pass
 pds_valu                                                                                    not run
 pds_vfma                                                                                    not run
 ========== ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
 
-All figures are from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on commits whose RTL is that of ``bdc1cf7``: ``pds_agu`` on ``69990b8``, before the pins were placed on every track, ``pds_decode`` to ``pds_scalar`` on ``d032ba9``, and the rest on ``bdd2027``. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow, on the threads given, on a machine shared with other jobs.
+All figures are from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on commits whose RTL is that of ``bdc1cf7``: ``pds_agu`` on ``69990b8``, before the pins were placed on every track, ``pds_decode`` to ``pds_scalar`` on ``d032ba9``, ``pds_vrf`` on ``d7a1ada``, and the rest on ``bdd2027``. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow, on the threads given, on a machine shared with other jobs.
 
 Every unit in the table that was laid out passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner. No timing path failed, so there are no cases for the RTL from these units, and no unit needed a second attempt.
 
-The load-store unit (``pds_vlsu``, 465,882 cells in the netlist of ``make pnr-ports``), the FMA slot (``pds_vfma``, 221,893), the ALU slot (``pds_valu``, 205,251) and the register file (``pds_vrf``, 141,534) have not been laid out. The smaller units took the time we had on four threads, and by the run times above we expect the largest to take an hour or more each. The load-store unit is also the one that carries the 64 vector-memory macros, so no layout with those macros exists yet. Their port tables are committed, and ``make pnr PNR_UNITS="vlsu vrf valu vfma"`` runs them.
+The load-store unit (``pds_vlsu``, 465,882 cells in the netlist of ``make pnr-ports``), the FMA slot (``pds_vfma``, 221,893) and the ALU slot (``pds_valu``, 205,251) have not been laid out. The smaller units took the time we had on four threads, and by the run times above we expect the largest to take an hour or more each. The load-store unit is also the one that carries the 64 vector-memory macros, so no layout with those macros exists yet. Their port tables are committed, and ``make pnr PNR_UNITS="vlsu valu vfma"`` runs them.
 
 Equivalence
 -----------
@@ -234,12 +234,12 @@ pds_csr    don't care         73 s  proved
 pds_jacc   don't care         251 s proved
 pds_fetch  free               38 s  proved
 pds_vlsu                            not run
-pds_vrf                             not run
+pds_vrf    don't care         63 s  proved
 pds_valu                            not run
 pds_vfma                            not run
 ========== ================== ===== =======
 
-All checks were made by ``make equiv-unit-<unit>`` on ``a03052e`` or its parents (the RTL of ``bdc1cf7``), on the routed netlists of the table under Layout, one thread each. The reference of every unit but fetch names an x constant, an undriven net or a parallel case, so those jobs took an x of the reference as don't care. Fetch was proved with every x of the reference free, and its eight program-memory macros were compared at their pins.
+All checks were made by ``make equiv-unit-<unit>`` on ``ca6f445`` or its parents (the RTL of ``bdc1cf7``), on the routed netlists of the table under Layout, one thread each (two for ``pds_vrf``). The reference of every unit but fetch names an x constant, an undriven net or a parallel case, so those jobs took an x of the reference as don't care. Fetch was proved with every x of the reference free, and its eight program-memory macros were compared at their pins.
 
 ``pds_agu`` differs. The check stops at ``agu.addr[11]`` in the fourth cycle after reset, and the synthesized netlist of the same run, before layout, differs from the RTL at the same output, so layout did not cause it. Synthesis' own self-check passed this unit. The reference names an x at the stream load (``load.load[k]`` is read for every stream ``k`` in ``rtl/agu/pds_agu.sv``, line 36, while the port has one bit), which is where we would look first. The waves of the difference are written to ``build/equiv/agu/difference.vcd``.
 
@@ -271,6 +271,6 @@ Limitations
 - The unit runs give each port 20 % of the period, which hides the paths that cross units. The top-level run times them, and most of its misses cross units.
 - Synthesis does not time hold. Layout times and repairs it unit by unit (see Layout), and the units are not joined in one layout.
 - The equivalence check covers the routed units listed under Equivalence, not the joined design, and ``pds_agu`` differs from its RTL.
-- The load-store unit, the FMA and ALU slots and the register file have not been laid out.
+- The load-store unit and the FMA and ALU slots have not been laid out.
 - The layout port delays come from a timing with ideal wires and clock, so the wire and the clock skew between two units are not budgeted.
 - The gate-level run of ``main_path`` is two-state. Only the reset check runs the netlist with unknown values.
