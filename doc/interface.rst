@@ -499,8 +499,9 @@ Only three things interlock.
   in flight waits.
 - CSR queues. A bundle that pops a CSR queue (``vgather.csr``,
   ``vscatter.csr``, ``csr.val``, ``csr.pop``) waits while that queue is empty
-  and the walk has not ended. A pop after the walk has ended completes at once
-  with an empty chunk, so a finished or failed walk never hangs the core.
+  and the walk has not ended. A pop after the walk has ended, or before any
+  walk has started, completes at once with an empty chunk, so a finished,
+  failed or missing walk never hangs the core.
 - Accumulator readout. ``jacc.rd`` waits until the readout register holds a
   closed block. When no block can close, it completes at once (see
   "Jacobian accumulation").
@@ -1246,6 +1247,20 @@ A walk uses the descriptor it was started with. Fields 1 to 5 written while
 it runs read back at once but take effect at the next mode write. Address
 bits below the alignment of a base are ignored.
 
+A walk sees every store of the bundles issued before its start. Fixed-path
+stores are in the banks by then, and the walk's first read waits until every
+scheduler op issued before the starting bundle has completed. From the walk
+start until the walk has ended, the bytes of ``row_ptr[FIRST..END]`` and of
+``col_idx`` and the value array for the walk's nonzeros are read-only. A
+kernel store, DMA or host-window write to them is a program error with
+undefined walk results. The reference model flags such kernel stores. The
+engine reads these bytes at any time while the walk runs, ahead of the pops.
+
+Before any walk has started since reset or a fresh kernel start, and after a
+mode write of 0 or 3, every queue behaves as after an ended walk:
+``vgather.csr``, ``csr.val`` and ``vscatter.csr`` complete at once with an
+empty chunk, and ``csr.pop`` returns all ones. This holds in both modes.
+
 The walk checks each ``row_ptr[r+1]`` as it reads it. It ends with an error
 when ``row_ptr[r+1] < row_ptr[r]``, or when row ``r``'s entries would pass the
 end of vector memory (``RP_BASE + 4(r+1) + 4``, ``COL_BASE + 2 row_ptr[r+1]``
@@ -1335,14 +1350,58 @@ the row-number queue when that row is sent. Empty blocks send nothing and push
 nothing, so the kernel pops one row number (``csr.pop``) with each block's
 readout and places the block by it. After the walk has ended and every row
 number has been popped, ``csr.pop`` returns all ones. ``vgather.csr``,
-``vscatter.csr`` and ``csr.val`` are undefined in JACC mode, and so is
-``csr.pop`` when no walk has been started. The index and value queues count
-as ended in JACC mode, so a pop of them never waits.
+``vscatter.csr`` and ``csr.val`` are undefined in JACC mode. The index and
+value queues count as ended in JACC mode, so a pop of them never waits.
+
+A walk that stops short (a walk error, a mode write during the walk, or
+trailing empty blocks) closes no further block once its last row has been
+sent, so a ``jacc.rd`` issued before the matching ``csr.pop`` completes as
+"Jacobian accumulation" describes for a readout with no block able to close.
 
 In JACC mode the value-queue position counts the JACC rows sent, the
 row-number position counts the row numbers handed out, and the index position
 stays 0. A mode write during a JACC-mode walk stops the row stream between
 two rows. Rows already sent stay in JACC.
+
+Line reads
+^^^^^^^^^^
+
+The engine reads vector memory only in aligned 128-byte lines, one row of all
+16 banks. Five readers ask for lines on their own: the ``row_ptr`` reader of
+each queue, the ``col_idx`` reader of the index queue, and the value reader
+(fp16 values, or JACC rows in JACC mode). A reader asks for a line only when
+its buffer has room for the whole line, and it has at most two lines in
+flight, so the engine has at most 10 lines outstanding (the limit is 16). A
+line that waits for a bank holds up no other reader.
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer
+     - size
+   * - ``row_ptr`` lines per queue
+     - 2 (64 entries)
+   * - ``col_idx`` or value lines
+     - 4
+   * - row ends in flight per queue
+     - 8
+   * - chunks per queue
+     - 4
+
+Each line request carries the walk generation, which changes at a mode
+write, at the walk's start and end (an error end included), when issue has
+stopped for a switch (before the save), at a context restore and at a
+resume. Lines of an older generation are cancelled if not yet read, and bank
+words of an older generation are dropped, so no line of one walk reaches the
+queues of another. From a preemption request on, the engine asks for no new
+line. When issue has stopped, it drops every line and prefetched entry,
+since the restart refetches them from the positions, so the drain waits
+only for bank words already read (at most two cycles). A request that the
+kernel ends or halts ahead of drops nothing.
+
+A ``row_ptr`` error found by a reader ahead of the pops is held as an end
+marker at the failing row, so each queue hands out every entry before that
+row whatever the prefetch timing, and then ends.
 
 Restart
 ^^^^^^^
@@ -1478,17 +1537,55 @@ Ordering rules:
 - Scheduler ops complete in issue order among themselves, and their accesses
   to one address keep issue order, so two scheduler ops need no ``vsync``
   between them.
-- The CSR walk reads its arrays at any time while it runs, so neither the
-  kernel nor DMA may write them until the walk has ended.
+- A CSR walk sees the stores of the bundles before its start, and its arrays
+  are read-only until it has ended (see "CSR walk").
 - There is no order between DMA and the core except through ``dma.wait`` and
   window ownership, and none between host-window accesses and the core or the
   DMA.
 
-Clients in priority order: the context engine, the fixed
-path (never refused), the scheduler, the CSR walk's prefetch reads,
-then DMA and the host window. A client that has waited 16 cycles is aged: it
-outranks the scheduler for one grant on its bank and asks decode for one
-issue hole.
+Each 16-bit column has its own address, and the arbiter serves the clients
+column by column in this order:
+
+1. the context engine, which takes every column of one bank row;
+2. the fixed path, and the second cycle of a partial-column DMA or
+   host-window write;
+3. aged clients, on the columns they need and no others, among themselves
+   in order of waiting time with ties to the DMA;
+4. CSR lines, bank by bank (all four columns of a bank);
+5. the gather/scatter scheduler;
+6. DMA and the host window, in arrival order with ties to the DMA.
+
+A DMA or host-window request that has waited 16 cycles is aged. It keeps the
+CSR lines and the scheduler off its columns until it is granted, and asks
+decode for an issue hole every 8 cycles, so the fixed path leaves the banks
+free a few cycles later. A CSR line is granted on each bank in any cycle in
+which the higher clients leave that bank free, and the engine assembles the
+line from its bank words. A line that has waited 16 cycles since its
+request is aged on the banks it still misses. It then goes first among the
+CSR lines on those banks and asks for an issue hole every 8 cycles in the
+same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - client
+     - longest wait
+   * - context engine
+     - none, granted in the cycle it asks
+   * - fixed path
+     - none, never refused
+   * - DMA, host window
+     - 48 cycles from request to grant
+   * - CSR line, each bank it needs
+     - 48 cycles from request to grant
+   * - scheduler
+     - no bound of its own
+
+The 48-cycle bounds leave out the cycles in which the context engine holds
+the banks or takes them in the next cycle. The scheduler waits on a column
+only while a higher client holds it. A CSR line holds a bank for one cycle,
+an aged client for one grant, and the fixed path for as long as the kernel
+issues accesses to that bank, which the program controls.
 
 DMA
 ---
@@ -1563,6 +1660,19 @@ Accesses that meet
        finds the core switching or idle is refused
    * - DMA and the core on one bank
      - the core wins; the DMA is aged after 16 cycles and then served
+   * - CSR line and a scheduler op on one bank
+     - the CSR line wins the bank for one cycle
+   * - CSR line and a fixed-path access on one bank
+     - the fixed path wins; the line takes the bank in a later free cycle
+       and is aged on it after 16 cycles
+   * - walk start after a scatter or strided store that has not completed
+     - the walk's first read waits for the store, so the walk sees it
+   * - kernel store, DMA or host-window write to a running walk's arrays
+     - program error, undefined walk results; the model flags kernel stores
+   * - preemption while CSR lines are waiting or in flight
+     - no new line is asked for; once issue has stopped, the lines and the
+       prefetched entries are dropped, and the resumed walk refetches from
+       its positions
    * - DMA and the host window on one bank
      - served in arrival order, ties to DMA
    * - two DMA descriptors on overlapping windows
@@ -1649,7 +1759,8 @@ A preemption is requested with ``PREEMPT`` while a kernel runs. Issue stops at
 the next bundle boundary, also inside a loop and also when the next bundle is
 waiting on an interlock, because such a bundle has not issued. The core then
 lets every issued op finish (the slot pipelines, the gather and scatter
-scheduler and the JACC row input), saves the running slot's context image
+scheduler and the JACC row input, while the CSR walk drops its lines and
+prefetched entries, see "CSR walk"), saves the running slot's context image
 into that slot's context area, and switches to the other slot. That slot
 resumes from its saved image when it has one, or else starts fresh at its
 entry PC. A fresh start sets every configuration group to its reset value and
