@@ -91,9 +91,10 @@ perf-gather:
 	    grep -m1 -E '^(FAIL|%Error)' $(BUILD)/perf/perf_gather.log; exit 1; fi
 
 # SPMV AND JACC TARGETS
-# Nonzeros per cycle of the SpMV kernel on two random matrices, and cycles of the
+# Nonzeros per cycle of the SpMV kernel on two random matrices (a third run beside
+# DMA writes to the same banks is reported without a target), and cycles of the
 # 4,096-row bundle-adjustment batch, each checked in lock-step with the model
-PERF_SPMV_TESTS := spmv_kernel_16 spmv_kernel_32
+PERF_SPMV_TESTS := spmv_kernel_16 spmv_kernel_32 spmv_kernel_dma
 PERF_JACC_TESTS := jacc_batch jacc_min_blocks
 
 perf-spmv:
@@ -173,7 +174,7 @@ mutant-proofs:
 # proof that ends in anything but PASS (a failure, a timeout, an unknown) fails the target.
 FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc \
                csr/csr_cursor.sby:row_content \
-               csr/csr_engine.sby:bmc csr/csr_mem.sby \
+               csr/csr_engine.sby:bmc csr/csr_lines.sby:bmc csr/csr_lines.sby:cover \
                csr/csr_cursor.sby:row_progress csr/csr_cursor.sby:index_progress \
                csr/csr_cursor.sby:row_cover \
                fifo/fifo.sby:depth2 fifo/fifo.sby:depth4 \

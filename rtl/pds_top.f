@@ -25,6 +25,7 @@ rtl/common/pds_sreg_wr_if.sv
 rtl/common/pds_trace_if.sv
 rtl/common/pds_vissue_if.sv
 rtl/common/pds_vmport_if.sv
+rtl/csr/pds_csr_line_if.sv
 rtl/common/pds_vrf_rd_if.sv
 rtl/common/pds_vrf_wr_if.sv
 
@@ -74,7 +75,6 @@ rtl/agu/pds_agu_stream.sv
 rtl/agu/pds_agu.sv
 rtl/vlsu/pds_vlsu_bank.sv
 rtl/vlsu/pds_vlsu_port.sv
-rtl/vlsu/pds_vlsu_csrport.sv
 rtl/vlsu/pds_vlsu_arb.sv
 rtl/vlsu/pds_vlsu_fixed.sv
 rtl/vlsu/pds_vlsu_pick.sv
@@ -92,7 +92,7 @@ rtl/jacc/pds_jacc_cvt.sv
 rtl/jacc/pds_jacc_rd.sv
 rtl/jacc/pds_jacc.sv
 rtl/csr/pds_csr_regs.sv
-rtl/csr/pds_csr_mem.sv
+rtl/csr/pds_csr_lines.sv
 rtl/csr/pds_csr_rowwalk.sv
 rtl/csr/pds_csr_words.sv
 rtl/csr/pds_csr_cursor.sv

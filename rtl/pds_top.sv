@@ -124,9 +124,7 @@ module pds_top
   pds_vmport_if #(
     .DATA_W (AXIL_DATA_W)
   ) vm_host ();
-  pds_vmport_if #(
-    .DATA_W (pds_csr_pkg::MEM_W)
-  ) vm_csr ();
+  pds_csr_line_if    csr_line ();
   pds_vmport_if #(
     .DATA_W (CTX_ROW_W)
   ) vm_ctx ();
@@ -426,7 +424,7 @@ module pds_top
     .status         (lsu_status.lsu),
     .dma_port       (vm_dma.lsu),
     .host_port      (vm_host.lsu),
-    .csr_port       (vm_csr.lsu),
+    .csr_line       (csr_line.lsu),
     .trace          (trace.lsu),
     .csr_index_i    (csr_index),
     .csr_count_i    (csr_index_count),
@@ -448,7 +446,7 @@ module pds_top
     .rst_ni           (rst_ni),
     .cfg              (cfg_csr.target),
     .load             (load_csr.target),
-    .mem              (vm_csr.client),
+    .line             (csr_line.engine),
     .jrow             (jrow_if.csr),
     .resume_i         (1'b0),
     .idx_pop_i        (csr_pop[0]),
@@ -474,6 +472,7 @@ module pds_top
     .ctx_req_i        (ctx_req),
     .ctx_rdata_o      (ctx_rdata_csr),
     .hold_i           (switch_hold),
+    .stopped_i        (runctl_if.preempted),
     .quiet_o          (csr_quiet)
   );
 

@@ -10,7 +10,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang --top pds_csr_fv pds_pkg.sv pds_cfg_if.sv pds_cfg_load_if.sv pds_vmport_if.sv pds_jrow_if.sv pds_fifo.sv pds_csr_pkg.sv pds_csr_regs.sv pds_csr_mem.sv pds_csr_rowwalk.sv pds_csr_words.sv pds_csr_cursor.sv pds_csr.sv pds_csr_fv.sv
+read_slang --top pds_csr_fv pds_pkg.sv pds_cfg_if.sv pds_cfg_load_if.sv pds_csr_line_if.sv pds_jrow_if.sv pds_fifo.sv pds_csr_pkg.sv pds_csr_regs.sv pds_csr_lines.sv pds_csr_rowwalk.sv pds_csr_words.sv pds_csr_cursor.sv pds_csr.sv pds_csr_fv.sv
 prep -top pds_csr_fv
 memory_map
 opt -fast
@@ -19,12 +19,12 @@ opt -fast
 ../../rtl/common/pds_pkg.sv
 ../../rtl/common/pds_cfg_if.sv
 ../../rtl/common/pds_cfg_load_if.sv
-../../rtl/common/pds_vmport_if.sv
+../../rtl/csr/pds_csr_line_if.sv
 ../../rtl/common/pds_jrow_if.sv
 ../../rtl/common/pds_fifo.sv
 ../../rtl/csr/pds_csr_pkg.sv
 ../../rtl/csr/pds_csr_regs.sv
-../../rtl/csr/pds_csr_mem.sv
+../../rtl/csr/pds_csr_lines.sv
 ../../rtl/csr/pds_csr_rowwalk.sv
 ../../rtl/csr/pds_csr_words.sv
 ../../rtl/csr/pds_csr_cursor.sv

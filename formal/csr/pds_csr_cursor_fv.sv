@@ -59,12 +59,13 @@ module pds_csr_cursor_fv
     end
   end
 
-  // Row_ptr stays in vector-memory word 0, the arrays above it.
+  // Row_ptr stays in the first 32 bytes of vector-memory line 0, the arrays
+  // above that line.
   always_comb begin
     assume (init_q || held == held_q);
     assume ({2'b00, rp_base_c[4:2]} + {2'b00, end_c} <= 5'd7);
-    assume (col_base_c >= VM_ADDR_W'(32));
-    assume (val_base_c >= VM_ADDR_W'(32));
+    assume (col_base_c >= VM_ADDR_W'(LINE_BYTES));
+    assume (val_base_c >= VM_ADDR_W'(LINE_BYTES));
     for (int e = 0; e < 8; e++) begin
       assume (rp_word_c[e] < 32'd128);
     end
@@ -120,6 +121,9 @@ module pds_csr_cursor_fv
   logic [1:0]               accept;
   logic [1:0]               resp_valid;
   logic [MEM_W-1:0]         rdata;
+  logic [1:0][MEM_W-1:0]    rdata_both;
+
+  assign rdata_both = {rdata, rdata};
   logic                     pop;
   logic                     ready;
   logic [QCOUNT_W-1:0]      count;
@@ -144,6 +148,7 @@ module pds_csr_cursor_fv
     .rst_ni           (rst_n),
     .clear_i          (mode_wr),
     .flush_i          (mode_wr || resume),
+    .idle_i           (!active_q),
     .ctx_load_i       (1'b0),
     .ctx_i            ('0),
     .ctx_o            (),
@@ -160,7 +165,7 @@ module pds_csr_cursor_fv
     .addr_o           (addr),
     .accept_i         (accept),
     .resp_valid_i     (resp_valid),
-    .resp_data_i      (rdata),
+    .resp_data_i      (rdata_both),
     .pop_i            (pop),
     .ready_o          (ready),
     .count_o          (count),
@@ -178,8 +183,8 @@ module pds_csr_cursor_fv
   // MEMORY
   // One read is accepted a cycle, none during a flush, and responses come in
   // grant order. A flush drops the responses of every read still in flight,
-  // as the arbiter does. Word 0 holds row_ptr, and every other 16-bit element
-  // holds its own element address.
+  // as the line reads do. Line 0 holds row_ptr, and every other 16-bit
+  // element holds its own element address.
   logic [MEMQ-1:0][WADDR_W-1:0] mq_addr_q;
   logic [MEMQ-1:0]              mq_port_q;
   logic [MEMQ-1:0]              mq_drop_q;
@@ -216,11 +221,12 @@ module pds_csr_cursor_fv
   end
 
   always_comb begin
+    rdata = '0;
     if (mq_addr_q[0] == '0) begin
-      rdata = rp_word_c;
+      rdata[$bits(rp_word_c)-1:0] = rp_word_c;
     end else begin
-      for (int e = 0; e < 16; e++) begin
-        rdata[16*e +: 16] = 16'({mq_addr_q[0], 4'(e)});
+      for (int e = 0; e < MEM_W / 16; e++) begin
+        rdata[16*e +: 16] = 16'({mq_addr_q[0], 6'(e)});
       end
     end
     resp_valid = '0;

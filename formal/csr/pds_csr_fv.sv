@@ -10,8 +10,7 @@ module pds_csr_fv
   input  logic                   mode_spmv_i,
   input  logic                   resume_i,
   input  logic [4:0]             rd_field_i,
-  input  logic                   mem_gnt_i,
-  input  logic                   mem_rvalid_i,
+  input  logic [VM_BANKS-1:0]    bank_free_i,   // banks the higher clients leave free
   input  logic [2:0]             pop_i,
   input  logic                   jrow_ready_i,
 
@@ -26,8 +25,6 @@ module pds_csr_fv
 
   localparam int unsigned ROWS        = 2;
   localparam int unsigned WORDS       = 4;
-  localparam int unsigned OUTSTANDING = 4;
-  localparam int unsigned MEMQ        = 8;
 
   // RESET AND DESCRIPTOR
   // The descriptor and the row_ptr word are free in the first cycle and hold
@@ -62,8 +59,8 @@ module pds_csr_fv
   always_comb begin
     assume (init_q || held == held_q);
     assume ({2'b00, rp_base_c[4:2]} + {2'b00, end_c} <= 5'd7);
-    assume (col_base_c >= VM_ADDR_W'(32));
-    assume (val_base_c >= VM_ADDR_W'(32));
+    assume (col_base_c >= VM_ADDR_W'(LINE_BYTES));
+    assume (val_base_c >= VM_ADDR_W'(LINE_BYTES));
     for (int e = 0; e < 8; e++) begin
       assume (rp_word_c[e] < 32'd128);
     end
@@ -115,7 +112,7 @@ module pds_csr_fv
     .GROUPS (1),
     .FIELDS (6)
   ) load ();
-  pds_vmport_if #(.DATA_W(MEM_W)) mem ();
+  pds_csr_line_if                 line ();
   pds_jrow_if                     jrow ();
 
   logic [2:0]             pop;
@@ -155,15 +152,14 @@ module pds_csr_fv
   assign pop        = pop_i;
 
   pds_csr #(
-    .ROWS        (ROWS),
-    .WORDS       (WORDS),
-    .OUTSTANDING (OUTSTANDING)
+    .ROWS  (ROWS),
+    .WORDS (WORDS)
   ) u_csr (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
     .cfg              (cfg),
     .load             (load),
-    .mem              (mem),
+    .line             (line),
     .jrow             (jrow),
     .resume_i         (resume),
     .idx_pop_i        (pop[0]),
@@ -188,57 +184,43 @@ module pds_csr_fv
     .ctx_req_i   ('0),
     .ctx_rdata_o (),
     .hold_i      (1'b0),
+    .stopped_i   (1'b0),
     .quiet_o     ()
   );
 
   // MEMORY
-  // Responses come in grant order from the address queue. Word 0 holds
-  // row_ptr, and every other 16-bit element holds its own element address.
-  logic [MEMQ-1:0][WADDR_W-1:0] mq_addr_q;
-  logic [3:0]                   mq_count_q = '0;
-  logic                         gnt;
-  logic                         rvalid;
-  logic [WADDR_W-1:0]           resp_addr;
-  logic [MEM_W-1:0]             rdata;
+  // Each bank is granted in any cycle the harness leaves it free, and its
+  // word comes back the next cycle. Line 0 holds row_ptr in its first 32
+  // bytes, and every other 16-bit element holds its own element address.
+  logic [VM_BANKS-1:0]               read_q = '0;
+  logic [VM_BANKS-1:0][VM_ROW_W-1:0] read_row_q;
 
-  assign gnt    = mem_gnt_i;
-  assign rvalid = mem_rvalid_i;
-
-  always_comb begin
-    assume (!rvalid || mq_count_q != '0);
-  end
-
-  assign resp_addr = mq_addr_q[0];
-
-  always_comb begin
-    if (resp_addr == '0) begin
-      rdata = rp_word_c;
-    end else begin
-      for (int e = 0; e < 16; e++) begin
-        rdata[16*e +: 16] = 16'({resp_addr, 4'(e)});
-      end
-    end
-  end
-
-  assign mem.gnt    = gnt;
-  assign mem.rvalid = rvalid;
-  assign mem.rdata  = rdata;
+  assign line.grant        = line.want & bank_free_i;
+  assign line.sched_ops    = '0;
+  assign line.sched_retire = 1'b0;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      mq_count_q <= '0;
-    end else begin
-      if (rvalid) begin
-        for (int slot = 0; slot < MEMQ - 1; slot++) begin
-          mq_addr_q[slot] <= mq_addr_q[slot + 1];
+    read_q     <= line.grant;
+    read_row_q <= line.row;
+  end
+
+  always_comb begin
+    for (int b = 0; b < VM_BANKS; b++) begin
+      line.rdata[b] = '0;
+      if (read_row_q[b] == '0) begin
+        if (b < 4) begin
+          line.rdata[b] = rp_word_c[2*b +: 2];
+        end
+      end else begin
+        for (int e = 0; e < 4; e++) begin
+          line.rdata[b][16*e +: 16] = 16'({read_row_q[b], 4'(b), 2'(e)});
         end
       end
-      if (mem.req && gnt) begin
-        mq_addr_q[mq_count_q - 4'(rvalid)] <= mem.addr[VM_ADDR_W-1:5];
-      end
-      mq_count_q <= mq_count_q + 4'(mem.req && gnt) - 4'(rvalid);
     end
   end
+
+  logic unused_line;
+  assign unused_line = ^{read_q, line.aged, line.age_hold};
 
   // REFERENCE WALK
   // Rows FIRST to END - 1, cut at the first row whose row_ptr[r+1] falls or
@@ -359,11 +341,8 @@ module pds_csr_fv
   a_irq_cause: assert property (@(posedge clk_i) !rst_n || !irq_error || fail_found);
   a_status:    assert property (@(posedge clk_i) !rst_n || status_ok);
 
-  // MEMORY PORT
-  a_outstanding: assert property (@(posedge clk_i) mq_count_q <= 4'(OUTSTANDING));
-
   logic unused;
   assign unused = ^{idx_count, val_count, row_count, running, jrow.valid, jrow.row,
-                    jrow.block_end, mem.we, mem.wdata, mem.wstrb, cfg_rd_data};
+                    jrow.block_end, cfg_rd_data};
 
 endmodule

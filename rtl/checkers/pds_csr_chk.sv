@@ -3,7 +3,7 @@ module pds_csr_chk
   import pds_pkg::*;
   import pds_csr_pkg::*;
 #(
-  parameter int unsigned OUTSTANDING = 8,
+  parameter int unsigned NSLOTS      = 10,
   parameter int unsigned WAIT_BOUND  = 128   // unstalled cycles a running queue may stay empty
 ) (
   input logic                   clk_i,
@@ -23,12 +23,15 @@ module pds_csr_chk
   input logic                   hold,
   input logic                   quiet,
 
-  // MEMORY PORT
-  input logic                   mem_req,
-  input logic                   mem_gnt,
-  input logic                   mem_we,
-  input vmaddr_t                mem_addr,
-  input logic                   mem_rvalid,
+  // LINE READS
+  input logic [NSLOTS-1:0]      line_slots,     // slots holding a line
+  input logic [VM_BANKS-1:0]    line_want,
+  input logic [VM_BANKS-1:0]    line_grant,
+  input logic [4:0]             line_accept,
+  input logic [4:0]             line_resp,
+  input logic                   line_cancel,
+  input logic                   line_idle,
+  input logic                   fence,          // scheduler ops before the walk start not yet done
 
   // JACC ROWS
   input logic                   jrow_valid,
@@ -58,41 +61,26 @@ module pds_csr_chk
   input logic [2:0]             error
 );
 
-  // MEMORY PORT
-  pds_hs_chk #(
-    .WIDTH (VM_ADDR_W + 1)
-  ) u_mem_hs_chk (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (mem_req),
-    .ready_i (mem_gnt),
-    .data_i  ({mem_we, mem_addr})
-  );
-
-  a_read_only: assert property (
+  // LINE READS
+  a_line_limit: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    mem_req |-> !mem_we && mem_addr[4:0] == '0
-  ) else $error("CSR port request is a write or not 32-byte aligned");
+    $countones(line_slots) <= LINE_MAX
+  ) else $error("%0d lines outstanding, limit %0d", $countones(line_slots), LINE_MAX);
 
-  int unsigned outstanding;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      outstanding <= 0;
-    end else begin
-      outstanding <= outstanding + 32'(mem_req && mem_gnt) - 32'(mem_rvalid);
-    end
-  end
-
-  a_response_expected: assert property (
+  a_grant_wanted: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    mem_rvalid |-> outstanding > 0
-  ) else $error("read response with no read outstanding");
+    (line_grant & ~line_want) == '0
+  ) else $error("bank granted to a CSR line that did not ask for it");
 
-  a_outstanding_bound: assert property (
+  a_no_line_held: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    outstanding <= OUTSTANDING
-  ) else $error("%0d reads outstanding, limit %0d", outstanding, OUTSTANDING);
+    (hold || fence) |-> line_accept == '0
+  ) else $error("new line accepted during a hold or before the walk start fence cleared");
+
+  a_cancel_drops: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    line_cancel |=> line_slots == '0 && line_resp == '0
+  ) else $error("a line of an older generation survived its cancel");
 
   // JACC ROWS
   // A mode write may withdraw a row that JACC has not taken, and so may a hold,
@@ -305,7 +293,7 @@ module pds_csr_chk
 
   // PROGRESS
   // A running SpMV queue that is empty becomes ready within WAIT_BOUND cycles
-  // in which the memory port is not stalled.
+  // in which no line waits for a bank.
   logic [2:0]       ready_now;
   logic [2:0][15:0] wait_q;
 
@@ -315,7 +303,7 @@ module pds_csr_chk
     for (int q = 0; q < 3; q++) begin
       if (!rst_ni || flush || hold || ready_now[q] || !running || jacc) begin
         wait_q[q] <= '0;
-      end else if (!(mem_req && !mem_gnt) && wait_q[q] != '1) begin
+      end else if ((line_want & ~line_grant) == '0 && wait_q[q] != '1) begin
         wait_q[q] <= wait_q[q] + 16'd1;
       end
     end
@@ -348,7 +336,7 @@ module pds_csr_chk
 
   // CONTEXT PORT
   // Row data only two cycles after a read of the row, and quiet only while
-  // held with the memory port empty.
+  // held with no line in flight.
   logic [1:0] ctx_rd_q;
 
   always_ff @(posedge clk_i) begin
@@ -371,12 +359,12 @@ module pds_csr_chk
 
   a_quiet_held: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    quiet |-> hold && !mem_req && outstanding == 0 && !jrow_valid
+    quiet |-> hold && line_idle && !jrow_valid
   ) else $error("CSR walk quiet while not held or with a read in flight");
 
   a_quiet_no_read: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    quiet && $past(quiet) |-> !mem_rvalid
+    quiet && $past(quiet) |-> line_resp == '0
   ) else $error("read response while the walk is quiet");
 
   a_running_known: assert property (
@@ -387,7 +375,7 @@ module pds_csr_chk
 endmodule
 
 bind pds_csr pds_csr_chk #(
-  .OUTSTANDING (OUTSTANDING)
+  .NSLOTS (5 * pds_csr_pkg::LINE_SLOTS)
 ) u_pds_csr_chk (
   .clk_i          (clk_i),
   .rst_ni         (rst_ni),
@@ -403,11 +391,14 @@ bind pds_csr pds_csr_chk #(
   .ctx_rdata      (ctx_rdata_o),
   .hold           (hold_i),
   .quiet          (quiet_o),
-  .mem_req        (mem.req),
-  .mem_gnt        (mem.gnt),
-  .mem_we         (mem.we),
-  .mem_addr       (mem.addr),
-  .mem_rvalid     (mem.rvalid),
+  .line_slots     (u_lines.valid_q),
+  .line_want      (line.want),
+  .line_grant     (line.grant),
+  .line_accept    (accept),
+  .line_resp      (resp_valid),
+  .line_cancel    (cancel),
+  .line_idle      (mem_idle),
+  .fence          (fence_q != '0),
   .jrow_valid     (jrow.valid),
   .jrow_ready     (jrow.ready),
   .jrow_row       (jrow.row),

@@ -1,4 +1,4 @@
-// Checker for pds_vlsu: bank ownership, scheduler occupancy and order, context rows, and the bounded wait and aging of DMA and host.
+// Checker for pds_vlsu: bank ownership, client order, scheduler occupancy and order, context rows, and the bounded waits.
 module pds_vlsu_chk
   import pds_pkg::*;
 #(
@@ -40,7 +40,10 @@ module pds_vlsu_chk
   input logic                            fixed_vrf_we,
   input logic                            sched_vrf_we,
   input tag_t                            sched_vrf_tag,
-  input logic                            sched_wb_stalled  // finished gather waiting for the port
+  input logic                            sched_wb_stalled, // finished gather waiting for the port
+  input logic [VM_BANKS-1:0]             csr_want,
+  input logic [VM_BANKS-1:0]             csr_grant,
+  input logic                            csr_hold       // age_hold of the CSR lines
 );
 
   // BOUNDED WAIT
@@ -74,6 +77,65 @@ module pds_vlsu_chk
     waited[1] <= BOUND_W'(WAIT_BOUND)
   ) else $error("host request waited more than %0d cycles", WAIT_BOUND);
 
+  // CSR LINE BANKS
+  // A bank that a CSR line asks for is granted within WAIT_BOUND cycles
+  // outside context-engine cycles, the same bound as DMA and host.
+  logic [VM_BANKS-1:0][BOUND_W-1:0] csr_waited;
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < VM_BANKS; b++) begin
+      if (!rst_ni || !csr_want[b] || csr_grant[b]) begin
+        csr_waited[b] <= '0;
+      end else if (!ctx_busy && csr_waited[b] <= BOUND_W'(WAIT_BOUND)) begin
+        csr_waited[b] <= csr_waited[b] + BOUND_W'(1);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < VM_BANKS; b++) begin : g_csr_wait
+    a_csr_wait_bound: assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      csr_waited[b] <= BOUND_W'(WAIT_BOUND)
+    ) else $error("CSR line waited more than %0d cycles for bank %0d", WAIT_BOUND, b);
+  end
+
+  // CLIENT ORDER
+  // A CSR line is refused a bank only for the context engine, the fixed
+  // path, a merge write or an aged client on one of its columns. An aged
+  // client's columns are kept from the scheduler.
+  logic [NCOLS-1:0]    aged_cols;
+  logic [NCOLS-1:0]    csr_cols;
+  logic [VM_BANKS-1:0] bank_above;
+
+  always_comb begin
+    aged_cols = '0;
+    for (int x = 0; x < 2; x++) begin
+      if (client_aged[x]) begin
+        aged_cols |= client_need[x];
+      end
+    end
+    for (int b = 0; b < VM_BANKS; b++) begin
+      csr_cols[b*VM_COLS +: VM_COLS] = {VM_COLS{csr_grant[b]}};
+      bank_above[b] = ctx_use || ((fixed_use | merge_use[0] | merge_use[1] | aged_cols)
+                                  & (NCOLS'({VM_COLS{1'b1}}) << (b * VM_COLS))) != '0;
+    end
+  end
+
+  a_csr_above_sched: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (csr_want & ~csr_grant & ~bank_above) == '0
+  ) else $error("CSR line refused a bank that no higher client holds");
+
+  a_csr_under_fixed: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (csr_grant & bank_above) == '0
+  ) else $error("CSR line granted a bank that a higher client holds");
+
+  a_aged_cols_kept: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (sched_use & aged_cols) == '0
+  ) else $error("scheduler on a column of an aged client");
+
   // CONTEXT ROWS
   a_ctx_granted: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -96,6 +158,7 @@ module pds_vlsu_chk
     age_hold |-> sched_hold
                  || (client_hold[0] && $past(dma_req && !dma_gnt))
                  || (client_hold[1] && $past(host_req && !host_gnt))
+                 || (csr_hold && $past((csr_want & ~csr_grant) != '0))
   ) else $error("age_hold with no client waiting");
 
   // AGING
@@ -156,8 +219,9 @@ module pds_vlsu_chk
 
   a_one_owner: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    (fixed_use & (sched_use | client_cols | merge_cols)) == '0
-    && (sched_use & (client_cols | merge_cols)) == '0
+    (fixed_use & (sched_use | client_cols | merge_cols | csr_cols)) == '0
+    && (sched_use & (client_cols | merge_cols | csr_cols)) == '0
+    && (csr_cols & (client_cols | merge_cols)) == '0
     && (client_need[0] & client_need[1] & {NCOLS{&client_grant}}) == '0
   ) else $error("two clients on one bank column");
 
@@ -294,5 +358,8 @@ bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
   .fixed_vrf_we     (fixed_vrf_we),
   .sched_vrf_we     (sched_vrf_we),
   .sched_vrf_tag    (sched_vrf_tag),
-  .sched_wb_stalled (u_sched.wb_stalled)
+  .sched_wb_stalled (u_sched.wb_stalled),
+  .csr_want         (csr_line.want),
+  .csr_grant        (csr_line.grant),
+  .csr_hold         (csr_line.age_hold)
 );

@@ -1,18 +1,17 @@
-// CSR walk engine with three SpMV queues and the JACC row stream, fed by one 256-bit read port.
+// CSR walk engine with three SpMV queues and the JACC row stream, fed by whole-line reads.
 module pds_csr
   import pds_pkg::*;
   import pds_csr_pkg::*;
 #(
   parameter int unsigned ROWS        = 8,   // rows in flight per queue
-  parameter int unsigned WORDS       = 8,   // array words buffered per array reader
-  parameter int unsigned OUTSTANDING = 16   // memory reads in flight
+  parameter int unsigned WORDS       = 4    // array lines buffered per array reader
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
 
   pds_cfg_if.target           cfg,
   pds_cfg_load_if.target      load,          // shadow page of group 7
-  pds_vmport_if.client        mem,
+  pds_csr_line_if.engine      line,
   pds_jrow_if.csr             jrow,
   input  logic                resume_i,      // context restore, refetch from the positions
 
@@ -46,7 +45,8 @@ module pds_csr
   // CONTEXT
   input  ctx_req_t            ctx_req_i,
   output ctx_row_t            ctx_rdata_o,
-  input  logic                hold_i,        // switch pending: no new memory read or JACC row
+  input  logic                hold_i,        // switch pending: no new line read or JACC row
+  input  logic                stopped_i,     // issue has stopped for a switch: prefetched state dropped
   output logic                quiet_o        // held, and no read or row in flight
 );
 
@@ -72,6 +72,9 @@ module pds_csr
   logic [2:0]            error;
   logic [2:0][POS_W-1:0] pos;
   logic                  regs_busy;
+  logic                  start;
+  logic                  idle;
+  logic                  resume;
 
   // CONTEXT REQUESTS (registered)
   logic                  ctx_load;
@@ -86,13 +89,15 @@ module pds_csr
     .rst_ni      (rst_ni),
     .cfg         (cfg),
     .load        (load),
-    .resume_i    (resume_i),
+    .resume_i    (resume),
     .ctx_clear_i (ctx_clear),
     .ctx_load_i  (ctx_load),
     .hold_i      (hold_i),
     .ctx_i       (walk_ctx_load),
     .ctx_o       (walk_ctx),
     .busy_o      (regs_busy),
+    .start_o     (start),
+    .idle_o      (idle),
     .clear_o     (clear),
     .flush_o     (flush),
     .go_o        (go),
@@ -110,29 +115,75 @@ module pds_csr
     .irq_error_o (irq_error_o)
   );
 
-  // MEMORY
+  // SWITCH
+  // A switch hold stops new line requests. Once issue has stopped for the
+  // switch, no pop can come before the save, so every line and prefetched
+  // entry is dropped and the drain waits only for bank words already read.
+  // The restart refetches them from the positions. A hold that ends without
+  // a stop (the kernel ended or halted at the boundary) drops nothing.
+  logic walk_end_q;
+  logic walk_end;
+  logic stop_flush;
+  logic cancel;
+  logic cursor_flush;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      walk_end_q <= 1'b0;
+    end else begin
+      walk_end_q <= &done;
+    end
+  end
+
+  assign stop_flush   = stopped_i && running_o;
+  assign cursor_flush = flush || stop_flush;
+  assign walk_end     = (&done) && !walk_end_q;
+  assign resume       = resume_i;
+
+  // WALK START FENCE
+  // A walk reads nothing until the scheduler ops of the bundles before its
+  // start have completed, so it sees their stores. They complete in order,
+  // so a count of retires is enough.
+  logic [SCHED_CNT_W-1:0] fence_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || ctx_clear || ctx_load) begin
+      fence_q <= '0;
+    end else if (start) begin
+      fence_q <= line.sched_ops - SCHED_CNT_W'(line.sched_retire);
+    end else if (line.sched_retire && fence_q != '0) begin
+      fence_q <= fence_q - SCHED_CNT_W'(1);
+    end
+  end
+
+  // LINE READS
+  // The generation moves on at walk start, end, mode write, resume, the stop
+  // before a save, and restore, and every line of an older one is dropped.
   logic [CLIENTS-1:0]              req;
   logic [CLIENTS-1:0][WADDR_W-1:0] addr;
   logic [CLIENTS-1:0]              accept;
   logic [CLIENTS-1:0]              resp_valid;
-  logic [MEM_W-1:0]                resp_data;
+  logic [CLIENTS-1:0][MEM_W-1:0]   resp_data;
   logic                            mem_idle;
+  logic [GEN_W-1:0]                gen;
 
-  pds_csr_mem #(
-    .CLIENTS     (CLIENTS),
-    .OUTSTANDING (OUTSTANDING)
-  ) u_mem (
+  assign cancel = cursor_flush || walk_end;
+
+  pds_csr_lines #(
+    .CLIENTS (CLIENTS)
+  ) u_lines (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .flush_i      (flush),
-    .hold_i       (hold_i),
+    .cancel_i     (cancel),
+    .hold_i       (hold_i || fence_q != '0),
     .idle_o       (mem_idle),
+    .gen_o        (gen),
     .req_i        (req),
     .addr_i       (addr),
     .accept_o     (accept),
     .resp_valid_o (resp_valid),
     .resp_data_o  (resp_data),
-    .mem          (mem)
+    .line         (line)
   );
 
   // CURSORS
@@ -161,7 +212,8 @@ module pds_csr
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .clear_i          (clear),
-    .flush_i          (flush),
+    .flush_i          (cursor_flush),
+    .idle_i           (idle),
     .ctx_load_i       (ctx_load),
     .ctx_i            (cursor_ctx_load[QUEUE_INDEX]),
     .ctx_o            (cursor_ctx[QUEUE_INDEX]),
@@ -178,7 +230,7 @@ module pds_csr
     .addr_o           (addr[CL_IDX +: 2]),
     .accept_i         (accept[CL_IDX +: 2]),
     .resp_valid_i     (resp_valid[CL_IDX +: 2]),
-    .resp_data_i      (resp_data),
+    .resp_data_i      (resp_data[CL_IDX +: 2]),
     .pop_i            (idx_pop_i),
     .ready_o          (idx_ready_o),
     .count_o          (idx_count_o),
@@ -201,7 +253,8 @@ module pds_csr
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .clear_i          (clear),
-    .flush_i          (flush),
+    .flush_i          (cursor_flush),
+    .idle_i           (idle),
     .ctx_load_i       (ctx_load),
     .ctx_i            (cursor_ctx_load[QUEUE_VALUE]),
     .ctx_o            (cursor_ctx[QUEUE_VALUE]),
@@ -218,7 +271,7 @@ module pds_csr
     .addr_o           (addr[CL_VAL +: 2]),
     .accept_i         (accept[CL_VAL +: 2]),
     .resp_valid_i     (resp_valid[CL_VAL +: 2]),
-    .resp_data_i      (resp_data),
+    .resp_data_i      (resp_data[CL_VAL +: 2]),
     .pop_i            (val_pop_i),
     .ready_o          (val_ready_o),
     .count_o          (val_count_o),
@@ -241,7 +294,8 @@ module pds_csr
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .clear_i          (clear),
-    .flush_i          (flush),
+    .flush_i          (cursor_flush),
+    .idle_i           (idle),
     .ctx_load_i       (ctx_load),
     .ctx_i            (cursor_ctx_load[QUEUE_ROW]),
     .ctx_o            (cursor_ctx[QUEUE_ROW]),
@@ -258,7 +312,7 @@ module pds_csr
     .addr_o           (row_addr),
     .accept_i         ({1'b0, accept[CL_ROW]}),
     .resp_valid_i     ({1'b0, resp_valid[CL_ROW]}),
-    .resp_data_i      (resp_data),
+    .resp_data_i      ({{MEM_W{1'b0}}, resp_data[CL_ROW]}),
     .pop_i            (row_pop_i),
     .ready_o          (row_ready_o),
     .count_o          (row_count_o),
@@ -367,8 +421,9 @@ module pds_csr
 
   assign ctx_rdata_o = ctx_rdata_q;
 
-  // Reads in flight return and are kept, because the positions only move on
-  // pops and rows sent.
-  assign quiet_o = hold_i && mem_idle && !regs_busy;
+  assign quiet_o = hold_i && !stopped_i && mem_idle && !regs_busy;
+
+  logic unused_gen;
+  assign unused_gen = ^gen;
 
 endmodule

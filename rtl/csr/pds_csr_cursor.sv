@@ -5,12 +5,13 @@ module pds_csr_cursor
 #(
   parameter queue_e      KIND  = QUEUE_INDEX,
   parameter int unsigned ROWS  = 8,   // rows in flight
-  parameter int unsigned WORDS = 8    // data words buffered
+  parameter int unsigned WORDS = 4    // data lines buffered
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
   input  logic                clear_i,       // mode write, architectural state back to the start
-  input  logic                flush_i,       // mode write, resume or restore, prefetched state dropped
+  input  logic                flush_i,       // mode write, resume, restore or switch, prefetched state dropped
+  input  logic                idle_i,        // no walk started since reset, a fresh start or a mode write of 0
 
   // CONTEXT
   input  logic                ctx_load_i,    // architectural state from ctx_i, with a flush
@@ -33,7 +34,7 @@ module pds_csr_cursor
   output logic [1:0][WADDR_W-1:0]    addr_o,
   input  logic [1:0]                 accept_i,
   input  logic [1:0]                 resp_valid_i,
-  input  logic [MEM_W-1:0]           resp_data_i,
+  input  logic [1:0][MEM_W-1:0]      resp_data_i,
 
   // POP
   input  logic                pop_i,
@@ -106,7 +107,7 @@ module pds_csr_cursor
     .addr_o       (addr_o[0]),
     .accept_i     (accept_i[0]),
     .resp_valid_i (resp_valid_i[0]),
-    .resp_data_i  (resp_data_i),
+    .resp_data_i  (resp_data_i[0]),
     .out_valid_o  (head_valid),
     .out_ready_i  (head_pop),
     .out_o        (head),
@@ -138,12 +139,14 @@ module pds_csr_cursor
     .count_o     (q_count)
   );
 
-  // DATA WORDS
+  // DATA LINES
+  logic                       advance;        // the row head moves into the chunk being built
+  logic                       finish;         // and the chunk leaves for the queue
   logic [WCNT_W-1:0]          words_count;
-  logic [2:0][MEM_W-1:0]      words;
-  logic [1:0]                 words_pop;
+  logic [1:0][MEM_W-1:0]      words;
+  logic                       words_pop;
   logic                       data_ready_q;   // the reader has its start address
-  logic [LANE_W-2:0]          elem_off_q;     // fp16 offset of the walk's nonzeros in a word
+  logic [LINE_OFF_W-2:0]      elem_off_q;     // fp16 offset of the next chunk in the head line
   logic [JOFF_W-1:0]          jrow_off_q;     // 4-byte offset of the next JACC row
 
   if (HAS_DATA) begin : g_data
@@ -187,9 +190,13 @@ module pds_csr_cursor
     logic unused;
     assign unused = addr_q[0];
 
+    // A chunk takes 64 bytes, so the offset alternates between two values
+    // and the head line is popped by every chunk that passes its end.
     always_ff @(posedge clk_i) begin
       if (reader_start) begin
-        elem_off_q <= addr_q[4:1];
+        elem_off_q <= addr_q[LINE_OFF_W-1:1];
+      end else if (advance && finish) begin
+        elem_off_q <= elem_off_q + (LINE_OFF_W - 1)'(LANES);
       end
     end
 
@@ -200,13 +207,13 @@ module pds_csr_cursor
       .rst_ni       (rst_ni),
       .flush_i      (flush_i),
       .start_i      (reader_start),
-      .start_addr_i (addr_q[VM_ADDR_W-1:5]),
+      .start_addr_i (addr_q[VM_ADDR_W-1:LINE_OFF_W]),
       .stop_i       (done_q),
       .req_o        (req_o[1]),
       .addr_o       (addr_o[1]),
       .accept_i     (accept_i[1]),
       .resp_valid_i (resp_valid_i[1]),
-      .resp_data_i  (resp_data_i),
+      .resp_data_i  (resp_data_i[1]),
       .count_o      (words_count),
       .word_o       (words),
       .pop_i        (words_pop)
@@ -218,9 +225,9 @@ module pds_csr_cursor
 
       always_ff @(posedge clk_i) begin
         if (reader_start) begin
-          jrow_off_q <= addr_q[4:2];
+          jrow_off_q <= addr_q[LINE_OFF_W-1:2];
         end else if (jrow_fire) begin
-          jrow_off_q <= jrow_off_q + JOFF_W'(5);
+          jrow_off_q <= jrow_off_q + JOFF_W'(JROW_BYTES / 4);
         end
       end
     end else begin : g_no_joff
@@ -236,7 +243,7 @@ module pds_csr_cursor
     assign jrow_off_q   = '0;
 
     logic unused;
-    assign unused = ^{data_base_i, accept_i[1], resp_valid_i[1], base_valid, base, words_pop};
+    assign unused = ^{data_base_i, accept_i[1], resp_valid_i[1], resp_data_i[1], base_valid, base, words_pop};
   end
 
   // CHUNK ASSEMBLY (SpMV)
@@ -245,9 +252,7 @@ module pds_csr_cursor
   logic                 beyond;
   logic                 end_here;
   logic                 full_now;
-  logic                 finish;
   logic                 data_ok;
-  logic                 advance;
   logic [LANE_W-1:0]    lane;
   logic [LANES-1:0]     mask_next;
   logic [LANES-1:0][15:0] rows_next;
@@ -256,7 +261,7 @@ module pds_csr_cursor
   logic                 has_end_next;
   logic [ROWN_W-1:0]    end_row_next;
   logic [LANES-1:0][15:0] lanes_data;
-  logic [3*MEM_W-1:0]   window;
+  logic [2*MEM_W-1:0]   window;
 
   assign spmv     = active_q && !jacc_i;
   assign lane     = head.last[LANE_W-1:0];
@@ -283,8 +288,8 @@ module pds_csr_cursor
     end
   end
 
-  // Chunk j takes fp16 elements off to off + 31 of the words j*2 to j*2 + 2.
-  assign window = {words[2], words[1], words[0]};
+  // A chunk takes fp16 elements off to off + 31 of the first two lines.
+  assign window = {words[1], words[0]};
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -296,7 +301,8 @@ module pds_csr_cursor
   end
 
   assign data_ok = !HAS_DATA
-                   || (data_ready_q && (words_count >= WCNT_W'((elem_off_q == '0) ? 2 : 3)));
+                   || (data_ready_q && (words_count >= ((elem_off_q > (LINE_OFF_W - 1)'(LANES)) ? WCNT_W'(2)
+                                                                                              : WCNT_W'(1))));
 
   assign advance = spmv && head_valid && (!finish || (q_in_ready && data_ok));
 
@@ -310,7 +316,7 @@ module pds_csr_cursor
 
   assign jacc_run      = active_q && jacc_i;
   assign block_end     = (head.last == NZ_W'(pos_q));
-  assign jrow_cross    = (jrow_off_q > JOFF_W'(3));
+  assign jrow_cross    = (jrow_off_q > JOFF_W'(LINE_BYTES / 4 - JROW_BYTES / 4));
   assign jrow_words_ok = data_ready_q && (words_count >= (jrow_cross ? WCNT_W'(2) : WCNT_W'(1)));
   assign jrow_valid_o  = (KIND == QUEUE_VALUE) && jacc_run && head_valid && head.has_row
                          && jrow_words_ok;
@@ -336,11 +342,11 @@ module pds_csr_cursor
 
   // WORD POPS
   always_comb begin
-    words_pop = 2'd0;
+    words_pop = 1'b0;
     if (advance && finish) begin
-      words_pop = 2'd2;
-    end else if (jrow_fire && jrow_off_q >= JOFF_W'(3)) begin
-      words_pop = 2'd1;
+      words_pop = elem_off_q >= (LINE_OFF_W - 1)'(LANES);
+    end else if (jrow_fire && jrow_off_q >= JOFF_W'(LINE_BYTES / 4 - JROW_BYTES / 4)) begin
+      words_pop = 1'b1;
     end
   end
 
@@ -429,7 +435,7 @@ module pds_csr_cursor
 
   assign jacc_idle_queue = jacc_i && (KIND != QUEUE_ROW);
   assign gate    = !(jacc_i && KIND == QUEUE_ROW) || (blocks_i != pos_q);
-  assign ended   = (done_q && !q_valid) || jacc_idle_queue;
+  assign ended   = ((done_q || idle_i) && !q_valid) || jacc_idle_queue;
   assign q_pop   = pop_i && q_valid && gate && !jacc_idle_queue;
   assign ready_o = (q_valid && gate) || ended;
   assign count_o = jacc_i ? QCOUNT_W'(q_valid && gate && !jacc_idle_queue) : q_count;

@@ -8,8 +8,14 @@ package pds_csr_pkg;
   // ---------------------------------------------------------------------------
   // WIDTHS
   // ---------------------------------------------------------------------------
-  localparam int unsigned MEM_W     = 256;                 // read port, four banks
-  localparam int unsigned WADDR_W   = VM_ADDR_W - 5;       // 32-byte word address
+  localparam int unsigned MEM_W     = VM_BANKS * 64;       // one line, a row of every bank
+  localparam int unsigned WADDR_W   = VM_ROW_W;            // line address, the bank row
+  localparam int unsigned LINE_BYTES = MEM_W / 8;
+  localparam int unsigned LINE_OFF_W = $clog2(LINE_BYTES);
+  localparam int unsigned LINE_SLOTS = 2;                  // lines in flight per reader
+  localparam int unsigned LINE_MAX   = 16;                 // lines outstanding in all
+  localparam int unsigned GEN_W      = 3;                  // walk generation
+  localparam int unsigned SCHED_CNT_W = 3;                 // scheduler ops in flight, 0 to 4
   localparam int unsigned ROWN_W    = 16;                  // row numbers, FIRST and END
   localparam int unsigned ENT_W     = ROWN_W + 1;          // row_ptr entry index, up to 65536
   localparam int unsigned NZ_W      = VM_ADDR_W - 1;       // nonzero index inside a valid walk
@@ -18,11 +24,11 @@ package pds_csr_pkg;
   localparam int unsigned LANES     = LANES16;
   localparam int unsigned LANE_W    = 5;
   localparam int unsigned CNT_W     = 6;                   // lane count 0 to 32
-  localparam int unsigned QUEUE_DEPTH = 2;                 // chunks queued per queue
+  localparam int unsigned QUEUE_DEPTH = 4;                 // chunks queued per queue
   localparam int unsigned QCOUNT_W    = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned JROW_BYTES  = 20;
   localparam int unsigned JROW_W      = JROW_BYTES * 8;
-  localparam int unsigned JOFF_W      = 3;                 // JACC row offset in 4-byte steps
+  localparam int unsigned JOFF_W      = LINE_OFF_W - 2;    // JACC row offset in 4-byte steps
 
   // Byte limit of vector memory, one past the last byte
   localparam logic [VM_ADDR_W:0] VM_END = (VM_ADDR_W + 1)'(1) << VM_ADDR_W;

@@ -17,6 +17,8 @@ module pds_csr_regs
   input  walk_ctx_t             ctx_i,
   output walk_ctx_t             ctx_o,
   output logic                  busy_o,         // a start or restore is still on its way to the cursors
+  output logic                  start_o,        // a mode write that starts a walk
+  output logic                  idle_o,         // no walk since reset, a fresh start or a mode write of 0
 
   // WALK CONTROL
   output logic                  clear_o,        // mode write or context clear, positions back to 0
@@ -262,7 +264,9 @@ module pds_csr_regs
     end
   end
 
-  assign busy_o = start_q || restore_q || go_q;
+  assign busy_o  = start_q || restore_q || go_q;
+  assign start_o = start_walk;
+  assign idle_o  = !active_q;
 
   logic unused;
   assign unused = ^{cfg.wr_tag, field_value};

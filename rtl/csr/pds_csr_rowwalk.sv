@@ -1,4 +1,4 @@
-// Row_ptr reader and checker of one CSR cursor, one entry a cycle into an eight-row queue.
+// Row_ptr line reader and checker of one CSR cursor, one entry a cycle into an eight-row queue.
 module pds_csr_rowwalk
   import pds_pkg::*;
   import pds_csr_pkg::*;
@@ -36,6 +36,7 @@ module pds_csr_rowwalk
 );
 
   localparam int unsigned BUF_CNT_W = $clog2(3);
+  localparam int unsigned ENT_OFF_W = LINE_OFF_W - 2;                 // entry within a line
 
   // READER
   logic [WADDR_W-1:0]   rd_addr_q;
@@ -50,7 +51,7 @@ module pds_csr_rowwalk
   logic                 empty_walk_q;  // the walk has no row
   logic                 first_q;       // next entry is the walk's starting row_ptr
   logic [ENT_W-1:0]     ent_q;         // index of the next entry
-  logic [2:0]           off_q;         // its place in the head word
+  logic [ENT_OFF_W-1:0] off_q;         // its place in the head line
   logic [31:0]          prev_q;
   logic [NZ_W-1:0]      base_q;
   logic                 base_valid_q;
@@ -123,7 +124,7 @@ module pds_csr_rowwalk
 
   always_ff @(posedge clk_i) begin
     if (go_i) begin
-      rd_addr_q <= start_ent_addr[VM_ADDR_W-3:3];
+      rd_addr_q <= start_ent_addr[VM_ADDR_W-3:ENT_OFF_W];
     end else if (accept_i) begin
       rd_addr_q <= rd_addr_q + WADDR_W'(1);
     end
@@ -136,7 +137,7 @@ module pds_csr_rowwalk
   assign s1_produce = empty_walk_q || ent_fail || !first_q;
   assign s1_fire    = walk_q && !done_q && (empty_walk_q || ent_fail || buf_valid)
                       && (!s1_produce || !s2_valid_q || s2_fire);
-  assign buf_pop    = s1_fire && !empty_walk_q && !ent_fail && (off_q == 3'd7);
+  assign buf_pop    = s1_fire && !empty_walk_q && !ent_fail && (off_q == '1);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
@@ -163,11 +164,11 @@ module pds_csr_rowwalk
   always_ff @(posedge clk_i) begin
     if (go_i) begin
       ent_q  <= ENT_W'(start_row_i);
-      off_q  <= start_ent_addr[2:0];
+      off_q  <= start_ent_addr[ENT_OFF_W-1:0];
       base_q <= base_i;
     end else if (s1_fire) begin
       ent_q  <= ent_q + ENT_W'(1);
-      off_q  <= off_q + 3'd1;
+      off_q  <= off_q + ENT_OFF_W'(1);
       prev_q <= entry;
       if (first_q && !base_valid_q) begin
         base_q <= entry[NZ_W-1:0];

@@ -1,9 +1,9 @@
-// Sequential 32-byte reader of one CSR array, with a word buffer that shows its first three words.
+// Sequential line reader of one CSR array, with a line buffer that shows its first two lines.
 module pds_csr_words
   import pds_pkg::*;
   import pds_csr_pkg::*;
 #(
-  parameter int unsigned DEPTH = 8     // power of two, 4 or more
+  parameter int unsigned DEPTH = 4     // power of two, 2 or more
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -23,8 +23,8 @@ module pds_csr_words
 
   // BUFFER HEAD
   output logic [$clog2(DEPTH+1)-1:0]  count_o,
-  output logic [2:0][MEM_W-1:0]       word_o,
-  input  logic [1:0]                  pop_i
+  output logic [1:0][MEM_W-1:0]       word_o,
+  input  logic                        pop_i
 );
 
   localparam int unsigned IDX_W = $clog2(DEPTH);
@@ -54,11 +54,7 @@ module pds_csr_words
         active_q <= 1'b1;
       end
 
-      if (accept_i && !resp_valid_i) begin
-        inflight_q <= inflight_q + FILL_W'(1);
-      end else if (resp_valid_i && !accept_i) begin
-        inflight_q <= inflight_q - FILL_W'(1);
-      end
+      inflight_q <= inflight_q + FILL_W'(accept_i) - FILL_W'(resp_valid_i);
     end
   end
 
@@ -94,7 +90,7 @@ module pds_csr_words
   assign count_o = count_q;
 
   always_comb begin
-    for (int slot = 0; slot < 3; slot++) begin
+    for (int slot = 0; slot < 2; slot++) begin
       word_o[slot] = storage[rd_idx_q + IDX_W'(slot)];
     end
   end

@@ -15,7 +15,7 @@ module pds_vlsu
   pds_lsu_status_if.lsu    status,
   pds_vmport_if.lsu        dma_port,
   pds_vmport_if.lsu        host_port,
-  pds_vmport_if.lsu        csr_port,
+  pds_csr_line_if.lsu      csr_line,
   pds_trace_if.lsu         trace,
 
   // CSR QUEUE HEADS (popped at issue, held from the register-read cycle)
@@ -30,7 +30,6 @@ module pds_vlsu
   localparam int unsigned SCHED_OPS = 4;
   localparam int unsigned DMA_W     = 128;
   localparam int unsigned HOST_W    = 32;
-  localparam int unsigned CSR_W     = 256;
   localparam int unsigned AGE_LIMIT = 16;
   localparam int unsigned WAIT_W    = 7;
   localparam int unsigned NCLIENTS  = 2;
@@ -214,8 +213,11 @@ module pds_vlsu
     .gather_vd_o   (status.gather_vd),
     .full_o        (status.sched_full),
     .empty_o       (status.sched_empty),
-    .retire_o      (status.sched_retire)
+    .retire_o      (status.sched_retire),
+    .count_o       (csr_line.sched_ops)
   );
+
+  assign csr_line.sched_retire = status.sched_retire;
 
   // DMA AND HOST PORTS
   logic [NCLIENTS-1:0]                           client_want;
@@ -294,37 +296,17 @@ module pds_vlsu
     .age_hold_o    (client_age_hold[1])
   );
 
-  // CSR PREFETCH PORT
-  logic [NCOLS-1:0]                csr_need;
-  logic [NCOLS-1:0][VM_ROW_W-1:0]  csr_row;
-  logic                            csr_aged;
-  logic                            csr_grant;
-  logic                            csr_age_hold;
+  // CSR LINE READS
+  // Bank words go to the engine straight from the banks, the cycle after
+  // their grant.
+  for (genvar b = 0; b < VM_BANKS; b++) begin : g_csr_word
+    assign csr_line.rdata[b] = ram_rdata[b*VM_COLS +: VM_COLS];
+  end
 
-  pds_vlsu_csrport #(
-    .DATA_W    (CSR_W),
-    .AGE_LIMIT (AGE_LIMIT),
-    .WAIT_W    (WAIT_W)
-  ) u_csr_port (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .req_i       (csr_port.req),
-    .addr_i      (csr_port.addr),
-    .gnt_o       (csr_port.gnt),
-    .rvalid_o    (csr_port.rvalid),
-    .rdata_o     (csr_port.rdata),
-    .need_o      (csr_need),
-    .row_o       (csr_row),
-    .aged_o      (csr_aged),
-    .grant_i     (csr_grant),
-    .col_rdata_i (ram_rdata),
-    .age_hold_o  (csr_age_hold)
-  );
+  assign status.age_hold = |client_age_hold || sched_age_hold || csr_line.age_hold;
 
-  assign status.age_hold = |client_age_hold || sched_age_hold || csr_age_hold;
-
-  logic unused_csr_port;
-  assign unused_csr_port = ^{csr_port.we, csr_port.wdata, csr_port.wstrb};
+  logic unused_csr_aged;
+  assign unused_csr_aged = ^csr_line.aged;
 
   // CONTEXT PORT
   // A context row takes every column at one bank row and is granted at once.
@@ -372,6 +354,7 @@ module pds_vlsu
     .NCLIENTS (NCLIENTS),
     .WAIT_W   (WAIT_W)
   ) u_arb (
+    .clk_i         (clk_i),
     .ctx_use_i     (ctx_use_q),
     .ctx_we_i      (ctx_we_q),
     .ctx_row_i     (ctx_row_q),
@@ -399,10 +382,9 @@ module pds_vlsu
     .sched_we_i    (sched_we),
     .sched_row_i   (sched_row),
     .sched_wdata_i (sched_wdata),
-    .csr_need_i    (csr_need),
-    .csr_row_i     (csr_row),
-    .csr_aged_i    (csr_aged),
-    .csr_grant_o   (csr_grant),
+    .csr_want_i    (csr_line.want),
+    .csr_row_i     (csr_line.row),
+    .csr_grant_o   (csr_line.grant),
     .ram_ce_o      (ram_ce),
     .ram_we_o      (ram_we),
     .ram_addr_o    (ram_addr),

@@ -1,4 +1,4 @@
-// Per-column bank arbiter: context rows, fixed path, merge writes, aged clients, scheduler, CSR prefetch, then DMA and host.
+// Per-column bank arbiter: context rows, fixed path, merge writes, aged clients, CSR lines, scheduler, then DMA and host.
 module pds_vlsu_arb
   import pds_pkg::*;
 #(
@@ -6,6 +6,8 @@ module pds_vlsu_arb
   parameter int unsigned WAIT_W   = 7,
   parameter int unsigned NCOLS    = VM_BANKS * VM_COLS
 ) (
+  input  logic                                          clk_i,
+
   // context rows, every column at one bank row
   input  logic                                          ctx_use_i,
   input  logic                                          ctx_we_i,
@@ -41,11 +43,10 @@ module pds_vlsu_arb
   input  logic [NCOLS-1:0][VM_ROW_W-1:0]                sched_row_i,
   input  logic [NCOLS-1:0][VM_COL_W-1:0]                sched_wdata_i,
 
-  // CSR prefetch reads, all columns of a request or none
-  input  logic [NCOLS-1:0]                              csr_need_i,
-  input  logic [NCOLS-1:0][VM_ROW_W-1:0]                csr_row_i,
-  input  logic                                          csr_aged_i,     // waited the age limit
-  output logic                                          csr_grant_o,
+  // CSR line reads, one request per bank
+  input  logic [VM_BANKS-1:0]                           csr_want_i,
+  input  logic [VM_BANKS-1:0][VM_ROW_W-1:0]             csr_row_i,
+  output logic [VM_BANKS-1:0]                           csr_grant_o,
 
   // bank columns
   output logic [NCOLS-1:0]                              ram_ce_o,
@@ -106,27 +107,50 @@ module pds_vlsu_arb
     end
   end
 
-  // The scheduler is kept off every column while a client is aged, and an aged
-  // CSR read waits until no client is aged. Neither then waits for the clients'
-  // column decode, which comes late from the DMA and the host window.
-  logic             client_aged;
-  logic             csr_grant_aged;
-  logic [NCOLS-1:0] taken_csr_aged;
+  // An aged client keeps the CSR lines and the scheduler off the columns it
+  // needs, granted this cycle or not. Its request has not changed while it
+  // aged, so the registered column decode is used, which keeps the late
+  // decode of the DMA and host window off the scheduler's path.
+  logic [NCLIENTS-1:0][NCOLS-1:0] need_q;
+  logic [NCOLS-1:0]               aged_cols;
 
-  assign client_aged    = |aged_i;
-  assign csr_grant_aged = csr_aged_i && !client_aged && !ctx_use_i && csr_need_i != '0
-                          && (csr_need_i & taken_fixed) == '0;
-  assign taken_csr_aged = csr_grant_aged ? (taken_aged | csr_need_i) : taken_aged;
-  assign sched_block_o  = taken_fixed | (csr_grant_aged ? csr_need_i : '0) | {NCOLS{client_aged || ctx_use_i}};
+  always_ff @(posedge clk_i) begin
+    need_q <= need_i;
+  end
 
-  // CSR PREFETCH
-  logic [NCOLS-1:0] taken_sched;
+  always_comb begin
+    aged_cols = '0;
+    for (int x = 0; x < NCLIENTS; x++) begin
+      if (aged_i[x]) begin
+        aged_cols |= need_q[x];
+      end
+    end
+  end
+
+  // CSR LINES
+  // A bank goes to the CSR line asking for it when the context engine, the
+  // fixed path and the aged clients leave all four of its columns free.
+  logic [NCOLS-1:0] csr_cols;
+  logic [NCOLS-1:0] taken_csr_lines;
+
+  always_comb begin
+    csr_cols = '0;
+    for (int b = 0; b < VM_BANKS; b++) begin
+      csr_grant_o[b] = csr_want_i[b] && !ctx_use_i
+                       && ((taken_fixed | aged_cols) & (NCOLS'({VM_COLS{1'b1}}) << (b * VM_COLS))) == '0;
+      if (csr_grant_o[b]) begin
+        csr_cols[b*VM_COLS +: VM_COLS] = '1;
+      end
+    end
+  end
+
+  assign taken_csr_lines = taken_aged | csr_cols;
+  assign sched_block_o   = taken_fixed | aged_cols | csr_cols | {NCOLS{ctx_use_i}};
+
+  // SCHEDULER
   logic [NCOLS-1:0] taken_csr;
 
-  assign taken_sched = taken_csr_aged | sched_use_i;
-  assign csr_grant_o = csr_grant_aged
-                       || (!csr_aged_i && !ctx_use_i && csr_need_i != '0 && (csr_need_i & taken_sched) == '0);
-  assign taken_csr   = csr_grant_o ? (taken_sched | csr_need_i) : taken_sched;
+  assign taken_csr = taken_csr_lines | sched_use_i;
 
   // CLIENTS IN ARRIVAL ORDER
 
@@ -159,9 +183,9 @@ module pds_vlsu_arb
       ram_addr_o[k]  = '0;
       ram_wdata_o[k] = '0;
 
-      if (csr_grant_o && csr_need_i[k]) begin
+      if (csr_grant_o[k / VM_COLS]) begin
         ram_ce_o[k]    = 1'b1;
-        ram_addr_o[k]  = csr_row_i[k];
+        ram_addr_o[k]  = csr_row_i[k / VM_COLS];
       end
 
       if (sched_use_i[k]) begin

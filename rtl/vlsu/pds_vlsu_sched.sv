@@ -48,7 +48,8 @@ module pds_vlsu_sched
   output ridx_t [SCHED_OPS-1:0]           gather_vd_o,
   output logic                            full_o,
   output logic                            empty_o,
-  output logic                            retire_o
+  output logic                            retire_o,
+  output logic [$clog2(SCHED_OPS+1)-1:0]  count_o       // ops accepted and not retired
 );
 
   localparam int unsigned PTR_W   = $clog2(SCHED_OPS);
@@ -125,6 +126,7 @@ module pds_vlsu_sched
     end
     full_o   = count_q == CNT_W'(SCHED_OPS);
     empty_o  = count_q == '0;
+    count_o  = count_q;
     retire_o = retire;
   end
 

@@ -1,12 +1,12 @@
 rtl/common/pds_pkg.sv
 rtl/common/pds_cfg_if.sv
 rtl/common/pds_cfg_load_if.sv
-rtl/common/pds_vmport_if.sv
 rtl/common/pds_jrow_if.sv
 rtl/common/pds_fifo.sv
 rtl/csr/pds_csr_pkg.sv
+rtl/csr/pds_csr_line_if.sv
 rtl/csr/pds_csr_regs.sv
-rtl/csr/pds_csr_mem.sv
+rtl/csr/pds_csr_lines.sv
 rtl/csr/pds_csr_rowwalk.sv
 rtl/csr/pds_csr_words.sv
 rtl/csr/pds_csr_cursor.sv

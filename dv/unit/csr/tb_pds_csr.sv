@@ -19,7 +19,7 @@ module tb_pds_csr;
     .GROUPS (1),
     .FIELDS (6)
   ) load ();
-  pds_vmport_if #(.DATA_W(MEM_W)) mem ();
+  pds_csr_line_if                 line ();
   pds_jrow_if                     jrow ();
 
   logic                   idx_pop, val_pop, row_pop;
@@ -30,11 +30,13 @@ module tb_pds_csr;
   logic [CNT_W-1:0]       idx_lane_count, val_lane_count;
   word_t                  row_result;
   logic                   running;
+  logic                   jacc_rows;
   logic                   irq_error;
   logic                   resume;
   ctx_req_t               ctx_req;
   ctx_row_t               ctx_rdata;
   logic                   hold;
+  logic                   stopped;
   logic                   quiet;
 
   pds_csr u_dut (
@@ -42,7 +44,7 @@ module tb_pds_csr;
     .rst_ni           (rst_n),
     .cfg              (cfg),
     .load             (load),
-    .mem              (mem),
+    .line             (line),
     .jrow             (jrow),
     .resume_i         (resume),
     .idx_pop_i        (idx_pop),
@@ -63,11 +65,12 @@ module tb_pds_csr;
     .row_mask_o       (row_mask),
     .row_result_o     (row_result),
     .running_o        (running),
-    .jacc_rows_o      (),
+    .jacc_rows_o      (jacc_rows),
     .irq_error_o      (irq_error),
     .ctx_req_i        (ctx_req),
     .ctx_rdata_o      (ctx_rdata),
     .hold_i           (hold),
+    .stopped_i        (stopped),
     .quiet_o          (quiet)
   );
 
@@ -123,40 +126,42 @@ module tb_pds_csr;
     end
   endtask
 
-  // Responses come back in grant order after a random latency.
-  int unsigned grant_pct;
-  int unsigned lat_min;
-  int unsigned lat_max;
-  longint      pend_due [$];
-  logic [17:0] pend_addr [$];
-  longint      last_due;
-  longint      reads;
+  // Each bank is free in a cycle with grant_pct percent, and a fixed-path
+  // access holds a run of nine banks in a cycle with store_pct percent.
+  // Bank words come back the cycle after their grant.
+  int unsigned                        grant_pct;
+  int unsigned                        store_pct;
+  logic [VM_BANKS-1:0]                read_q;
+  logic [VM_BANKS-1:0][VM_ROW_W-1:0]  read_row_q;
+  longint                             reads;       // bank words granted
+  longint                             line_waits;  // cycles a wanted bank was refused
 
-  // Every handshake is decided and recorded at the falling edge, from values
-  // that stay stable until the rising edge that completes it.
+  // Every grant is decided at the falling edge, from requests that stay
+  // stable until the rising edge that takes it.
   task automatic drive_memory();
-    mem.gnt    = mem.req && chance(grant_pct);
-    mem.rvalid = 1'b0;
-    mem.rdata  = '0;
-    if (pend_due.size() > 0 && pend_due[0] <= cycle) begin
-      mem.rvalid = 1'b1;
-      for (int b = 0; b < MEM_W / 8; b++) begin
-        mem.rdata[8*b +: 8] = rd8(longint'(pend_addr[0]) + b);
+    logic [VM_BANKS-1:0] blocked;
+    int unsigned         first;
+
+    for (int b = 0; b < VM_BANKS; b++) begin
+      line.rdata[b] = '0;
+      if (read_q[b]) begin
+        for (int k = 0; k < 8; k++) begin
+          line.rdata[b][8*k +: 8] = rd8(longint'(read_row_q[b]) * LINE_BYTES + b * 8 + k);
+        end
       end
-      void'(pend_due.pop_front());
-      void'(pend_addr.pop_front());
+      blocked[b] = !chance(grant_pct);
     end
-    if (mem.req && mem.gnt) begin
-      longint due;
-      due = cycle + lat_min + below(lat_max - lat_min + 1);
-      if (due <= last_due) begin
-        due = last_due + 1;
+    if (chance(store_pct)) begin
+      first = below(VM_BANKS);
+      for (int k = 0; k < 9; k++) begin
+        blocked[(first + k) % VM_BANKS] = 1'b1;
       end
-      last_due = due;
-      pend_due.push_back(due);
-      pend_addr.push_back(mem.addr);
-      reads++;
     end
+    line.grant = line.want & ~blocked;
+    read_q     = line.grant;
+    read_row_q = line.row;
+    reads      += $countones(line.grant);
+    line_waits += $countones(line.want & blocked);
   endtask
 
   // CONFIGURATION BUS
@@ -348,6 +353,7 @@ module tb_pds_csr;
   int unsigned extra_pops [3];    // pops after the end
   bit          checking;
   bit          check_pending [3];
+  bit          manual_pop [3];    // pops of the directed tests, with checking off
   int unsigned jrows_taken;
   int unsigned resumes_left;
   int unsigned resumes_done;
@@ -448,11 +454,9 @@ module tb_pds_csr;
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      pend_due.delete();
-      pend_addr.delete();
-      last_due       = 0;
-      mem.gnt        = 1'b0;
-      mem.rvalid     = 1'b0;
+      read_q         = '0;
+      line.grant     = '0;
+      line.rdata     = '0;
       idx_pop        = 1'b0;
       val_pop        = 1'b0;
       row_pop        = 1'b0;
@@ -473,9 +477,12 @@ module tb_pds_csr;
         end
       end
 
-      idx_pop    = checking_q && idx_ready && chance(pace[0]);
-      val_pop    = checking_q && val_ready && chance(pace[1]);
-      row_pop    = checking_q && row_ready && chance(pace[2]);
+      idx_pop    = (checking_q && idx_ready && chance(pace[0])) || manual_pop[0];
+      val_pop    = (checking_q && val_ready && chance(pace[1])) || manual_pop[1];
+      row_pop    = (checking_q && row_ready && chance(pace[2])) || manual_pop[2];
+      if (scribbling) begin
+        scribble();
+      end
       jrow.ready = checking_q && chance(jrow_pace);
       // A resume drops every prefetched entry, and each queue refetches from
       // its own position, pops of the same cycle included.
@@ -485,9 +492,9 @@ module tb_pds_csr;
         resumes_done++;
       end
 
-      check_pending[0] = idx_pop;
-      check_pending[1] = val_pop;
-      check_pending[2] = row_pop;
+      check_pending[0] = idx_pop && !manual_pop[0];
+      check_pending[1] = val_pop && !manual_pop[1];
+      check_pending[2] = row_pop && !manual_pop[2];
 
       if (jrow.valid && jrow.ready) begin
         if (jrows_taken >= ref_jrow.size()) begin
@@ -600,6 +607,10 @@ module tb_pds_csr;
       $error("%s: %0d row ends handed out", name, row_ends_out);
     end
 
+    if (jacc_rows) begin
+      errors++;
+      $error("%s: JACC rows still pending after the walk has ended", name);
+    end
     cfg_read(CSR_F_STATUS, value);
     if (value !== {29'b0, 1'(ref_error), 2'b10}) begin
       errors++;
@@ -651,8 +662,7 @@ module tb_pds_csr;
     end
     jrow_pace = chance(40) ? 100 : 10 + below(91);
     grant_pct = chance(30) ? 100 : 20 + below(81);
-    lat_min   = 1 + below(3);
-    lat_max   = lat_min + below(8);
+    store_pct = chance(50) ? 0 : below(101);
   endtask
 
   // One queue runs many chunks ahead while the other two wait.
@@ -799,8 +809,7 @@ module tb_pds_csr;
     random_walk(chance(30), 50 + below(150), 0);
     random_paces();
     grant_pct = chance(50) ? 100 : 30 + below(70);
-    lat_min   = 4;
-    lat_max   = 12;
+    store_pct = below(101);
     start_walk();
     repeat (below(300)) @(negedge clk);
     checking = 1'b0;
@@ -812,6 +821,11 @@ module tb_pds_csr;
         errors++;
         $error("status %h after a stop", value);
       end
+      if (jacc_rows) begin
+        errors++;
+        $error("JACC rows still pending after a stop");
+      end
+      idle_pops("pops after a stop");
       for (int f = 7; f <= 9; f++) begin
         cfg_read(5'(f), value);
         if (value !== '0) begin
@@ -843,6 +857,114 @@ module tb_pds_csr;
     repeat (1 + below(3)) @(negedge clk);
     rst_n = 1'b1;
     spmv_walk("walk after reset", 50 + below(100), 0);
+  endtask
+
+  // POPS WITHOUT A WALK
+  // Every queue acts as after an ended walk: ready at once, an empty chunk,
+  // and csr.pop all ones. No JACC block can close.
+  int unsigned idle_checks;
+
+  task automatic idle_pops(string name);
+    for (int q = 0; q < 3; q++) begin
+      @(negedge clk);
+      if (!(q == 0 ? idx_ready : q == 1 ? val_ready : row_ready)) begin
+        errors++;
+        $error("%s: queue %0d not ready without a walk", name, q);
+      end
+      manual_pop[q] = 1'b1;
+      @(negedge clk);
+      manual_pop[q] = 1'b0;
+      if ((q == 0 && idx_lane_count !== '0) || (q == 1 && (val_lane_count !== '0 || val_mask !== '0))
+          || (q == 2 && (row_result !== '1 || row_mask !== '0))) begin
+        errors++;
+        $error("%s: pop of queue %0d without a walk gave a chunk", name, q);
+      end
+    end
+    if (jacc_rows || running) begin
+      errors++;
+      $error("%s: walk running or JACC rows pending without a walk", name);
+    end
+    idle_checks++;
+  endtask
+
+  // WALK START FENCE
+  // Scheduler ops issued before the start hold the walk's first line until
+  // they have completed.
+  int unsigned fence_walks;
+
+  task automatic fence_walk();
+    int unsigned ops;
+    random_walk(chance(30), 20 + below(100), below(5));
+    random_paces();
+    ops = 1 + below(4);
+    line.sched_ops = 3'(ops);
+    start_walk();
+    for (int r = 0; r < int'(ops); r++) begin
+      repeat (below(40)) begin
+        @(negedge clk);
+        if (line.want != '0) begin
+          errors++;
+          $error("fence: line asked for with %0d scheduler ops before the start left", ops - r);
+        end
+      end
+      line.sched_retire = 1'b1;
+      @(negedge clk);
+      line.sched_retire = 1'b0;
+      line.sched_ops    = line.sched_ops - 3'd1;
+    end
+    finish_walk("walk after a fence");
+    walks_done++;
+    fence_walks++;
+  endtask
+
+  // READ-ONLY ARRAYS
+  // While the walk runs, bytes outside its read-only set are overwritten at
+  // random, in and around the lines the walk reads. The results must not
+  // change, since only the read-only bytes may decide them.
+  bit              scribbling;
+  longint unsigned guard_lo [3];
+  longint unsigned guard_hi [3];
+  longint          scribbles;
+
+  function automatic bit read_only_byte(longint unsigned addr);
+    for (int k = 0; k < 3; k++) begin
+      if (addr >= guard_lo[k] && addr < guard_hi[k]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic scribble();
+    longint unsigned addr;
+    int unsigned     k;
+    k    = below(3);
+    addr = chance(50) ? guard_lo[k] - 1 - below(192) : guard_hi[k] + below(192);
+    addr = addr % VM_SIZE;
+    if (!read_only_byte(addr)) begin
+      vm[addr] = 8'(rnd());
+      scribbles++;
+    end
+  endtask
+
+  task automatic read_only_walk();
+    longint unsigned nz_first, nz_end;
+    random_walk(chance(30), 20 + below(200), below(5));
+    random_paces();
+    nz_first    = rd32(walk.rp_base + 4 * walk.first);
+    nz_end      = rd32(walk.rp_base + 4 * walk.end_row);
+    guard_lo[0] = walk.rp_base + 4 * walk.first;
+    guard_hi[0] = walk.rp_base + 4 * (walk.end_row + 1);
+    guard_lo[1] = walk.jacc ? 0 : walk.col_base + 2 * nz_first;
+    guard_hi[1] = walk.jacc ? 0 : walk.col_base + 2 * nz_end;
+    guard_lo[2] = walk.val_base + (walk.jacc ? 20 : 2) * nz_first;
+    guard_hi[2] = walk.val_base + (walk.jacc ? 20 : 2) * nz_end;
+    start_walk();
+    scribbling = 1'b1;
+    finish_walk("walk beside writes outside its arrays");
+    scribbling = 1'b0;
+    walks_done++;
+    jacc_walks += walk.jacc;
   endtask
 
   // CONTEXT SWITCHES
@@ -893,6 +1015,9 @@ module tb_pds_csr;
     ctx_req = '0;
   endtask
 
+  int unsigned quiet_max;    // cycles from a hold to quiet
+  int unsigned stops_done;
+
   task automatic wait_quiet(string name);
     longint start;
     start = cycle;
@@ -902,6 +1027,9 @@ module tb_pds_csr;
     if (!quiet) begin
       errors++;
       $error("%s: walk not quiet 2000 cycles after the hold", name);
+    end
+    if (cycle - start > longint'(quiet_max)) begin
+      quiet_max = int'(cycle - start);
     end
   endtask
 
@@ -946,6 +1074,15 @@ module tb_pds_csr;
     checking = 1'b0;
     repeat (2) @(negedge clk);
     hold = 1'b1;
+    // The stop for the switch usually comes a few cycles after the request,
+    // and drops the lines still waiting for banks.
+    if (chance(80)) begin
+      repeat (below(4)) @(negedge clk);
+      stopped = 1'b1;
+      @(negedge clk);
+      stopped = 1'b0;
+      stops_done++;
+    end
     wait_quiet(name);
 
     // no read while held
@@ -1006,6 +1143,7 @@ module tb_pds_csr;
       check_field(name, CSR_F_STATUS, '0);
       check_field(name, CSR_F_POS_VAL, '0);
       check_field(name, CSR_F_POS_ROW, '0);
+      idle_pops("pops after a fresh start");
       switch_clears++;
     end else begin
       other_walk();
@@ -1051,11 +1189,11 @@ module tb_pds_csr;
   endtask
 
   // RATE FIGURES
-  // Always-granting memory with a fixed read latency (three cycles unless
-  // +rate_latency=N) and queues popped whenever they hold an entry.
+  // Queues popped whenever they hold an entry, with every bank free, or with
+  // a fixed-path access on nine banks every cycle as JACC readout stores do.
   real         spmv_rate;
   real         jacc_rate;
-  int unsigned rate_latency;
+  real         jacc_store_rate;
 
   task automatic measure_spmv();
     longint start;
@@ -1063,36 +1201,35 @@ module tb_pds_csr;
     pace      = '{default: 100};
     resumes_left = 0;
     grant_pct = 100;
-    lat_min   = rate_latency;
-    lat_max   = rate_latency;
+    store_pct = 0;
     start_walk();
     start = cycle;
     while (exp_pos[0] != ref_idx.size() || exp_pos[1] != ref_val.size() || exp_pos[2] != ref_row.size()) begin
       @(negedge clk);
     end
     spmv_rate = real'(ref_idx.size()) / real'(cycle - start);
-    $display("tb_pds_csr: SpMV rate %0.3f chunks per cycle (%0.2f cycles a chunk, %0d chunks, %0d nonzeros, read latency %0d)",
-             spmv_rate, 1.0 / spmv_rate, ref_idx.size(), ref_nz, rate_latency);
+    $display("tb_pds_csr: SpMV rate %0.3f chunks per cycle (%0.2f cycles a chunk, %0d chunks, %0d nonzeros)",
+             spmv_rate, 1.0 / spmv_rate, ref_idx.size(), ref_nz);
     finish_walk("SpMV rate");
   endtask
 
-  task automatic measure_jacc();
+  task automatic measure_jacc(bit stores, output real rate);
     longint start;
     random_walk(1, 150, 4);
     pace      = '{default: 100};
     resumes_left = 0;
     jrow_pace = 100;
     grant_pct = 100;
-    lat_min   = rate_latency;
-    lat_max   = rate_latency;
+    store_pct = stores ? 100 : 0;
     start_walk();
     start = cycle;
     while (jrows_taken != ref_jrow.size()) begin
       @(negedge clk);
     end
-    jacc_rate = real'(ref_jrow.size()) / real'(cycle - start);
-    $display("tb_pds_csr: JACC rate %0.3f rows per cycle (%0d rows, %0d blocks, %0d cycles, read latency %0d)",
-             jacc_rate, ref_jrow.size(), ref_blocks.size(), cycle - start, rate_latency);
+    rate = real'(ref_jrow.size()) / real'(cycle - start);
+    $display("tb_pds_csr: JACC rate %0.3f rows per cycle (%0d rows, %0d blocks, %0d cycles, %s)",
+             rate, ref_jrow.size(), ref_blocks.size(), cycle - start,
+             stores ? "nine banks held every cycle" : "every bank free");
     finish_walk("JACC rate");
   endtask
 
@@ -1101,15 +1238,25 @@ module tb_pds_csr;
     int unsigned seed;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
-    rate_latency = 3;
-    void'($value$plusargs("rate_latency=%d", rate_latency));
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
     errors         = 0;
     reads          = 0;
+    line_waits     = 0;
+    read_q         = '0;
+    line.sched_ops    = '0;
+    line.sched_retire = 1'b0;
     resume         = 1'b0;
     ctx_req        = '0;
     hold           = 1'b0;
+    stopped        = 1'b0;
+    stops_done     = 0;
     switches_done  = 0;
+    quiet_max      = 0;
+    idle_checks    = 0;
+    fence_walks    = 0;
+    scribbling     = 1'b0;
+    scribbles      = 0;
+    manual_pop     = '{default: 1'b0};
     switch_clears  = 0;
     switch_disturbs = 0;
     switch_mid_row  = 0;
@@ -1126,8 +1273,7 @@ module tb_pds_csr;
     pace           = '{default: 100};
     jrow_pace      = 100;
     grant_pct      = 100;
-    lat_min        = 1;
-    lat_max        = 1;
+    store_pct      = 0;
     cfg.wr_en      = 1'b0;
     cfg.wr_group   = '0;
     cfg.wr_field   = '0;
@@ -1140,8 +1286,10 @@ module tb_pds_csr;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
+    idle_pops("pops after reset");
     measure_spmv();
-    measure_jacc();
+    measure_jacc(1'b0, jacc_rate);
+    measure_jacc(1'b1, jacc_store_rate);
 
     spmv_walk("one-nonzero rows", 200, 2);
     spmv_walk("long rows", 60, 3);
@@ -1163,6 +1311,10 @@ module tb_pds_csr;
     for (int i = 0; i < 2 * int'(CONTEXT_WALKS); i++) begin
       context_walk(i % 2 == 1, below(5));
     end
+    for (int i = 0; i < 8; i++) begin
+      fence_walk();
+      read_only_walk();
+    end
     for (int i = 0; i < int'(RANDOM_WALKS); i++) begin
       spmv_walk("random walk", 1 + below(250), below(5));
       if (i % 10 == 0) begin
@@ -1172,11 +1324,13 @@ module tb_pds_csr;
 
     $display("tb_pds_csr: %0d walks (%0d JACC, %0d with error, %0d run-ahead, %0d resumes), %0d chunks and %0d lanes checked, %0d reads",
              walks_done, jacc_walks, error_walks, ahead_runs, resumes_done, chunks_checked, lanes_checked, reads);
-    $display("tb_pds_csr: %0d context switches (%0d onto a cleared walk, %0d after another walk, %0d inside a row)",
-             switches_done, switch_clears, switch_disturbs, switch_mid_row);
+    $display("tb_pds_csr: %0d context switches (%0d onto a cleared walk, %0d after another walk, %0d inside a row), quiet at most %0d cycles after a hold",
+             switches_done, switch_clears, switch_disturbs, switch_mid_row, quiet_max);
+    $display("tb_pds_csr: %0d bank words read, %0d bank refusals, %0d stops dropping lines, %0d fenced walks, %0d bytes written beside walks, %0d idle pop checks",
+             reads, line_waits, stops_done, fence_walks, scribbles, idle_checks);
     if (walks_done < 100 || error_walks < 20 || jacc_walks < 20 || chunks_checked < 5000 || resumes_done < 20
         || switches_done < 2 * CONTEXT_WALKS || switch_clears < 4 || switch_disturbs < 4
-        || switch_mid_row < 4) begin
+        || switch_mid_row < 4 || fence_walks < 8 || stops_done < 4 || scribbles < 1000 || idle_checks < 3 || line_waits < 1000) begin
       errors++;
       $error("traffic too thin to judge the CSR walk");
     end
@@ -1184,7 +1338,7 @@ module tb_pds_csr;
       $display("tb_pds_csr: SpMV rate below one chunk per 5.3 cycles");
       errors++;
     end
-    if (jacc_rate < 0.95) begin
+    if (jacc_rate < 0.95 || jacc_store_rate < 0.95) begin
       $display("tb_pds_csr: JACC rate below 0.95 rows per cycle");
       errors++;
     end

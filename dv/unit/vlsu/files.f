@@ -8,6 +8,7 @@ rtl/common/pds_sreg_wr_if.sv
 rtl/common/pds_agu_if.sv
 rtl/common/pds_lsu_status_if.sv
 rtl/common/pds_vmport_if.sv
+rtl/csr/pds_csr_line_if.sv
 rtl/common/pds_trace_if.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/common/pds_ram_vmcol.sv
@@ -15,7 +16,6 @@ rtl/vlsu/pds_vlsu_bank.sv
 rtl/vlsu/pds_vlsu_fixed.sv
 rtl/common/pds_fifo.sv
 rtl/vlsu/pds_vlsu_port.sv
-rtl/vlsu/pds_vlsu_csrport.sv
 rtl/vlsu/pds_vlsu_arb.sv
 rtl/vlsu/pds_vlsu_pick.sv
 rtl/vlsu/pds_vlsu_sched.sv
