@@ -219,6 +219,7 @@ bool check_walk_results(Harness& h, const Walk& walk, unsigned index, pds::Model
 struct Run {
   std::vector<Walk> walks;
   uint32_t exact_every = 1;
+  bool measured = false;               // every walk must keep within the target
 };
 
 bool jacc_run(Harness& h, Run& run) {
@@ -284,6 +285,7 @@ bool jacc_run(Harness& h, Run& run) {
     std::printf("jacc_kernel: %-24s shape %u, %u rows in %zu blocks, %llu cycles, limit 1.05 x rows + 64 = %.1f (%s)\n",
                 walk.name.c_str(), walk.shape, rows, walk.walked_rows().size(), static_cast<unsigned long long>(cycles),
                 limit, cycles <= limit ? "met" : "missed");
+    if (run.measured && cycles > limit) return h.fail(walk.name + ": JACC target of 1.05 x rows + 64 cycles missed");
   }
   return true;
 }
@@ -311,6 +313,7 @@ bool jacc_batch(Harness& h) {
   walk.out_base = 0x15000;
   run.walks.push_back(walk);
   run.exact_every = 16;
+  run.measured = true;
   return jacc_run(h, run);
 }
 
@@ -335,6 +338,7 @@ bool jacc_min_blocks(Harness& h) {
     out += 0x8000;
     run.walks.push_back(walk);
   }
+  run.measured = true;
   return jacc_run(h, run);
 }
 

@@ -36,6 +36,8 @@ struct Matrix {
   uint32_t rp_base = 0, col_base = 0, val_base = 0;
   uint32_t error_row = 0;              // rows walked before the error (rows when none)
   uint32_t chunks = 0;                 // chunks the kernel pops from each queue
+  bool measured = false;               // the figure must reach the target
+  bool dma = false;                    // DMA writes run beside the walk
 };
 
 uint16_t random_half(std::mt19937_64& rng) {
@@ -89,24 +91,26 @@ Image matrix_image(const Matrix& m) {
 }
 
 // KERNEL
-// Chunk j of pair q = j / 2, half e = j % 2, in a period of five bundles
-// per pair:
-//   vgather.csr     5q + 2e
-//   csr.val         5(q + 2) + 2e
-//   fmul            5(q + 2) + 2 + 2e
-//   vsegsum         5(q + 4) + 1 + 2e
-//   vscatter.csr    5(q + 7) + 1 + 2e, where the sum lands
-// Two bundles a chunk cannot be reached. csr.val lands two bundles after
-// issue and vsegsum fifteen, both on the ALU vector write port, so with the
-// ALU slot busy in every bundle some pair always lands together. Five
-// bundles a pair keep every landing apart (csr.val at positions 2 and 4,
-// vsegsum at 1 and 3).
-constexpr unsigned kPeriod = 5;
+// Chunk j is issued over 42 bundles starting at bundle 3j:
+//   vgather.csr     3j
+//   csr.val         3j + 16
+//   fmul            3j + 18, eighteen bundles after the gather, which covers
+//                   its time in the scheduler behind three other ops
+//   vsegsum         3j + 26, as the product lands
+//   vscatter.csr    3j + 41, as the sum lands
+// Consecutive vsegsum ops continue one open segment three bundles apart,
+// the carry-to-carry latency of segmented ops. csr.val (latency 2) lands at
+// 0 and vsegsum (latency 15) at 2 modulo 3, so the two never meet on the
+// ALU write port, and the gather and the scatter share the LS slot at 0
+// and 2 modulo 3. A chunk every 3 bundles gives 10.7 nonzeros a bundle at
+// the issue rate, so the memory system sets the figure.
+constexpr unsigned kPeriod = 3;
 constexpr unsigned kBodyChunks = 24;       // common multiple of the register rotations
+constexpr double kTarget = 6.0;            // nonzeros per cycle
 
-V gathered(uint32_t j) { return V{static_cast<uint8_t>(1 + j % 6)}; }
-V values(uint32_t j) { return V{static_cast<uint8_t>(7 + j % 2)}; }
-V products(uint32_t j) { return V{static_cast<uint8_t>(9 + j % 4)}; }
+V gathered(uint32_t j) { return V{static_cast<uint8_t>(24 + j % 8)}; }
+V values(uint32_t j) { return V{static_cast<uint8_t>(j % 4 < 2 ? 7 + j % 4 : 11 + j % 4)}; }
+V products(uint32_t j) { return V{static_cast<uint8_t>(1 + j % 4)}; }
 V sums(uint32_t j) { return V{static_cast<uint8_t>(16 + j % 8)}; }
 P ends(uint32_t j) { return P{static_cast<uint8_t>(1 + j % 6)}; }
 
@@ -133,14 +137,14 @@ std::vector<uint32_t> build_kernel(const Matrix& m, Schedule& schedule, Marks& m
   marks.walk_start = p.s0(cfgi(7, 0, 1)).end();
 
   for (uint32_t j = 0; j < m.chunks; ++j) {
-    size_t base = kPeriod * (j / 2) + 2 * (j % 2);
+    size_t base = kPeriod * j;
     schedule.place(base, LS, vgather_csr(gathered(j), r1));
-    schedule.place(base + 2 * kPeriod, ALU, csr_val(values(j), ends(j)));
-    schedule.place(base + 2 * kPeriod + 2, FMA, fmul_h(products(j), gathered(j), values(j)));
-    schedule.place(base + 4 * kPeriod + 1, ALU, vsegsum(sums(j), products(j), ends(j), 2));
-    schedule.place(base + 7 * kPeriod + 1, LS, vscatter_csr(sums(j), r2));
+    schedule.place(base + 16, ALU, csr_val(values(j), ends(j)));
+    schedule.place(base + 18, FMA, fmul_h(products(j), gathered(j), values(j)));
+    schedule.place(base + 26, ALU, vsegsum(sums(j), products(j), ends(j), 2));
+    schedule.place(base + 41, LS, vscatter_csr(sums(j), r2));
   }
-  uint32_t passes = schedule.emit(p, kPeriod * kBodyChunks / 2);
+  uint32_t passes = schedule.emit(p, kPeriod * kBodyChunks);
   std::printf("spmv_kernel: %s schedule of %zu bundles for %u chunks, loop of %u passes\n", m.name.c_str(),
               schedule.size(), m.chunks, passes);
 
@@ -194,6 +198,41 @@ bool scipy_check(Harness& h, const Matrix& m, pds::Model& model) {
   return true;
 }
 
+// DMA TRAFFIC
+// Two channels each queue two 8 KiB writes into vector memory away from the
+// walk's arrays, x and y. Every 128-byte row of them touches all 16 banks.
+constexpr uint32_t kDmaAxi = 0x80000000u;
+constexpr uint32_t kDmaVm = 0x30000;
+constexpr uint32_t kDmaBytes = 0x2000;
+
+bool dma_push(Harness& h, unsigned channel, uint32_t axi, uint32_t vm) {
+  const uint32_t fields[7] = {axi, vm, kDmaBytes, 1, 0, 0, 0};
+  for (unsigned k = 0; k < 7; ++k)
+    if (!h.write32(channel_register(channel, 4 * k), fields[k])) return false;
+  return h.write32(channel_register(channel, 0x1C), 1);
+}
+
+bool dma_traffic(Harness& h) {
+  for (unsigned d = 0; d < 4; ++d) {
+    uint32_t offset = d * kDmaBytes;
+    if (!dma_push(h, d % 2, kDmaAxi + offset, kDmaVm + offset)) return false;
+  }
+  return true;
+}
+
+// Both channels finish, and sampled words of every descriptor read back
+// through the host window as the AXI memory held them.
+bool dma_check(Harness& h) {
+  if (!wait_channel_idle(h, 0, 40000) || !wait_channel_idle(h, 1, 40000)) return false;
+  for (uint32_t k = 0; k < 4 * kDmaBytes; k += 0x7F4) {
+    uint32_t seen = 0;
+    if (!h.read32(kVmBase + kDmaVm + k, seen)) return false;
+    uint32_t want = h.axi_image.read32(kDmaAxi + k);
+    if (seen != want) return h.fail("DMA word at " + std::to_string(kDmaVm + k) + " reads " + std::to_string(seen));
+  }
+  return true;
+}
+
 // TEST
 bool spmv_run(Harness& h, Matrix& m) {
   h.set_base_core(false);
@@ -231,9 +270,18 @@ bool spmv_run(Harness& h, Matrix& m) {
   if (!check_program(h, 200000)) return false;
   if (!h.write32(kRegIrqStatus, 0xFF) || !h.write32(kRegIrqEnable, kIrqDone | kIrqFault)) return false;
   if (!h.start_kernel(0, 0)) return false;
+  if (m.dma && !dma_traffic(h)) return false;
+  uint64_t dma_pushed = h.cycle();
   bool ok = h.wait_irq(400000) && h.finish_kernel();
   h.issue_observer = nullptr;
   if (!ok) return false;
+  if (m.dma) {
+    if (!dma_check(h)) return false;
+    std::printf("spmv_kernel: DMA descriptors pushed by cycle %llu, walk from cycle %llu to %llu\n",
+                static_cast<unsigned long long>(dma_pushed),
+                static_cast<unsigned long long>(issued.count(marks.walk_start) ? issued[marks.walk_start] : 0),
+                static_cast<unsigned long long>(issued.count(marks.finished) ? issued[marks.finished] : 0));
+  }
   if (!h.compare_vm(kY, (2 * m.rows + 3) & ~3u) || !h.compare_vm(kResults, 20)) return false;
 
   // FIGURE
@@ -242,6 +290,9 @@ bool spmv_run(Harness& h, Matrix& m) {
   uint32_t nonzeros = m.pointer[m.error_row];
   std::printf("spmv_kernel: %-28s %u rows, %u nonzeros, %llu cycles, %.2f nonzeros per cycle\n", m.name.c_str(),
               m.error_row, nonzeros, static_cast<unsigned long long>(cycles), nonzeros / static_cast<double>(cycles));
+  if (m.measured && nonzeros < kTarget * static_cast<double>(cycles)) {
+    return h.fail("SpMV below the target of " + std::to_string(kTarget) + " nonzeros per cycle");
+  }
   return true;
 }
 
@@ -252,6 +303,23 @@ bool spmv_kernel_16(Harness& h) {
   m.rp_base = pds::kVmBytes - 4 * (m.rows + 1);
   m.col_base = 0x10000;
   m.val_base = 0x20000;
+  m.measured = true;
+  return spmv_run(h, m);
+}
+
+// The same matrix with DMA writes to every bank during the walk. The figure
+// is reported without a target.
+bool spmv_kernel_dma(Harness& h) {
+  Matrix m = random_matrix(h, "random_16_to_32_dma", 480, 16, 32);
+  m.rp_base = pds::kVmBytes - 4 * (m.rows + 1);
+  m.col_base = 0x10000;
+  m.val_base = 0x20000;
+  m.dma = true;
+  for (uint32_t k = 0; k < 4 * kDmaBytes; k += 4) {
+    uint32_t word = 0x9E370001u * (k + 1);
+    h.axi_image.write32(kDmaAxi + k, word);
+    h.reference_image.write32(kDmaAxi + k, word);
+  }
   return spmv_run(h, m);
 }
 
@@ -262,6 +330,7 @@ bool spmv_kernel_32(Harness& h) {
   m.rp_base = 0x1C000;
   m.col_base = 0x20000;
   m.val_base = pds::kVmBytes - 2 * static_cast<uint32_t>(m.column.size());
+  m.measured = true;
   return spmv_run(h, m);
 }
 
@@ -281,6 +350,7 @@ bool spmv_row_ptr_error(Harness& h) {
 
 RegisterTest register_spmv_16("spmv_kernel_16", spmv_kernel_16);
 RegisterTest register_spmv_32("spmv_kernel_32", spmv_kernel_32);
+RegisterTest register_spmv_dma("spmv_kernel_dma", spmv_kernel_dma);
 RegisterTest register_spmv_error("spmv_row_ptr_error", spmv_row_ptr_error);
 
 }  // namespace
