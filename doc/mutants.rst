@@ -483,6 +483,14 @@ m129 ctrl   control  not      ctrl   killed
 m130 ctrl   datapath const    ctrl   killed
 ==== ====== ======== ======== ====== ========= ==============================
 
+The whole-line CSR reads replaced the CSR read arbiter and the 32-byte CSR
+port, and moved or removed the lines of m080 to m083, m104, m105 and m110
+to m112. These nine rows left the table with ``draw.py --drop``, and m131 to
+m139 replace them in kind (``--units csr --control 3 --datapath 3``, then
+``--units vlsu --control 2 --datapath 1``). The draw took m131 from the new
+line reads and m137 from the new CSR grant of the bank arbiter. These nine
+rows have not been run yet.
+
 Survivors
 ---------
 
