@@ -97,7 +97,7 @@ module pds_csr_cursor_fv
       go_q     <= 1'b0;
     end else begin
       start_q <= spmv_wr;
-      go_q    <= start_q || (resume && active_q && !mode_wr);
+      go_q    <= (start_q && !mode_wr) || (resume && active_q && !mode_wr);
       if (mode_wr) begin
         active_q <= spmv_wr;
       end
@@ -295,6 +295,7 @@ module pds_csr_cursor_fv
   logic             popped_q = 1'b0;
   logic             ready_q = 1'b0;
   logic             clear_q = 1'b1;
+  logic             idle_q = 1'b1;     // the pop found no walk started
   logic [POS_W-1:0] pos_q = '0;
   logic             got;
   logic [POS_W-1:0] pos_now;           // counts a chunk seen in this cycle
@@ -306,6 +307,7 @@ module pds_csr_cursor_fv
     popped_q <= pop;
     ready_q  <= ready;
     clear_q  <= !rst_n || mode_wr;
+    idle_q   <= !active_q;
     if (!rst_n || mode_wr) begin
       pos_q <= '0;
     end else if (got) begin
@@ -378,8 +380,11 @@ module pds_csr_cursor_fv
     // A non-empty chunk lies inside the walk and carries exactly its nonzeros,
     // and an empty chunk after a ready pop means every chunk has been handed out.
     a_inside:  assert property (@(posedge clk_i) !got || 32'(chk_pos_q) < chunks);
+    // Without a walk a pop is ready at once and hands out the empty chunk.
     a_all_out: assert property (@(posedge clk_i)
-      !(popped_q && ready_q && chunk_empty && !clear_q) || 32'(chk_pos_q) == chunks);
+      !(popped_q && ready_q && chunk_empty && !clear_q && !idle_q) || 32'(chk_pos_q) == chunks);
+    a_idle_empty: assert property (@(posedge clk_i)
+      !(popped_q && idle_q && !clear_q) || (ready_q && chunk_empty));
 
     if (KIND != QUEUE_ROW) begin : g_count
       a_count: assert property (@(posedge clk_i) !got || chunk.count == chk_count_q);

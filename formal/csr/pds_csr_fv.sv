@@ -267,6 +267,7 @@ module pds_csr_fv
   logic [2:0]            got;
   logic [2:0]            empty;
   logic                  clear_q = 1'b1;
+  logic                  idle_q = 1'b1;  // the pop found no SpMV walk started
 
   assign empty[0] = idx_lane_count == '0;
   assign empty[1] = val_lane_count == '0;
@@ -285,6 +286,7 @@ module pds_csr_fv
     popped_q <= pop;
     ready_q  <= {row_ready, val_ready, idx_ready};
     clear_q  <= !rst_n || walk_wr;
+    idle_q   <= !started_q;
     for (int q = 0; q < 3; q++) begin
       if (!rst_n || walk_wr) begin
         pos_q[q] <= '0;
@@ -327,7 +329,9 @@ module pds_csr_fv
   for (genvar q = 0; q < 3; q++) begin : g_queue
     a_inside: assert property (@(posedge clk_i) !got[q] || 32'(chk_pos_q[q]) < chunks);
     a_all_out: assert property (@(posedge clk_i)
-      !(popped_q[q] && ready_q[q] && empty[q] && !clear_q) || 32'(chk_pos_q[q]) == chunks);
+      !(popped_q[q] && ready_q[q] && empty[q] && !clear_q && !idle_q) || 32'(chk_pos_q[q]) == chunks);
+    a_idle_empty: assert property (@(posedge clk_i)
+      !(popped_q[q] && idle_q && !clear_q) || (ready_q[q] && empty[q]));
   end
 
   // ERROR

@@ -171,7 +171,8 @@ module pds_csr_regs
 
   // WALK CONTROL
   // A restored walk starts its cursors the way a resume does, once its limits
-  // are known again.
+  // are known again. A mode write in the cycle after a start cancels the
+  // start's go, or the cursors would walk a stopped walk.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || ctx_clear_i) begin
       active_q  <= 1'b0;
@@ -183,7 +184,7 @@ module pds_csr_regs
     end else begin
       start_q   <= start_walk;
       restore_q <= ctx_load_i;
-      go_q      <= start_q || (restore_q && active_q) || (resume_i && active_q && !mode_wr);
+      go_q      <= (start_q && !mode_wr) || (restore_q && active_q) || (resume_i && active_q && !mode_wr);
 
       if (ctx_load_i) begin
         active_q <= ctx_i.active;
