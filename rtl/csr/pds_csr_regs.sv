@@ -171,8 +171,7 @@ module pds_csr_regs
 
   // WALK CONTROL
   // A restored walk starts its cursors the way a resume does, once its limits
-  // are known again. A mode write in the cycle after a start cancels the
-  // start's go, or the cursors would walk a stopped walk.
+  // are known again. A mode write right after a start cancels its go.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || ctx_clear_i) begin
       active_q  <= 1'b0;
