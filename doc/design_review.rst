@@ -8,7 +8,9 @@ requirements added the cases marked R2. Every fault is fixed in the plan and
 in the interface specification unless the table says otherwise.
 
 The last column names the test or run that covers the case, or says why it
-has not run. A code review of the first landing added DR11.
+has not run. A code review of the first landing added DR11, and the code
+review of the third landing with the review of the CSR line reads added
+DR12 to DR17.
 
 .. list-table::
    :header-rows: 1
@@ -141,6 +143,79 @@ has not run. A code review of the first landing added DR11.
        element type chained through the carry), ``sched_overlap``,
        ``sched_credit`` and ``perf_gather`` (``make perf-gather``), the
        scheduler and ALU unit tests, and the SpMV target.
+   * - DR12
+     - The CSR engine read through one 32-byte port, one request at a time,
+       granted only when the scheduler left all 16 of its columns free. An
+       SpMV chunk needs about 4.25 such reads, the index queue starved while
+       gathers ran, and ``make perf-spmv`` measured 4.68 and 4.90 nonzeros a
+       cycle against 6.
+     - high
+     - The engine reads whole 128-byte lines, granted bank by bank above the
+       scheduler, and each of its five readers has its own lines in flight.
+     - ``make perf-spmv``: 5.82 and 5.88 nonzeros a cycle against 6, a
+       miss listed in the README, and 5.82 beside DMA writes to every bank.
+       The four scheduler ops in flight now set the figure: the scheduler
+       is full in 29 percent of the walk's cycles, and the index queue is
+       empty in about one percent.
+   * - DR13
+     - A line that needs all 64 columns in one cycle never finds them free
+       while JACC readout stores hold eight or nine banks every cycle, so
+       each line ages and costs an issue hole, and JACC misses its target.
+     - high
+     - A line is granted bank by bank and assembled in the engine, and only
+       its missing banks age.
+     - ``make perf-jacc``: the 4,096-row batch takes 4,119 cycles against
+       4,364, and ``jacc_min_blocks`` (readouts stored every cycle in shape
+       0) takes 356, 188 and 110 cycles against 412, 238 and 151. The CSR
+       unit test measures 0.98 JACC rows a cycle with nine banks held every
+       cycle.
+   * - DR14
+     - A line that outranks the scheduler could be read before the kernel's
+       own strided stores of the arrays, issued just before the walk start,
+       had left the scheduler, so the walk read stale rows.
+     - high
+     - The walk's first read waits until every scheduler op issued before
+       the start has completed, and the arrays are read-only while the walk
+       runs.
+     - CSR unit test ``fence_walk`` (no line asked for until the scheduler
+       ops before the start have retired) and ``read_only_walk`` (writes
+       beside the read-only bytes during the walk change no result). The
+       top-level lock-step test of strided stores just before the walk start
+       comes from the model side and has not run here.
+   * - DR15
+     - Lines still waiting at a preemption were granted after the next
+       slot's walk was restored and landed in its queues. A new walk started
+       right after a walk error could take lines of the old one the same way.
+     - high
+     - Every line carries the walk generation, which changes at walk start,
+       end, mode write, resume, switch hold and restore. Lines of an older
+       generation are cancelled and their bank words dropped.
+     - Formal ``csr_lines`` (no line delivered across a cancel, every
+       delivered line holds the words of its own row), the CSR checker's
+       ``a_cancel_drops``, and the CSR unit test's context switches, stops
+       and restarts under random bank blocking. ``preempt_spmv`` and
+       ``preempt_jacc`` pass in lock-step. The top-level test with unit-stride
+       loads beside the SpMV loop and a walk started right after a walk
+       error comes from the model side and has not run here.
+   * - DR16
+     - A segmented op that continues an open segment in the next bundle
+       reads a carry that is not ready, and nothing interlocks on it.
+     - medium
+     - The specification gives a carry-to-carry latency. The SpMV kernel
+       puts its segmented ops three bundles apart.
+     - ``seg_chain`` belongs to the ALU work. The SpMV kernels of
+       ``make perf-spmv`` keep three bundles between segmented ops in
+       lock-step with the model.
+   * - DR17
+     - With row_ptr read a line ahead, a walk error found early could end a
+       queue before the rows in front of the failing row were handed out.
+     - medium
+     - The error is an end marker at the failing row in each queue's row
+       stream, so every earlier row is handed out whatever the timing, and
+       the line generation changes only when every queue has ended.
+     - CSR unit test error walks (faults at random rows, with random bank
+       blocking, run-ahead and resumes) and ``spmv_row_ptr_error`` and
+       ``jacc_walk_error`` at the top level.
    * - R2-1
      - The CSR engine's three queues advance together. A kernel that gathers
        six chunks ahead of its first scatter fills the eight rows in flight

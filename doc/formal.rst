@@ -48,30 +48,32 @@ Proofs
        of it, so entries are neither lost, duplicated nor reordered.
      - prove, abc pdr (unbounded)
      - 8 bits wide, depths 2 and 4
-   * - ``csr_mem`` (CSR read arbiter)
-     - At most one reader is accepted a cycle, only a requesting one, and none
-       during a flush. Reads granted and not answered, and reads accepted and
-       not yet granted, stay within the bound. One chosen read goes out with
-       its own address, and its response reaches its own reader only, or no
-       reader when a flush came after it. No response appears without a read
-       data valid. No reader is accepted while the walk is held for a switch,
-       and the idle signal that the walk's quiet is built from is raised only
-       with no read waiting, granted or unanswered.
-     - prove, abc pdr (unbounded)
-     - five readers, two reads in flight
+   * - ``csr_lines`` (CSR line reads) bmc and cover tasks
+     - A reader is accepted only while it asks, and none during a hold or a
+       cancel. Each reader has at most two lines open. One chosen line, when
+       delivered, carries in every bank the word of its own bank row, with
+       the banks granted in any order and any number of cycles apart. After a
+       cancel no line is delivered to a reader that has opened none since,
+       so no line or bank word of an older generation reaches a reader. The
+       idle signal is raised only with no bank asked for, and a bank is
+       granted only when asked for. The cover task delivers a followed line
+       to the second reader.
+     - bmc, depth 12, and cover, depth 12
+     - two readers, two lines each, 16 banks
    * - ``csr_cursor`` row, index and value tasks
      - The position equals the number of non-empty chunks handed out since
        the mode write, so it never falls and steps by one per pop at most.
        A chunk is handed out only on a pop while ready. Every non-empty chunk
        lies inside the walk, and the index and value chunks carry 32 lanes
        until the last one, which carries the rest. A ready pop that returns
-       the empty chunk comes only after the last chunk. These counts use the
+       the empty chunk comes only after the last chunk, or with no walk
+       started, when a pop is ready at once. These counts use the
        walk cut at the first failing row, so the error stops emission there.
        A finished cursor reports an error exactly when a row of the walk
        fails. The index and value cursors hand out no chunk within this
        depth (see below).
      - bmc, depth 14
-     - two rows in flight, four words buffered
+     - two rows in flight, four lines buffered
    * - ``csr_cursor`` row content task
      - As above, and in addition every lane of a row-number chunk: the
        row-end mask, the row numbers and the row-end count.
@@ -89,13 +91,15 @@ Proofs
      - cover, depth 16
      - as above
    * - ``csr_engine`` (whole CSR engine)
-     - The reads in flight on the vector-memory port never pass the bound. The
+     - With every bank granted in any cycle the harness leaves it free, the
        positions read through configuration group 7 follow the model above,
+       a pop with no walk started is ready and hands out the empty chunk,
        and a chunk is handed out only on a pop while ready. The error
        interrupt needs a failing row, and an ended walk reports exactly
        whether one was found.
      - bmc, depth 19
-     - two rows in flight, four words buffered, four reads in flight
+     - two rows in flight, four lines buffered, two lines in flight per
+       reader
    * - ``switch`` prove task (switch sequencer)
      - A kernel starts only after a restore or clear of the same slot has
        finished, and resumes exactly when that was a restore. The page is
