@@ -17,6 +17,8 @@ module pds_csr_regs
   input  walk_ctx_t             ctx_i,
   output walk_ctx_t             ctx_o,
   output logic                  busy_o,         // a start or restore is still on its way to the cursors
+  output logic                  start_o,        // a mode write that starts a walk
+  output logic                  idle_o,         // no walk since reset, a fresh start or a mode write of 0
 
   // WALK CONTROL
   output logic                  clear_o,        // mode write or context clear, positions back to 0
@@ -169,7 +171,7 @@ module pds_csr_regs
 
   // WALK CONTROL
   // A restored walk starts its cursors the way a resume does, once its limits
-  // are known again.
+  // are known again. A mode write right after a start cancels its go.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || ctx_clear_i) begin
       active_q  <= 1'b0;
@@ -181,7 +183,7 @@ module pds_csr_regs
     end else begin
       start_q   <= start_walk;
       restore_q <= ctx_load_i;
-      go_q      <= start_q || (restore_q && active_q) || (resume_i && active_q && !mode_wr);
+      go_q      <= (start_q && !mode_wr) || (restore_q && active_q) || (resume_i && active_q && !mode_wr);
 
       if (ctx_load_i) begin
         active_q <= ctx_i.active;
@@ -262,7 +264,9 @@ module pds_csr_regs
     end
   end
 
-  assign busy_o = start_q || restore_q || go_q;
+  assign busy_o  = start_q || restore_q || go_q;
+  assign start_o = start_walk;
+  assign idle_o  = !active_q;
 
   logic unused;
   assign unused = ^{cfg.wr_tag, field_value};
