@@ -575,7 +575,9 @@ m139 replace them in kind (``--units csr --control 3 --datapath 3``, then
 line reads and m137 from the new CSR grant of the bank arbiter. These nine
 rows have not been run yet. That draw also numbered its rows from m131, so
 they were renumbered m148 to m156 (m131 became m148 and m137 became m154) when
-it was merged.
+it was merged. The bank rotation of ``pds_csr_lines`` was then rewritten so
+that no slot index can pass the end of its array, which moved the unchanged
+line of m148 from 132 to 138, and its row now names line 138.
 
 Survivors
 ---------

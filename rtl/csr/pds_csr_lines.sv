@@ -93,25 +93,31 @@ module pds_csr_lines
       pick_any   = '0;
       pick_aged  = '0;
       found_aged = 1'b0;
+      // The slot at each rotation step is found by compare, so no index
+      // can pass the end of the slot arrays.
       for (int step = NSLOTS - 1; step >= 0; step--) begin
-        int unsigned s;
-        s = int'(turn_q) + step;
-        if (s >= NSLOTS) begin
-          s = s - NSLOTS;
-        end
-        if (wanting[s]) begin
-          pick_any = SLOT_W'(s);
-        end
-        if (wanting_aged[s]) begin
-          pick_aged  = SLOT_W'(s);
-          found_aged = 1'b1;
+        for (int s = 0; s < NSLOTS; s++) begin
+          if (int'(turn_q) + step == s || int'(turn_q) + step == s + NSLOTS) begin
+            if (wanting[s]) begin
+              pick_any = SLOT_W'(s);
+            end
+            if (wanting_aged[s]) begin
+              pick_aged  = SLOT_W'(s);
+              found_aged = 1'b1;
+            end
+          end
         end
       end
 
       pick[b]      = found_aged ? pick_aged : pick_any;
       line.want[b] = wanting != '0;
       line.aged[b] = found_aged;
-      line.row[b]  = row_q[pick[b]];
+      line.row[b]  = '0;
+      for (int s = 0; s < NSLOTS; s++) begin
+        if (pick[b] == SLOT_W'(s)) begin
+          line.row[b] = row_q[s];
+        end
+      end
     end
   end
 
