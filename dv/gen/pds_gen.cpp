@@ -200,6 +200,7 @@ class Generator {
   Candidate jacc_rd_op(unsigned part);
   Walk walk_ = Walk::none;
   uint32_t walk_mode_ = 0;
+
   // ILLEGAL BUNDLES AND STOPPED CHANNELS
   Syl filler(unsigned slot);
   void illegal_bundle(unsigned cause);
@@ -1483,6 +1484,8 @@ void Generator::jacc_rows() {
     jacc_readout(parts, false);
   }
   if (chance(30)) emit_together([&] { return std::vector<Candidate>{jacc_rd_op(pick(parts))}; });
+}
+
 // ILLEGAL BUNDLES
 // A legal syllable for a slot. The destinations of the slots differ, so that
 // a bundle built from them breaks no rule by chance.
