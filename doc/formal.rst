@@ -223,7 +223,8 @@ in ``make -C dv csr`` and ``make -C dv csr-sim``:
 - ``a_outstanding_bound``, the reads in flight on the port,
 - ``a_one_irq``, one error interrupt a walk, raised with an error,
 - ``a_queue_progress``, a running SpMV queue that is empty becomes ready
-  within 128 cycles in which the port is not stalled.
+  within 128 cycles in which the port is not stalled, counted from the
+  release of the walk start fence.
 
 The checker does not see ``row_ptr``, so it does not check the failing row.
 

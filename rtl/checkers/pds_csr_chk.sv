@@ -293,7 +293,9 @@ module pds_csr_chk
 
   // PROGRESS
   // A running SpMV queue that is empty becomes ready within WAIT_BOUND cycles
-  // in which no line waits for a bank.
+  // in which no line waits for a bank. The count starts again while the walk
+  // start fence holds the first read, because the scheduler ops it waits for
+  // have no bound of their own.
   logic [2:0]       ready_now;
   logic [2:0][15:0] wait_q;
 
@@ -301,7 +303,7 @@ module pds_csr_chk
 
   always_ff @(posedge clk_i) begin
     for (int q = 0; q < 3; q++) begin
-      if (!rst_ni || flush || hold || ready_now[q] || !running || jacc) begin
+      if (!rst_ni || flush || hold || fence || ready_now[q] || !running || jacc) begin
         wait_q[q] <= '0;
       end else if ((line_want & ~line_grant) == '0 && wait_q[q] != '1) begin
         wait_q[q] <= wait_q[q] + 16'd1;
