@@ -243,14 +243,14 @@ void put_other(Harness& h, Image& image) {
 
 // PREEMPTION OF A PIPELINED SPMV WITH LOADS
 // The SpMV schedule of the kernel tests, with a unit-stride load in the one
-// free LS slot of every pair period. The loads alternate between two
+// free LS slot of every chunk period. The loads alternate between two
 // 64-byte lines of the index array, so between them they cover all 16 banks
 // and the walk's line reads wait behind them on the fixed path.
 constexpr uint32_t kLoadsRows = 300;
-constexpr unsigned kPeriod = 5;
+constexpr unsigned kPeriod = 3;             // bundles a chunk
 constexpr unsigned kBodyChunks = 24;
 
-V gathered(uint32_t j) { return V{static_cast<uint8_t>(1 + j % 6)}; }
+V gathered(uint32_t j) { return V{static_cast<uint8_t>(j % 8 < 6 ? 1 + j % 8 : 7 + j % 8)}; }
 V values(uint32_t j) { return V{static_cast<uint8_t>(7 + j % 2)}; }
 V products(uint32_t j) { return V{static_cast<uint8_t>(9 + j % 4)}; }
 V sums(uint32_t j) { return V{static_cast<uint8_t>(16 + j % 8)}; }
@@ -272,17 +272,17 @@ std::vector<uint32_t> build_spmv_loads(const Walk& w, Schedule& schedule) {
 
   uint32_t chunks = w.chunks();
   for (uint32_t j = 0; j < chunks; ++j) {
-    size_t base = kPeriod * (j / 2) + 2 * (j % 2);
+    size_t base = kPeriod * j;
     schedule.place(base, LS, vgather_csr(gathered(j), r1));
-    schedule.place(base + 2 * kPeriod, ALU, csr_val(values(j), ends(j)));
-    schedule.place(base + 2 * kPeriod + 2, FMA, fmul_h(products(j), gathered(j), values(j)));
-    schedule.place(base + 4 * kPeriod + 1, ALU, vsegsum(sums(j), products(j), ends(j), 2));
-    schedule.place(base + 7 * kPeriod + 1, LS, vscatter_csr(sums(j), r2));
+    schedule.place(base + 16, ALU, csr_val(values(j), ends(j)));
+    schedule.place(base + 18, FMA, fmul_h(products(j), gathered(j), values(j)));
+    schedule.place(base + 27, ALU, vsegsum(sums(j), products(j), ends(j), 2));
+    schedule.place(base + 43, LS, vscatter_csr(sums(j), r2));
   }
-  for (size_t pair = 0; kPeriod * pair + 4 < schedule.size(); ++pair) {
-    schedule.place(kPeriod * pair + 4, LS, vld(v26, r9, pair % 2 ? 32 : 0));
+  for (size_t pair = 0; kPeriod * pair + 2 < schedule.size(); ++pair) {
+    schedule.place(kPeriod * pair + 2, LS, vld(v26, r9, pair % 2 ? 32 : 0));
   }
-  schedule.emit(p, kPeriod * kBodyChunks / 2);
+  schedule.emit(p, kPeriod * kBodyChunks);
   tail_bundles(p);
   p.finish();
   return p.words();
@@ -313,7 +313,7 @@ bool preempt_spmv_loads(Harness& h) {
   h.model().set_entry(1, kEntryB);
 
   TimedBody body{"body", folded_body(schedule)};
-  if (body.positions.size() != kPeriod * kBodyChunks / 2) {
+  if (body.positions.size() != kPeriod * kBodyChunks) {
     return h.fail("loop body of " + std::to_string(body.positions.size()) + " bundles");
   }
 

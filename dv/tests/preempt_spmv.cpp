@@ -35,7 +35,7 @@ constexpr uint32_t kOtherOut = 0x32000;
 constexpr uint32_t kOtherStreams = 0x33000;
 constexpr uint32_t kOtherRows = 4;
 
-constexpr unsigned kPeriod = 5;
+constexpr unsigned kPeriod = 3;             // bundles a chunk
 constexpr unsigned kBodyChunks = 24;
 
 // Values and x are small positive integers, so every product and every
@@ -113,9 +113,9 @@ Image make_image(Harness& h, const Matrix& m) {
   return image;
 }
 
-// The schedule of the SpMV kernel test, unchanged: five bundles for two
-// chunks, 24 chunks in the loop body.
-V gathered(uint32_t j) { return V{static_cast<uint8_t>(1 + j % 6)}; }
+// The schedule of the SpMV kernel test: a chunk every three bundles, 24
+// chunks in the loop body.
+V gathered(uint32_t j) { return V{static_cast<uint8_t>(j % 8 < 6 ? 1 + j % 8 : 7 + j % 8)}; }
 V values(uint32_t j) { return V{static_cast<uint8_t>(7 + j % 2)}; }
 V products(uint32_t j) { return V{static_cast<uint8_t>(9 + j % 4)}; }
 V sums(uint32_t j) { return V{static_cast<uint8_t>(16 + j % 8)}; }
@@ -139,14 +139,14 @@ std::vector<uint32_t> build_spmv(const Matrix& m, Schedule& schedule) {
   p.s0(cfgi(7, 0, 1)).end();
 
   for (uint32_t j = 0; j < m.chunks; ++j) {
-    size_t base = kPeriod * (j / 2) + 2 * (j % 2);
+    size_t base = kPeriod * j;
     schedule.place(base, LS, vgather_csr(gathered(j), r1));
-    schedule.place(base + 2 * kPeriod, ALU, csr_val(values(j), ends(j)));
-    schedule.place(base + 2 * kPeriod + 2, FMA, fmul_h(products(j), gathered(j), values(j)));
-    schedule.place(base + 4 * kPeriod + 1, ALU, vsegsum(sums(j), products(j), ends(j), 2));
-    schedule.place(base + 7 * kPeriod + 1, LS, vscatter_csr(sums(j), r2));
+    schedule.place(base + 16, ALU, csr_val(values(j), ends(j)));
+    schedule.place(base + 18, FMA, fmul_h(products(j), gathered(j), values(j)));
+    schedule.place(base + 27, ALU, vsegsum(sums(j), products(j), ends(j), 2));
+    schedule.place(base + 43, LS, vscatter_csr(sums(j), r2));
   }
-  schedule.emit(p, kPeriod * kBodyChunks / 2);
+  schedule.emit(p, kPeriod * kBodyChunks);
 
   // tail
   p.ls(vsync()).end();
@@ -241,7 +241,7 @@ bool preempt_spmv(Harness& h) {
   h.model().set_entry(1, kEntryB);
 
   TimedBody body{"body", folded_body(schedule)};
-  if (body.positions.size() != kPeriod * kBodyChunks / 2) {
+  if (body.positions.size() != kPeriod * kBodyChunks) {
     return h.fail("loop body of " + std::to_string(body.positions.size()) + " bundles");
   }
 

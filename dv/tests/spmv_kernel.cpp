@@ -96,13 +96,14 @@ Image matrix_image(const Matrix& m) {
 //   csr.val         3j + 16
 //   fmul            3j + 18, eighteen bundles after the gather, which covers
 //                   its time in the scheduler behind three other ops
-//   vsegsum         3j + 26, as the product lands
-//   vscatter.csr    3j + 41, as the sum lands
+//   vsegsum         3j + 27, after the product lands
+//   vscatter.csr    3j + 43, as the sum lands
 // Consecutive vsegsum ops continue one open segment three bundles apart,
-// the carry-to-carry latency of segmented ops. csr.val (latency 2) lands at
-// 0 and vsegsum (latency 15) at 2 modulo 3, so the two never meet on the
-// ALU write port, and the gather and the scatter share the LS slot at 0
-// and 2 modulo 3. A chunk every 3 bundles gives 10.7 nonzeros a bundle at
+// the carry-to-carry latency of segmented ops. csr.val issues at 1 and
+// vsegsum at 0 modulo 3, and csr.val (latency 2) lands at 0 and vsegsum
+// (latency 16) at 1 modulo 3, so the two never meet on the ALU slot or its
+// write port. The gather and the scatter share the LS slot at 0 and 1
+// modulo 3. A chunk every 3 bundles gives 10.7 nonzeros a bundle at
 // the issue rate, so the memory system sets the figure.
 constexpr unsigned kPeriod = 3;
 constexpr unsigned kBodyChunks = 24;       // common multiple of the register rotations
@@ -141,8 +142,8 @@ std::vector<uint32_t> build_kernel(const Matrix& m, Schedule& schedule, Marks& m
     schedule.place(base, LS, vgather_csr(gathered(j), r1));
     schedule.place(base + 16, ALU, csr_val(values(j), ends(j)));
     schedule.place(base + 18, FMA, fmul_h(products(j), gathered(j), values(j)));
-    schedule.place(base + 26, ALU, vsegsum(sums(j), products(j), ends(j), 2));
-    schedule.place(base + 41, LS, vscatter_csr(sums(j), r2));
+    schedule.place(base + 27, ALU, vsegsum(sums(j), products(j), ends(j), 2));
+    schedule.place(base + 43, LS, vscatter_csr(sums(j), r2));
   }
   uint32_t passes = schedule.emit(p, kPeriod * kBodyChunks);
   std::printf("spmv_kernel: %s schedule of %zu bundles for %u chunks, loop of %u passes\n", m.name.c_str(),
