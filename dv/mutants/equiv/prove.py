@@ -54,7 +54,7 @@ def main():
         command = ["sby", "-f", "-d", "proof", script.name]
     log = work / "equiv.log"
     log.unlink(missing_ok=True)
-    status = run.run_logged(command, work, log, time.monotonic() + args.timeout)
+    status, _ = run.run_logged(command, work, log, time.monotonic() + args.timeout)
 
     # A proof counts only when the tool ends cleanly and, for SymbiYosys, reports PASS.
     proved = status == 0
