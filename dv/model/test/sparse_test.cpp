@@ -878,7 +878,7 @@ void spmv_dump(const char* path) {
   p.fma(fmul_h(v3, v1, v2)).end();
   nops(p, 5);
   p.alu(vsegsum(v4, v3, p1, 2)).end();
-  nops(p, 14);
+  nops(p, 15);
   p.bind(last);
   p.ls(vscatter_csr(v4, r2)).end();
   p.ls(vsync()).end();

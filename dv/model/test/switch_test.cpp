@@ -366,7 +366,7 @@ Program kernel(const Layout& l) {
   p.alu(jacc_row(v1)).end();
   nops(p, 3);
   p.alu(vsegsum(v4, v3, p1, 2)).end();
-  nops(p, 14);
+  nops(p, 15);
   p.bind(last);
   p.ls(vscatter_csr(v4, r2)).alu(jacc_row(v7)).end();
   p.ls(vsync()).alu(jacc_swap()).end();
