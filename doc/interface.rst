@@ -1808,7 +1808,10 @@ that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
      - bit 0 request. Refused (SLVERR, ``ERR_STATUS`` bit 1) unless a kernel
        runs and is not halted or waiting to halt. An accepted write is
        answered once the kernel has stopped issuing and its issued ops have
-       finished, so no bundle of it issues after the response.
+       finished, so no bundle of it issues after the response. A request
+       that arrives after the kernel's ``done`` has issued is refused in the
+       same way once the kernel has ended, unless a slot is queued in
+       ``NEXT``.
    * - 0x034
      - ``CTX_STATUS``
      - RO

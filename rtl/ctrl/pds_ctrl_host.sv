@@ -396,8 +396,12 @@ module pds_ctrl_host
           finish = !core_busy_i;
         end
 
+        // A kernel whose done had already issued ends without the switch, and
+        // the request is then refused as one that found the core idle.
         STEP_WAIT_STOP: begin
-          finish = !switch_stopping_i;
+          finish          = !switch_stopping_i;
+          finish_error    = !switch_stopping_i && !core_busy_i;
+          start_refused_o = finish_error;
         end
 
         default: begin

@@ -1883,7 +1883,7 @@ module tb_pds_ctrl #(
     core_done();
     expected_irq[IRQ_DONE] = 1'b1;
 
-    // The same race with no slot queued: the PREEMPT is answered once the
+    // The same race with no slot queued: the PREEMPT is refused once the
     // kernel has ended, nothing is saved or started, and START is taken again.
     write_expect(A_START, 32'h1, 4'hF, OKAY, "START slot 1 before a lone race");
     stop_cycles = 8;
@@ -1891,7 +1891,7 @@ module tb_pds_ctrl #(
     stops       = preempted_count;
     starts      = start_count;
     fork
-      write_expect(A_PREEMPT, 32'h1, 4'hF, OKAY, "PREEMPT racing done, nothing queued");
+      write_expect(A_PREEMPT, 32'h1, 4'hF, SLVERR, "PREEMPT racing done, nothing queued");
       begin
         repeat (4) @(negedge clk);
         core_done();
