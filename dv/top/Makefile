@@ -61,11 +61,8 @@ RUNS := main_path:1 \
 # reset_core_mid_traffic:1 sees a kernel vst issued before the reset write
 # its 64 bytes as zeros in the reset cycle. The SpMV kernels miss the
 # target of 6 nonzeros a cycle, which their runs check.
-# preempt_random:3, 6 and 8 send a PREEMPT near the kernel's done that the harness sees
-# accepted, and the kernel then ends with no switch.
 KNOWN_ISSUES := csr_pop_before_walk csr_gather_before_walk csr_val_before_walk csr_scatter_before_walk \
-                random_csr:3 reset_core_mid_traffic:1 spmv_kernel_16 spmv_kernel_32 \
-                preempt_random:3 preempt_random:6 preempt_random:8
+                random_csr:3 reset_core_mid_traffic:1 spmv_kernel_16 spmv_kernel_32
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
