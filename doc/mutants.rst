@@ -577,7 +577,9 @@ rows have not been run yet. That draw also numbered its rows from m131, so
 they were renumbered m148 to m156 (m131 became m148 and m137 became m154) when
 it was merged. The bank rotation of ``pds_csr_lines`` was then rewritten so
 that no slot index can pass the end of its array, which moved the unchanged
-line of m148 from 132 to 138, and its row now names line 138.
+line of m148 from 132 to 138, and its row now names line 138. The refusal of a
+``PREEMPT`` that loses to ``done`` in ``pds_ctrl_host`` moved the unchanged
+line of m132 from 422 to 426 in the same way.
 
 Survivors
 ---------
