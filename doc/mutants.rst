@@ -581,6 +581,15 @@ line of m148 from 132 to 138, and its row now names line 138. The refusal of a
 ``PREEMPT`` that loses to ``done`` in ``pds_ctrl_host`` moved the unchanged
 line of m132 from 422 to 426 in the same way.
 
+The CI run of the merged change (on eight cores, 1200 s a copy) killed 69
+rows. m033 and m078 survived as waived, m090 as proved, m146 as listed, and
+m059 survived again. Its fault sends every write of the load-store port
+through the two-cycle read-merge-write path, which writes the same data a
+cycle later, so only a check of the write's timing can kill it. It was killed
+once by timing in an earlier run, and it is listed in ``known.csv`` with a
+planned test. The nine rows m148 to m156 of the CSR line reads were all killed
+there, and so were the seventh draw's rows m131 to m145 and m147.
+
 Survivors
 ---------
 
