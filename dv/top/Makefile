@@ -61,7 +61,7 @@ RUNS := main_path:1 \
 # reset_core_mid_traffic:1 sees a kernel vst issued before the reset write
 # its 64 bytes as zeros in the reset cycle. The SpMV kernels miss the
 # target of 6 nonzeros a cycle, which their runs check.
-KNOWN_ISSUES := reset_core_mid_traffic:1 spmv_kernel_16 spmv_kernel_32 random_csr:3
+KNOWN_ISSUES := reset_core_mid_traffic:1 spmv_kernel_16 spmv_kernel_32
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
