@@ -74,7 +74,6 @@ module pds_csr
   logic                  regs_busy;
   logic                  start;
   logic                  idle;
-  logic                  resume;
 
   // CONTEXT REQUESTS (registered)
   logic                  ctx_load;
@@ -89,7 +88,7 @@ module pds_csr
     .rst_ni      (rst_ni),
     .cfg         (cfg),
     .load        (load),
-    .resume_i    (resume),
+    .resume_i    (resume_i),
     .ctx_clear_i (ctx_clear),
     .ctx_load_i  (ctx_load),
     .hold_i      (hold_i),
@@ -138,7 +137,6 @@ module pds_csr
   assign stop_flush   = stopped_i && running_o;
   assign cursor_flush = flush || stop_flush;
   assign walk_end     = (&done) && !walk_end_q;
-  assign resume       = resume_i;
 
   // WALK START FENCE
   // A walk reads nothing until the scheduler ops of the bundles before its
