@@ -10,8 +10,9 @@ which includes a bound checker firing and the testbench's own cycle watchdog.
 The faults live in one table, ``dv/mutants/table.csv``, with the id, file,
 line, class, operator, test target, old text and new text of each. The table
 is written only by ``dv/mutants/draw.py`` and is committed before any run. A
-row leaves it only when it does not build or its line is gone, and later draws
-only add rows.
+row leaves it only when it does not build or its statement is gone from the
+design, and later draws only add rows. A row whose line moves stays, and is
+put on the line that now does the same job.
 
 Drawing the lines
 -----------------
@@ -80,8 +81,13 @@ The table's header keeps the highest id drawn so far, and a new row takes the
 next one, so the id of a row that left the table is never used again.
 
 Rows leave the table through ``draw.py --drop <id>``, which refuses a row
-whose line still holds the old text. No row has failed to build so far, and
-``--drop`` has no form for that case yet.
+while any line of its file holds the old text. A row whose line moved is
+moved with ``draw.py --move <id> --line <n>`` (and ``--file`` when the
+statement went to another file), which keeps the fault and checks that the
+new line holds the same text, up to spacing. A row that left the table in
+error comes back with ``draw.py --restore <id> --from <commit> --line <n>``,
+which takes the row as it stood at that commit and keeps its id. No row has
+failed to build so far, and ``--drop`` has no form for that case yet.
 
 The counts below are eligible lines at commit 86f86f0, where the fourth draw
 was made. The rows column gives the control rows and then the datapath rows
@@ -782,13 +788,41 @@ first decode miter that let the two copies start in different states failed
 at step 1 on registers without reset, which is why the top assumes one
 starting state.
 
+Restored rows
+-------------
+
+Before the rule above, ``--drop`` accepted any row whose numbered line no
+longer held its old text, so rows left the table when their statements only
+moved. Seven of them had survived their last run and were neither killed nor
+proved when they left, or their proof was deleted with them:
+
+==== ============================== ======================= ==================
+Id   Now at                         Dropped when            State when dropped
+==== ============================== ======================= ==================
+m043 ``pds_dma.sv`` 668             context ports           waived on a reading
+m064 ``pds_csr_cursor.sv`` 196      context ports           test planned
+m066 ``pds_csr_regs.sv`` 178        context ports           test planned
+m046 ``pds_ctrl.sv`` 248            switch sequencer        test planned
+m048 ``pds_ctrl_host.sv`` 478       switch sequencer        proof planned
+m127 ``pds_ctrl_host.sv`` 408       host control split      proved, proof
+                                                            deleted
+m128 ``pds_ctrl.sv`` 246            host control split      proof planned
+==== ============================== ======================= ==================
+
+Each came back with ``draw.py --restore``, with its own id and its fault
+unchanged, on the line that does its job now. Only m066's line changed, in
+its spacing. m127 carries the fault of m113, whose row was dropped after its
+proof, so it stands for both. m114's statement (the halt request's reset
+value) is gone from the design, so it stays out. Every other row that left
+the table was killed in its last run or had its statement removed.
+
 Limits
 ------
 
 - The class comes from signal names, so it can miss. For example ``read_q`` in
   ``pds_vlsu_port`` acts as a read-valid flag but counts as datapath.
 - A row names a line number. Any later edit that moves the line makes the row
-  ``line gone``, even when the statement itself is unchanged.
+  ``line gone`` in ``run.py`` until it is moved with ``draw.py --move``.
 - Rows run only the Verilator targets of their tests. The second simulator's
   targets were not used for mutants.
 - A fault can stay silent in one test target and show only at the top level.
@@ -815,9 +849,6 @@ Limits
   when make itself dies by the signal. When make outlives its ended child,
   the copy shows as ``killed`` or ``does not build``, and that result says
   nothing about the row.
-- A row whose line moves shows as ``line gone`` and fails ``make mutants``
-  until it is dropped and replaced. The host control block and the
-  load-store slot are being changed now, so their rows may move next.
 - ``--sections`` and ``--matching`` select lines by heading words and by a
   pattern, so a line of the context logic under another heading that names
   no context signal is not drawn.
