@@ -813,8 +813,9 @@ Each came back with ``draw.py --restore``, with its own id and its fault
 unchanged, on the line that does its job now. Only m066's line changed, in
 its spacing. m127 carries the fault of m113, whose row was dropped after its
 proof, so it stands for both. m114's statement (the halt request's reset
-value) is gone from the design, so it stays out. Every other row that left
-the table was killed in its last run or had its statement removed.
+value) is gone from the design, so it stays out. No other row that left
+the table was a listed survivor when it left (checked against the history
+of ``known.csv``).
 
 Limits
 ------
