@@ -1668,8 +1668,10 @@ Accesses that meet
        armed, or else lands before the apply
    * - ``PREEMPT`` while the running kernel executes ``done`` with a slot
        queued in ``NEXT``
-     - whichever reaches the issue boundary first wins; a preemption that
-       finds the core switching or idle is refused
+     - whichever reaches the issue boundary first wins. When ``done``
+       issues first, the request is answered OKAY and the queued slot
+       starts as queued, as the ``PREEMPT`` register says. Otherwise a
+       preemption that finds the core switching or idle is refused
    * - DMA and the core on one bank
      - the core wins; the DMA is aged after 16 cycles and then served
    * - CSR line and a scheduler op on one bank
@@ -1811,7 +1813,8 @@ that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
        finished, so no bundle of it issues after the response. A request
        that arrives after the kernel's ``done`` has issued is refused in the
        same way once the kernel has ended, unless a slot is queued in
-       ``NEXT``.
+       ``NEXT``. With a slot queued it is answered OKAY, and the queued
+       slot starts as it would without the request.
    * - 0x034
      - ``CTX_STATUS``
      - RO
