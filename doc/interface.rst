@@ -89,13 +89,16 @@ of the master is low, so no port accepts or starts a transfer. No transfer
 writes vector memory in or after its reset cycle. The requests of the DMA, the
 host window and the context engine to vector memory, and host writes to the
 program banks, are held low while ``rst_ni`` is low, so a beat or write that
-had not been granted before the reset cycle is never written. Reset returns
-every register, queue and state machine to idle: both kernel slots idle, no
-DMA descriptor queued or running, interrupt status and enables cleared,
-rounding mode ties-to-even, FP flags clear, loop state inactive. The program
-banks and the vector memory keep their contents. Scalar, vector and predicate
-register contents are undefined after reset (p0 and r0 still read as all ones
-and zero), and a test must write a register before reading it.
+had not been granted before the reset cycle is never written. A vector-memory
+write that was granted or issued earlier but falls due in the reset cycle is
+not written either. This covers a store in its access stage, a scheduler
+store, the second cycle of a partial-column write and a context row. Reset
+returns every register, queue and state machine to idle: both kernel slots
+idle, no DMA descriptor queued or running, interrupt status and enables
+cleared, rounding mode ties-to-even, FP flags clear, loop state inactive. The
+program banks and the vector memory keep their contents. Scalar, vector and
+predicate register contents are undefined after reset (p0 and r0 still read as
+all ones and zero), and a test must write a register before reading it.
 
 The core has one clock and one reset, so a reset of one domain alone is a
 reset of the whole block. The AXI master forgets every outstanding
@@ -1592,6 +1595,14 @@ same way.
      - 48 cycles from request to grant
    * - scheduler
      - no bound of its own
+
+A DMA or host-window write whose strobes cover whole 16-bit columns writes
+them in its grant cycle. The client can be granted its next access in the
+following cycle, and a read of the same bytes then returns the new data. A
+write that covers part of any column reads its columns in the grant cycle and
+writes all of them, merged, in the next cycle, which is the second cycle of
+item 2 above. Its client is granted nothing in that cycle, so its next access
+is granted two cycles after the write at the earliest.
 
 The 48-cycle bounds leave out the cycles in which the context engine holds
 the banks or takes them in the next cycle. The scheduler waits on a column
