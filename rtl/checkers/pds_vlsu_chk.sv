@@ -335,7 +335,7 @@ bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
   .host_gnt         (host_port.gnt),
   .ctx_req          (ctx_port.req),
   .ctx_gnt          (ctx_port.gnt),
-  .ctx_use          (ctx_use_q),
+  .ctx_use          (ctx_use),
   .age_hold         (status.age_hold),
   .sched_hold       (sched_age_hold),
   .client_aged      (client_aged),

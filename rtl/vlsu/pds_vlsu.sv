@@ -312,8 +312,10 @@ module pds_vlsu
   // A context row takes every column at one bank row and is granted at once.
   // The request is registered and reaches the banks a cycle later, so a
   // partial-column client write sees it coming, and its data leaves with
-  // rvalid straight from the banks two cycles after the grant.
+  // rvalid straight from the banks two cycles after the grant. A row granted
+  // in the cycle before a reset is kept off the banks in the reset cycle.
   logic                            ctx_use_q;
+  logic                            ctx_use;
   logic                            ctx_we_q;
   logic [VM_ROW_W-1:0]             ctx_row_q;
   logic [NCOLS-1:0][VM_COL_W-1:0]  ctx_wdata_q;
@@ -340,6 +342,7 @@ module pds_vlsu
     end
   end
 
+  assign ctx_use         = rst_ni && ctx_use_q;
   assign ctx_port.gnt    = ctx_port.req;
   assign ctx_port.rvalid = ctx_read_q;
   assign ctx_port.rdata  = ram_rdata;
@@ -355,7 +358,7 @@ module pds_vlsu
     .WAIT_W   (WAIT_W)
   ) u_arb (
     .clk_i         (clk_i),
-    .ctx_use_i     (ctx_use_q),
+    .ctx_use_i     (ctx_use),
     .ctx_we_i      (ctx_we_q),
     .ctx_row_i     (ctx_row_q),
     .ctx_wdata_i   (ctx_wdata_q),

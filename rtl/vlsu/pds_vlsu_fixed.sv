@@ -194,7 +194,7 @@ module pds_vlsu_fixed
 
   // STORE TRACE
   always_comb begin
-    trace_store_o = acc_q.valid && acc_q.store;
+    trace_store_o = rst_ni && acc_q.valid && acc_q.store;
     trace_tag_o   = acc_q.tag;
     trace_addr_o  = acc_q.addr;
     trace_data_o  = acc_data_q;
@@ -248,9 +248,11 @@ module pds_vlsu_fixed
   // BANK REQUESTS
   // The sb merge write in c+3 never meets an access of the next bundle,
   // because decode holds issue for the cycle after a bundle holding sb.
+  // The access stage still holds its op in the reset cycle, so the column
+  // requests are gated by the reset, and the store is never written.
   always_comb begin
     for (int k = 0; k < NCOLS; k++) begin
-      col_use_o[k]   = acc_use_q[k] || rd_cols_q[k];
+      col_use_o[k]   = rst_ni && (acc_use_q[k] || rd_cols_q[k]);
       col_we_o[k]    = rd_cols_q[k] || (acc_q.store && !acc_q.merge);
       col_row_o[k]   = rd_cols_q[k] ? rd_q.addr[VM_ADDR_W-1:COL_IDX+1] : acc_col_row_q[k];
       col_wdata_o[k] = rd_cols_q[k] ? merge_col : acc_col_wdata[k];

@@ -167,6 +167,12 @@ module pds_vlsu_port
       merge_use_o[acc_col + COL_IDX'(j)]   = merge_q && |acc_wstrb_q[2*j +: 2];
       merge_wdata_o[acc_col + COL_IDX'(j)] = merged;
     end
+
+    // A merge granted in the cycle before a reset would land in the reset
+    // cycle, so it is dropped there.
+    if (!rst_ni) begin
+      merge_use_o = '0;
+    end
   end
 
 endmodule

@@ -313,8 +313,10 @@ module pds_vlsu_sched
     end
   end
 
+  // The request registers still hold their columns in the reset cycle, so
+  // the bank requests are gated by the reset.
   always_comb begin
-    use_o   = granted;
+    use_o   = rst_ni ? granted : '0;
     we_o    = req_we_q;
     row_o   = req_row_q;
     wdata_o = req_wdata_q;

@@ -1165,6 +1165,142 @@ module tb_pds_vlsu;
              ctx_client_waits);
   endtask
 
+  // AIMED RESETS
+  // Each client is caught with a bank write due in the cycle in which rst_n
+  // falls, and no column may be written at a clock edge that samples rst_n
+  // low. The aim is judged on the client's own request, which the reset
+  // does not clear until that edge. The bytes the write would have changed
+  // keep their old value in the model.
+  logic        powered_up;
+  int unsigned reset_edges;
+
+  always @(posedge clk) begin
+    if (!rst_n && powered_up) begin
+      check((u_dut.ram_ce & u_dut.ram_we) == '0,
+            $sformatf("bank columns %h written in a reset cycle", u_dut.ram_ce & u_dut.ram_we));
+      reset_edges++;
+    end
+  end
+
+  typedef enum int {
+    AIM_FIXED_STORE,
+    AIM_FIXED_BYTE,
+    AIM_SCATTER,
+    AIM_DMA_MERGE,
+    AIM_HOST_MERGE,
+    AIM_CONTEXT
+  } aim_e;
+
+  function automatic logic aim_due(input aim_e aim);
+    unique case (aim)
+      AIM_FIXED_STORE: return u_dut.u_fixed.acc_q.valid && u_dut.u_fixed.acc_q.store && !u_dut.u_fixed.acc_q.merge
+                              && u_dut.u_fixed.acc_use_q != '0;
+      AIM_FIXED_BYTE:  return u_dut.u_fixed.rd_q.valid && u_dut.u_fixed.rd_q.merge && u_dut.u_fixed.rd_q.lanes[0];
+      AIM_SCATTER:     return (u_dut.u_sched.req_q & u_dut.u_sched.req_we_q & ~u_dut.sched_block) != '0;
+      AIM_DMA_MERGE:   return u_dut.u_dma_port.merge_q;
+      AIM_HOST_MERGE:  return u_dut.u_host_port.merge_q;
+      default:         return u_dut.ctx_use_q && u_dut.ctx_we_q;
+    endcase
+  endfunction
+
+  // Waits at falling edges for the aimed write and drops rst_n there.
+  task automatic reset_at(input aim_e aim);
+    int unsigned waited;
+    waited = 0;
+    #1;
+    while (!aim_due(aim) && waited < 200) begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(aim_due(aim), $sformatf("aimed reset %s: the write never came due", aim.name()));
+    rst_n          = 1'b0;
+    vm_dma.req     = 1'b0;
+    vm_host.req    = 1'b0;
+    ctx_port.req   = 1'b0;
+    repeat (2) @(negedge clk);
+    exp_vrf.delete();
+    exp_sreg.delete();
+    exp_trace.delete();
+    exp_sched_bytes.delete();
+    gather_order.delete();
+    holes.delete();
+    rst_n = 1'b1;
+    idle(2);
+  endtask
+
+  task automatic test_aimed_reset();
+    int unsigned edges_before;
+    int unsigned a;
+    logic [7:0]  old_bytes [VBYTES];
+    edges_before = reset_edges;
+
+    // fixed-path store in its access stage
+    a = REGION_FIXED + 2 * below(4096);
+    for (int i = 0; i < VBYTES; i++) old_bytes[i] = model[(a + i) % MEM_BYTES];
+    fixed_vstore(a, '1, random_vec(), 1'b0);
+    reset_at(AIM_FIXED_STORE);
+    for (int i = 0; i < VBYTES; i++) model[(a + i) % MEM_BYTES] = old_bytes[i];
+
+    // sb merge write
+    a = REGION_FIXED + below(8192);
+    old_bytes[0] = model[a];
+    scalar_op(LS_SB, a, 0, '1, draw());
+    reset_at(AIM_FIXED_BYTE);
+    model[a] = old_bytes[0];
+
+    // strided scatter on one bank, cut short, so its scratch area is
+    // written again from the model afterwards
+    vsync();
+    sched_op(K_STRIDED, 1'b0, REGION_SCHED + 32'hC000 + 8 * below(16), 128, '0, random_vec(), '1, 5'd20);
+    reset_at(AIM_SCATTER);
+    write_model_range(REGION_SCHED + 32'hC000, 32'h1000);
+
+    // partial-column DMA and host writes in their merge cycle
+    for (int port = 0; port < 2; port++) begin
+      logic [3:0] strobe;
+      a      = (port == 0) ? client_addr(REGION_DMA, 16) & (MEM_BYTES - 16) : client_addr(REGION_HOST, 16) & (MEM_BYTES - 4);
+      strobe = 4'b0001 << below(4);
+      @(negedge clk);
+      if (port == 0) begin
+        vm_dma.req   = 1'b1;
+        vm_dma.we    = 1'b1;
+        vm_dma.addr  = vmaddr_t'(a);
+        vm_dma.wdata = {draw(), draw(), draw(), draw()};
+        vm_dma.wstrb = 16'(strobe);
+      end else begin
+        vm_host.req   = 1'b1;
+        vm_host.we    = 1'b1;
+        vm_host.addr  = vmaddr_t'(a);
+        vm_host.wdata = draw();
+        vm_host.wstrb = strobe;
+      end
+      #1;
+      while (!((port == 0) ? vm_dma.gnt : vm_host.gnt)) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      reset_at((port == 0) ? AIM_DMA_MERGE : AIM_HOST_MERGE);
+    end
+
+    // context row write, one cycle after its grant
+    a = CTX_AREA0_BASE + CTX_ROW_BYTES * below(CTX_ROWS);
+    @(negedge clk);
+    ctx_port.req   = 1'b1;
+    ctx_port.we    = 1'b1;
+    ctx_port.addr  = vmaddr_t'(a);
+    for (int w = 0; w < CTX_ROW_W / 32; w++) ctx_port.wdata[32*w +: 32] = draw();
+    ctx_port.wstrb = '1;
+    @(negedge clk);
+    ctx_port.req = 1'b0;
+    reset_at(AIM_CONTEXT);
+
+    check(reset_edges - edges_before == 12, $sformatf("%0d reset edges checked in six aimed resets",
+                                                      reset_edges - edges_before));
+    $display("  six aimed resets, %0d reset edges checked in all", reset_edges);
+  endtask
+
   task automatic sweep();
     for (int unsigned a = 0; a < MEM_BYTES; a += 64) begin
       fixed_vload(a, '1, 5'(a[9:6]), 1'b0);
@@ -1175,6 +1311,8 @@ module tb_pds_vlsu;
   // MAIN
   initial begin
     rst_n     = 1'b0;
+    powered_up  = 1'b0;
+    reset_edges = 0;
     issue.op  = '0;
     port_data = '0;
     agu_addr  = '0;
@@ -1209,6 +1347,7 @@ module tb_pds_vlsu;
     for (int unsigned a = 0; a < MEM_BYTES; a++) model[a] = 8'(draw());
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    powered_up = 1'b1;
     write_model_range(0, MEM_BYTES);
 
     $display("unit-stride loads and stores");
@@ -1263,6 +1402,9 @@ module tb_pds_vlsu;
     $display("reset in mid-traffic");
     test_reset();
     test_sched(100);
+    $display("resets aimed at a bank write of each client");
+    test_aimed_reset();
+    test_sched(50);
     $display("read-back sweep");
     vsync();
     sweep();
