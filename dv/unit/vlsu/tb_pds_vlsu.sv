@@ -791,6 +791,122 @@ module tb_pds_vlsu;
     end
   endtask
 
+  // WRITE TIMING
+  // With the banks otherwise idle, a DMA or host write is granted at once.
+  // A write of whole columns writes them in its grant cycle, and the same
+  // port's read of those bytes is granted in the next cycle. A write with a
+  // partial column writes all its columns, merged, in the cycle after its
+  // grant, and the read is granted a cycle later. The bank write enables
+  // are compared with the columns expected in each cycle.
+  int unsigned timed_writes [2];
+
+  task automatic write_then_read(input int unsigned port, input logic partial);
+    int unsigned         bytes;
+    int unsigned         a;
+    logic [127:0]        wdata;
+    logic [15:0]         strb;
+    logic [63:0]         cols;
+    logic [63:0]         written;
+    logic [127:0]        expected;
+    logic                granted;
+    logic                is_partial;
+    bytes = (port == 0) ? 16 : 4;
+    a     = (port == 0) ? client_addr(REGION_DMA, 16) & (MEM_BYTES - 16) : client_addr(REGION_HOST, 16) & (MEM_BYTES - 4);
+    wdata = {draw(), draw(), draw(), draw()};
+    strb  = '1;
+    if (partial) begin
+      int unsigned column;
+      int unsigned half;
+      column = below(bytes / 2);
+      half   = below(2);
+      strb   = 16'(draw());
+      strb[2*column + half]     = 1'b1;
+      strb[2*column + 1 - half] = 1'b0;
+    end
+    strb  = (port == 0) ? strb : {12'b0, strb[3:0]};
+
+    // columns of the write, and whether any of them is partial
+    cols       = '0;
+    is_partial = 1'b0;
+    for (int j = 0; j < bytes / 2; j++) begin
+      if (strb[2*j] || strb[2*j+1]) cols[((a % 128) / 2 + j) % 64] = 1'b1;
+      if (strb[2*j] != strb[2*j+1]) is_partial = 1'b1;
+    end
+    check(is_partial == partial, "write timing: strobe drawn wrong");
+
+    // write, granted in its first cycle
+    @(negedge clk);
+    if (port == 0) begin
+      vm_dma.req   = 1'b1;
+      vm_dma.we    = 1'b1;
+      vm_dma.addr  = vmaddr_t'(a);
+      vm_dma.wdata = wdata;
+      vm_dma.wstrb = strb;
+    end else begin
+      vm_host.req   = 1'b1;
+      vm_host.we    = 1'b1;
+      vm_host.addr  = vmaddr_t'(a);
+      vm_host.wdata = wdata[31:0];
+      vm_host.wstrb = strb[3:0];
+    end
+    #1;
+    granted = (port == 0) ? vm_dma.gnt : vm_host.gnt;
+    written = u_dut.ram_ce & u_dut.ram_we;
+    check(granted, $sformatf("port %0d write to %h not granted on idle banks", port, a));
+    check(written == (partial ? '0 : cols),
+          $sformatf("port %0d %s write to %h: columns %h written in the grant cycle, expected %h", port,
+                    partial ? "partial" : "full", a, written, partial ? '0 : cols));
+    for (int i = 0; i < bytes; i++) begin
+      if (strb[i]) model[a + i] = wdata[8*i +: 8];
+      expected[8*i +: 8] = model[a + i];
+    end
+
+    // read of the same bytes, presented in the next cycle
+    @(negedge clk);
+    if (port == 0) begin
+      vm_dma.we = 1'b0;
+    end else begin
+      vm_host.we = 1'b0;
+    end
+    #1;
+    granted = (port == 0) ? vm_dma.gnt : vm_host.gnt;
+    written = u_dut.ram_ce & u_dut.ram_we;
+    check(written == (partial ? cols : '0),
+          $sformatf("port %0d %s write to %h: columns %h written in the next cycle, expected %h", port,
+                    partial ? "partial" : "full", a, written, partial ? cols : '0));
+    check(granted == !partial, $sformatf("port %0d read after a %s write granted %s", port,
+                                         partial ? "partial" : "full", granted ? "at once" : "a cycle late"));
+    if (!granted) begin
+      @(negedge clk);
+      #1;
+      granted = (port == 0) ? vm_dma.gnt : vm_host.gnt;
+      check(granted, $sformatf("port %0d read after a partial write not granted two cycles after it", port));
+    end
+
+    @(negedge clk);
+    vm_dma.req  = 1'b0;
+    vm_host.req = 1'b0;
+    #1;
+    if (port == 0) begin
+      check(vm_dma.rvalid && vm_dma.rdata == expected,
+            $sformatf("DMA read right after a write to %h: %h, expected %h", a, vm_dma.rdata, expected));
+    end else begin
+      check(vm_host.rvalid && vm_host.rdata == expected[31:0],
+            $sformatf("host read right after a write to %h: %h, expected %h", a, vm_host.rdata, expected[31:0]));
+    end
+    timed_writes[port]++;
+  endtask
+
+  task automatic test_write_timing(input int unsigned count);
+    vsync();
+    idle(4);
+    repeat (count) begin
+      write_then_read(below(2), below(2) == 0);
+    end
+    check(timed_writes[0] > 0 && timed_writes[1] > 0, "write timing: a port was never drawn");
+    $display("  %0d DMA and %0d host writes timed, each followed by a read", timed_writes[0], timed_writes[1]);
+  endtask
+
   // Client addresses are kept in one bank when bank < 16.
   function automatic int unsigned client_addr(input int unsigned region, input int unsigned bank);
     int unsigned a;
@@ -1397,6 +1513,8 @@ module tb_pds_vlsu;
              max_wait[0], max_wait[1], WAIT_BOUND, age_hold_cycles, partial_writes);
     check(age_hold_cycles > 0, "no client was aged under the strided loop");
     check(max_wait[0] <= WAIT_BOUND && max_wait[1] <= WAIT_BOUND, "client wait bound");
+    $display("DMA and host write timing");
+    test_write_timing(64);
     $display("context rows beside DMA and host");
     test_ctx(6);
     $display("reset in mid-traffic");
