@@ -91,7 +91,10 @@ Tests
    * - VLSU scheduler
      - unit
      - ordering, nothing lost or duplicated, conflicts, combining, aging
-       bound, reset in mid-traffic
+       bound with CSR lines on the hammered bank, reset in mid-traffic, a
+       reset aimed at a due bank write of each client (no column written at
+       a reset edge), and the cycle in which a full or partial-column DMA or
+       host write is written and a read right behind it is granted
    * - DMA
      - unit
      - 2D shapes, 4 KiB crossings, backpressure, error responses,

@@ -222,8 +222,26 @@ module tb_pds_vlsu;
   tag_t        gather_order [$];
   tag_t        next_tag;
 
+  // A tag is not given out again while an op holding it is awaited. Under a
+  // hammered bank a gather can stay in flight while more than 256 fixed-path
+  // ops issue, and a reused tag would pair its write with the wrong op.
+  tag_t        sched_tags [$];     // scheduler ops not yet retired, in issue order
+  int unsigned tags_skipped;
+
+  function automatic logic tag_live(input tag_t tag);
+    if (exp_vrf.exists(tag) || exp_sreg.exists(tag) || exp_trace.exists(tag)) return 1'b1;
+    foreach (sched_tags[n]) begin
+      if (sched_tags[n] == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic tag_t new_tag();
     next_tag++;
+    while (tag_live(next_tag)) begin
+      tags_skipped++;
+      next_tag++;
+    end
     return next_tag;
   endfunction
 
@@ -459,6 +477,7 @@ module tb_pds_vlsu;
     op.port_b = (kind == K_INDEXED) ? 3'd0 : VPORT_NONE;
     op.port_c = is_load ? VPORT_NONE : 3'd4;
     present(op);
+    sched_tags.push_back(tag);
     sregs[1]     = base;
     sregs[2]     = stride;
     port_data[0] = index;
@@ -594,6 +613,7 @@ module tb_pds_vlsu;
     if (!rst_n) begin
       in_flight     <= 0;
       sched_accepted = sched_retired;
+      sched_tags.delete();
     end else begin
       logic [3:0] ops_on_banks;
       int unsigned next;
@@ -601,7 +621,10 @@ module tb_pds_vlsu;
       in_flight <= next;
       if (next > max_in_flight) max_in_flight = next;
       if (issue.op.valid && is_sched(issue.op.op)) sched_accepted++;
-      if (status.sched_retire) sched_retired++;
+      if (status.sched_retire) begin
+        sched_retired++;
+        if (sched_tags.size() > 0) void'(sched_tags.pop_front());
+      end
 
       ops_on_banks = '0;
       for (int k = 0; k < VM_BANKS * VM_COLS; k++) begin
@@ -810,7 +833,13 @@ module tb_pds_vlsu;
     logic [127:0]        expected;
     logic                granted;
     logic                is_partial;
+    string               form;
     bytes = (port == 0) ? 16 : 4;
+    if (partial) begin
+      form = "partial";
+    end else begin
+      form = "full";
+    end
     a     = (port == 0) ? client_addr(REGION_DMA, 16) & (MEM_BYTES - 16) : client_addr(REGION_HOST, 16) & (MEM_BYTES - 4);
     wdata = {draw(), draw(), draw(), draw()};
     strb  = '1;
@@ -855,7 +884,7 @@ module tb_pds_vlsu;
     check(granted, $sformatf("port %0d write to %h not granted on idle banks", port, a));
     check(written == (partial ? '0 : cols),
           $sformatf("port %0d %s write to %h: columns %h written in the grant cycle, expected %h", port,
-                    partial ? "partial" : "full", a, written, partial ? '0 : cols));
+                    form, a, written, partial ? '0 : cols));
     for (int i = 0; i < bytes; i++) begin
       if (strb[i]) model[a + i] = wdata[8*i +: 8];
       expected[8*i +: 8] = model[a + i];
@@ -873,9 +902,9 @@ module tb_pds_vlsu;
     written = u_dut.ram_ce & u_dut.ram_we;
     check(written == (partial ? cols : '0),
           $sformatf("port %0d %s write to %h: columns %h written in the next cycle, expected %h", port,
-                    partial ? "partial" : "full", a, written, partial ? cols : '0));
+                    form, a, written, partial ? cols : '0));
     check(granted == !partial, $sformatf("port %0d read after a %s write granted %s", port,
-                                         partial ? "partial" : "full", granted ? "at once" : "a cycle late"));
+                                         form, granted ? "at once" : "a cycle late"));
     if (!granted) begin
       @(negedge clk);
       #1;
@@ -1454,6 +1483,7 @@ module tb_pds_vlsu;
     ctx_reads_back = 0;
     ctx_client_waits = 0;
     csr_pct      = 0;
+    tags_skipped = 0;
     csr_grants   = 0;
     csr_max_wait = 0;
     for (int r = 0; r < NUM_SREGS; r++) sregs[r] = '0;
@@ -1489,12 +1519,7 @@ module tb_pds_vlsu;
     test_stream(256, 1'b0, 1'b0);
     test_stream(256, 1'b1, 1'b0);
     test_stream(256, 1'b0, 1'b1);
-    csr_pct = 0;
-    while (csr_line.want != '0) @(negedge clk);
-    $display("  CSR lines: %0d bank grants, longest wait %0d cycles (bound %0d)", csr_grants, csr_max_wait, WAIT_BOUND);
-    check(csr_grants > 1000, "too few CSR line grants to judge the arbiter");
-    check(csr_max_wait <= WAIT_BOUND, "CSR line wait bound");
-    $display("DMA and host under a one-bank strided loop");
+    $display("DMA, host and CSR lines under a one-bank strided loop");
     max_wait = '{0, 0};
     test_hammer(5, 60, 0);
     test_hammer(12, 60, 0);
@@ -1513,6 +1538,12 @@ module tb_pds_vlsu;
              max_wait[0], max_wait[1], WAIT_BOUND, age_hold_cycles, partial_writes);
     check(age_hold_cycles > 0, "no client was aged under the strided loop");
     check(max_wait[0] <= WAIT_BOUND && max_wait[1] <= WAIT_BOUND, "client wait bound");
+    csr_pct = 0;
+    while (csr_line.want != '0) @(negedge clk);
+    $display("  CSR lines: %0d bank grants, longest wait %0d cycles (bound %0d), %0d tags skipped while awaited",
+             csr_grants, csr_max_wait, WAIT_BOUND, tags_skipped);
+    check(csr_grants > 1000, "too few CSR line grants to judge the arbiter");
+    check(csr_max_wait <= WAIT_BOUND, "CSR line wait bound");
     $display("DMA and host write timing");
     test_write_timing(64);
     $display("context rows beside DMA and host");
