@@ -746,6 +746,28 @@ the miter let reset stay asserted into that cycle, where the faulted copy
 takes its reset value again. It was not finished, and the row left the
 table when host control was split, before any proof or test of it was done.
 
+m059 ties ``col_full`` of ``pds_vlsu_port`` to zero, so every write of the
+DMA and host ports takes the partial-column path. The port then reads its
+columns in the grant cycle, writes the same data one cycle later and takes no
+request in between. Memory contents stay right, and the testbench's DMA and
+host drivers left an idle cycle after every grant, so the later write was
+never seen. The Pipestone-DSP interface specification (section Vector memory)
+now gives the cycle in which a full-column and a partial-column client write
+land and the earliest grant of the client's next access. A new phase of the
+VLSU testbench makes 64 writes on otherwise idle banks, each from the DMA or
+the host port and each full or with one partial column, at random. Every
+write is followed in the next cycle by a read of the same bytes from the same
+port. The testbench compares the bank write enables of the grant cycle and of
+the next cycle with the columns of the write, checks that the read is granted
+in the next cycle after a full write and one cycle later after a partial
+one, and checks the read data against its memory model.
+
+- ``python3 dv/mutants/run.py m059 --parallel 1 --build-jobs 2`` on copies
+  of the change that adds the phase passed the baseline and killed the row
+  in 128 s, with 105 failed checks. The first was a full host write whose
+  columns were not written in its grant cycle.
+- m059 has left ``known.csv``.
+
 Equivalence proofs
 ------------------
 
