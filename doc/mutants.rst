@@ -768,6 +768,17 @@ one, and checks the read data against its memory model.
   columns were not written in its grant cycle.
 - m059 has left ``known.csv``.
 
+The same change gated the load-store unit's bank writes by the reset and
+kept CSR line traffic on through the strided-loop phases of the VLSU
+testbench. We ran the other VLSU rows again with ``python3
+dv/mutants/run.py m027 m033 m060 m061 m154 m155 m156 --parallel 2
+--build-jobs 1`` on copies of it. The baseline passed, six rows were killed,
+and m033 survived as waived, and ``dv/mutants/equiv/prove.py m033`` still
+proves it. m027 is now first caught by ``a_csr_wait_bound`` in the first
+strided-loop phase, because a client that is aged at once keeps the CSR line
+off its bank for longer than 48 cycles, before ``a_aged_after_limit`` is
+reached.
+
 Equivalence proofs
 ------------------
 
