@@ -27,6 +27,7 @@ module pds_vlsu_chk
   input logic [NCOLS-1:0]                sched_block,
   input logic [NCOLS-1:0]                ram_ce,
   input logic [NCOLS-1:0][VM_ROW_W-1:0]  ram_addr,
+  input logic [NCOLS-1:0]                ram_we,
   input logic [1:0][NCOLS-1:0]           client_need,
   input logic [1:0]                      client_grant,
   input logic [1:0][NCOLS-1:0]           merge_use,
@@ -230,6 +231,13 @@ module pds_vlsu_chk
     (sched_use & sched_block) == '0
   ) else $error("scheduler used a blocked column");
 
+  // NO WRITE IN RESET
+  // Judged at the reset edges themselves, so this one has no disable.
+  a_no_write_in_reset: assert property (
+    @(posedge clk_i)
+    !rst_ni |-> (ram_ce & ram_we) == '0
+  ) else $error("bank columns written at a clock edge with rst_ni low");
+
   // SCHEDULER
   localparam int unsigned SCHED_OPS = 4;
   localparam int unsigned CNT_W     = $clog2(SCHED_OPS + 1);
@@ -346,6 +354,7 @@ bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
   .sched_block      (sched_block),
   .ram_ce           (ram_ce),
   .ram_addr         (ram_addr),
+  .ram_we           (ram_we),
   .client_need      (client_need),
   .client_grant     (client_grant),
   .merge_use        (merge_use),
