@@ -222,8 +222,26 @@ module tb_pds_vlsu;
   tag_t        gather_order [$];
   tag_t        next_tag;
 
+  // A tag is not given out again while an op holding it is awaited. Under a
+  // hammered bank a gather can stay in flight while more than 256 fixed-path
+  // ops issue, and a reused tag would pair its write with the wrong op.
+  tag_t        sched_tags [$];     // scheduler ops not yet retired, in issue order
+  int unsigned tags_skipped;
+
+  function automatic logic tag_live(input tag_t tag);
+    if (exp_vrf.exists(tag) || exp_sreg.exists(tag) || exp_trace.exists(tag)) return 1'b1;
+    foreach (sched_tags[n]) begin
+      if (sched_tags[n] == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic tag_t new_tag();
     next_tag++;
+    while (tag_live(next_tag)) begin
+      tags_skipped++;
+      next_tag++;
+    end
     return next_tag;
   endfunction
 
@@ -459,6 +477,7 @@ module tb_pds_vlsu;
     op.port_b = (kind == K_INDEXED) ? 3'd0 : VPORT_NONE;
     op.port_c = is_load ? VPORT_NONE : 3'd4;
     present(op);
+    sched_tags.push_back(tag);
     sregs[1]     = base;
     sregs[2]     = stride;
     port_data[0] = index;
@@ -594,6 +613,7 @@ module tb_pds_vlsu;
     if (!rst_n) begin
       in_flight     <= 0;
       sched_accepted = sched_retired;
+      sched_tags.delete();
     end else begin
       logic [3:0] ops_on_banks;
       int unsigned next;
@@ -601,7 +621,10 @@ module tb_pds_vlsu;
       in_flight <= next;
       if (next > max_in_flight) max_in_flight = next;
       if (issue.op.valid && is_sched(issue.op.op)) sched_accepted++;
-      if (status.sched_retire) sched_retired++;
+      if (status.sched_retire) begin
+        sched_retired++;
+        if (sched_tags.size() > 0) void'(sched_tags.pop_front());
+      end
 
       ops_on_banks = '0;
       for (int k = 0; k < VM_BANKS * VM_COLS; k++) begin
@@ -789,6 +812,128 @@ module tb_pds_vlsu;
       check(vm_host.rvalid && vm_host.rdata == expected,
             $sformatf("host read %h: %h, expected %h", a, vm_host.rdata, expected));
     end
+  endtask
+
+  // WRITE TIMING
+  // With the banks otherwise idle, a DMA or host write is granted at once.
+  // A write of whole columns writes them in its grant cycle, and the same
+  // port's read of those bytes is granted in the next cycle. A write with a
+  // partial column writes all its columns, merged, in the cycle after its
+  // grant, and the read is granted a cycle later. The bank write enables
+  // are compared with the columns expected in each cycle.
+  int unsigned timed_writes [2];
+
+  task automatic write_then_read(input int unsigned port, input logic partial);
+    int unsigned         bytes;
+    int unsigned         a;
+    logic [127:0]        wdata;
+    logic [15:0]         strb;
+    logic [63:0]         cols;
+    logic [63:0]         written;
+    logic [127:0]        expected;
+    logic                granted;
+    logic                is_partial;
+    string               form;
+    bytes = (port == 0) ? 16 : 4;
+    if (partial) begin
+      form = "partial";
+    end else begin
+      form = "full";
+    end
+    a     = (port == 0) ? client_addr(REGION_DMA, 16) & (MEM_BYTES - 16) : client_addr(REGION_HOST, 16) & (MEM_BYTES - 4);
+    wdata = {draw(), draw(), draw(), draw()};
+    strb  = '1;
+    if (partial) begin
+      int unsigned column;
+      int unsigned half;
+      column = below(bytes / 2);
+      half   = below(2);
+      strb   = 16'(draw());
+      strb[2*column + half]     = 1'b1;
+      strb[2*column + 1 - half] = 1'b0;
+    end
+    strb  = (port == 0) ? strb : {12'b0, strb[3:0]};
+
+    // columns of the write, and whether any of them is partial
+    cols       = '0;
+    is_partial = 1'b0;
+    for (int j = 0; j < bytes / 2; j++) begin
+      if (strb[2*j] || strb[2*j+1]) cols[((a % 128) / 2 + j) % 64] = 1'b1;
+      if (strb[2*j] != strb[2*j+1]) is_partial = 1'b1;
+    end
+    check(is_partial == partial, "write timing: strobe drawn wrong");
+
+    // write, granted in its first cycle
+    @(negedge clk);
+    if (port == 0) begin
+      vm_dma.req   = 1'b1;
+      vm_dma.we    = 1'b1;
+      vm_dma.addr  = vmaddr_t'(a);
+      vm_dma.wdata = wdata;
+      vm_dma.wstrb = strb;
+    end else begin
+      vm_host.req   = 1'b1;
+      vm_host.we    = 1'b1;
+      vm_host.addr  = vmaddr_t'(a);
+      vm_host.wdata = wdata[31:0];
+      vm_host.wstrb = strb[3:0];
+    end
+    #1;
+    granted = (port == 0) ? vm_dma.gnt : vm_host.gnt;
+    written = u_dut.ram_ce & u_dut.ram_we;
+    check(granted, $sformatf("port %0d write to %h not granted on idle banks", port, a));
+    check(written == (partial ? '0 : cols),
+          $sformatf("port %0d %s write to %h: columns %h written in the grant cycle, expected %h", port,
+                    form, a, written, partial ? '0 : cols));
+    for (int i = 0; i < bytes; i++) begin
+      if (strb[i]) model[a + i] = wdata[8*i +: 8];
+      expected[8*i +: 8] = model[a + i];
+    end
+
+    // read of the same bytes, presented in the next cycle
+    @(negedge clk);
+    if (port == 0) begin
+      vm_dma.we = 1'b0;
+    end else begin
+      vm_host.we = 1'b0;
+    end
+    #1;
+    granted = (port == 0) ? vm_dma.gnt : vm_host.gnt;
+    written = u_dut.ram_ce & u_dut.ram_we;
+    check(written == (partial ? cols : '0),
+          $sformatf("port %0d %s write to %h: columns %h written in the next cycle, expected %h", port,
+                    form, a, written, partial ? cols : '0));
+    check(granted == !partial, $sformatf("port %0d read after a %s write granted %s", port,
+                                         form, granted ? "at once" : "a cycle late"));
+    if (!granted) begin
+      @(negedge clk);
+      #1;
+      granted = (port == 0) ? vm_dma.gnt : vm_host.gnt;
+      check(granted, $sformatf("port %0d read after a partial write not granted two cycles after it", port));
+    end
+
+    @(negedge clk);
+    vm_dma.req  = 1'b0;
+    vm_host.req = 1'b0;
+    #1;
+    if (port == 0) begin
+      check(vm_dma.rvalid && vm_dma.rdata == expected,
+            $sformatf("DMA read right after a write to %h: %h, expected %h", a, vm_dma.rdata, expected));
+    end else begin
+      check(vm_host.rvalid && vm_host.rdata == expected[31:0],
+            $sformatf("host read right after a write to %h: %h, expected %h", a, vm_host.rdata, expected[31:0]));
+    end
+    timed_writes[port]++;
+  endtask
+
+  task automatic test_write_timing(input int unsigned count);
+    vsync();
+    idle(4);
+    repeat (count) begin
+      write_then_read(below(2), below(2) == 0);
+    end
+    check(timed_writes[0] > 0 && timed_writes[1] > 0, "write timing: a port was never drawn");
+    $display("  %0d DMA and %0d host writes timed, each followed by a read", timed_writes[0], timed_writes[1]);
   endtask
 
   // Client addresses are kept in one bank when bank < 16.
@@ -1165,6 +1310,142 @@ module tb_pds_vlsu;
              ctx_client_waits);
   endtask
 
+  // AIMED RESETS
+  // Each client is caught with a bank write due in the cycle in which rst_n
+  // falls, and no column may be written at a clock edge that samples rst_n
+  // low. The aim is judged on the client's own request, which the reset
+  // does not clear until that edge. The bytes the write would have changed
+  // keep their old value in the model.
+  logic        powered_up;
+  int unsigned reset_edges;
+
+  always @(posedge clk) begin
+    if (!rst_n && powered_up) begin
+      check((u_dut.ram_ce & u_dut.ram_we) == '0,
+            $sformatf("bank columns %h written in a reset cycle", u_dut.ram_ce & u_dut.ram_we));
+      reset_edges++;
+    end
+  end
+
+  typedef enum int {
+    AIM_FIXED_STORE,
+    AIM_FIXED_BYTE,
+    AIM_SCATTER,
+    AIM_DMA_MERGE,
+    AIM_HOST_MERGE,
+    AIM_CONTEXT
+  } aim_e;
+
+  function automatic logic aim_due(input aim_e aim);
+    unique case (aim)
+      AIM_FIXED_STORE: return u_dut.u_fixed.acc_q.valid && u_dut.u_fixed.acc_q.store && !u_dut.u_fixed.acc_q.merge
+                              && u_dut.u_fixed.acc_use_q != '0;
+      AIM_FIXED_BYTE:  return u_dut.u_fixed.rd_q.valid && u_dut.u_fixed.rd_q.merge && u_dut.u_fixed.rd_q.lanes[0];
+      AIM_SCATTER:     return (u_dut.u_sched.req_q & u_dut.u_sched.req_we_q & ~u_dut.sched_block) != '0;
+      AIM_DMA_MERGE:   return u_dut.u_dma_port.merge_q;
+      AIM_HOST_MERGE:  return u_dut.u_host_port.merge_q;
+      default:         return u_dut.ctx_use_q && u_dut.ctx_we_q;
+    endcase
+  endfunction
+
+  // Waits at falling edges for the aimed write and drops rst_n there.
+  task automatic reset_at(input aim_e aim);
+    int unsigned waited;
+    waited = 0;
+    #1;
+    while (!aim_due(aim) && waited < 200) begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(aim_due(aim), $sformatf("aimed reset %s: the write never came due", aim.name()));
+    rst_n          = 1'b0;
+    vm_dma.req     = 1'b0;
+    vm_host.req    = 1'b0;
+    ctx_port.req   = 1'b0;
+    repeat (2) @(negedge clk);
+    exp_vrf.delete();
+    exp_sreg.delete();
+    exp_trace.delete();
+    exp_sched_bytes.delete();
+    gather_order.delete();
+    holes.delete();
+    rst_n = 1'b1;
+    idle(2);
+  endtask
+
+  task automatic test_aimed_reset();
+    int unsigned edges_before;
+    int unsigned a;
+    logic [7:0]  old_bytes [VBYTES];
+    edges_before = reset_edges;
+
+    // fixed-path store in its access stage
+    a = REGION_FIXED + 2 * below(4096);
+    for (int i = 0; i < VBYTES; i++) old_bytes[i] = model[(a + i) % MEM_BYTES];
+    fixed_vstore(a, '1, random_vec(), 1'b0);
+    reset_at(AIM_FIXED_STORE);
+    for (int i = 0; i < VBYTES; i++) model[(a + i) % MEM_BYTES] = old_bytes[i];
+
+    // sb merge write
+    a = REGION_FIXED + below(8192);
+    old_bytes[0] = model[a];
+    scalar_op(LS_SB, a, 0, '1, draw());
+    reset_at(AIM_FIXED_BYTE);
+    model[a] = old_bytes[0];
+
+    // strided scatter on one bank, cut short, so its scratch area is
+    // written again from the model afterwards
+    vsync();
+    sched_op(K_STRIDED, 1'b0, REGION_SCHED + 32'hC000 + 8 * below(16), 128, '0, random_vec(), '1, 5'd20);
+    reset_at(AIM_SCATTER);
+    write_model_range(REGION_SCHED + 32'hC000, 32'h1000);
+
+    // partial-column DMA and host writes in their merge cycle
+    for (int port = 0; port < 2; port++) begin
+      logic [3:0] strobe;
+      a      = (port == 0) ? client_addr(REGION_DMA, 16) & (MEM_BYTES - 16) : client_addr(REGION_HOST, 16) & (MEM_BYTES - 4);
+      strobe = 4'b0001 << below(4);
+      @(negedge clk);
+      if (port == 0) begin
+        vm_dma.req   = 1'b1;
+        vm_dma.we    = 1'b1;
+        vm_dma.addr  = vmaddr_t'(a);
+        vm_dma.wdata = {draw(), draw(), draw(), draw()};
+        vm_dma.wstrb = 16'(strobe);
+      end else begin
+        vm_host.req   = 1'b1;
+        vm_host.we    = 1'b1;
+        vm_host.addr  = vmaddr_t'(a);
+        vm_host.wdata = draw();
+        vm_host.wstrb = strobe;
+      end
+      #1;
+      while (!((port == 0) ? vm_dma.gnt : vm_host.gnt)) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      reset_at((port == 0) ? AIM_DMA_MERGE : AIM_HOST_MERGE);
+    end
+
+    // context row write, one cycle after its grant
+    a = CTX_AREA0_BASE + CTX_ROW_BYTES * below(CTX_ROWS);
+    @(negedge clk);
+    ctx_port.req   = 1'b1;
+    ctx_port.we    = 1'b1;
+    ctx_port.addr  = vmaddr_t'(a);
+    for (int w = 0; w < CTX_ROW_W / 32; w++) ctx_port.wdata[32*w +: 32] = draw();
+    ctx_port.wstrb = '1;
+    @(negedge clk);
+    ctx_port.req = 1'b0;
+    reset_at(AIM_CONTEXT);
+
+    check(reset_edges - edges_before == 12, $sformatf("%0d reset edges checked in six aimed resets",
+                                                      reset_edges - edges_before));
+    $display("  six aimed resets, %0d reset edges checked in all", reset_edges);
+  endtask
+
   task automatic sweep();
     for (int unsigned a = 0; a < MEM_BYTES; a += 64) begin
       fixed_vload(a, '1, 5'(a[9:6]), 1'b0);
@@ -1175,6 +1456,8 @@ module tb_pds_vlsu;
   // MAIN
   initial begin
     rst_n     = 1'b0;
+    powered_up  = 1'b0;
+    reset_edges = 0;
     issue.op  = '0;
     port_data = '0;
     agu_addr  = '0;
@@ -1200,6 +1483,7 @@ module tb_pds_vlsu;
     ctx_reads_back = 0;
     ctx_client_waits = 0;
     csr_pct      = 0;
+    tags_skipped = 0;
     csr_grants   = 0;
     csr_max_wait = 0;
     for (int r = 0; r < NUM_SREGS; r++) sregs[r] = '0;
@@ -1209,6 +1493,7 @@ module tb_pds_vlsu;
     for (int unsigned a = 0; a < MEM_BYTES; a++) model[a] = 8'(draw());
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    powered_up = 1'b1;
     write_model_range(0, MEM_BYTES);
 
     $display("unit-stride loads and stores");
@@ -1234,12 +1519,7 @@ module tb_pds_vlsu;
     test_stream(256, 1'b0, 1'b0);
     test_stream(256, 1'b1, 1'b0);
     test_stream(256, 1'b0, 1'b1);
-    csr_pct = 0;
-    while (csr_line.want != '0) @(negedge clk);
-    $display("  CSR lines: %0d bank grants, longest wait %0d cycles (bound %0d)", csr_grants, csr_max_wait, WAIT_BOUND);
-    check(csr_grants > 1000, "too few CSR line grants to judge the arbiter");
-    check(csr_max_wait <= WAIT_BOUND, "CSR line wait bound");
-    $display("DMA and host under a one-bank strided loop");
+    $display("DMA, host and CSR lines under a one-bank strided loop");
     max_wait = '{0, 0};
     test_hammer(5, 60, 0);
     test_hammer(12, 60, 0);
@@ -1258,11 +1538,22 @@ module tb_pds_vlsu;
              max_wait[0], max_wait[1], WAIT_BOUND, age_hold_cycles, partial_writes);
     check(age_hold_cycles > 0, "no client was aged under the strided loop");
     check(max_wait[0] <= WAIT_BOUND && max_wait[1] <= WAIT_BOUND, "client wait bound");
+    csr_pct = 0;
+    while (csr_line.want != '0) @(negedge clk);
+    $display("  CSR lines: %0d bank grants, longest wait %0d cycles (bound %0d), %0d tags skipped while awaited",
+             csr_grants, csr_max_wait, WAIT_BOUND, tags_skipped);
+    check(csr_grants > 1000, "too few CSR line grants to judge the arbiter");
+    check(csr_max_wait <= WAIT_BOUND, "CSR line wait bound");
+    $display("DMA and host write timing");
+    test_write_timing(64);
     $display("context rows beside DMA and host");
     test_ctx(6);
     $display("reset in mid-traffic");
     test_reset();
     test_sched(100);
+    $display("resets aimed at a bank write of each client");
+    test_aimed_reset();
+    test_sched(50);
     $display("read-back sweep");
     vsync();
     sweep();
