@@ -17,6 +17,14 @@ set_input_delay -clock clk_i -min $port_min [all_inputs -no_clocks]
 set_output_delay -clock clk_i -max $port_max [all_outputs]
 set_output_delay -clock clk_i -min $port_min [all_outputs]
 
+# TRACE PORTS
+# The trace ports feed the testbench monitor alone. They are not ports of pds_top, where
+# nothing loads them and synthesis removes their logic, so they are left out here too.
+set trace_ports [get_ports -quiet {trace.*}]
+if {[llength $trace_ports] > 0} {
+  set_false_path -to $trace_ports
+}
+
 # RESET
 # The reset net is not buffered before placement, so its fan-out would be timed as one
 # unbuffered wire. Only data pins are timed here, and a layout run must time the reset paths
