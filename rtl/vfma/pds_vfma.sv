@@ -121,6 +121,30 @@ module pds_vfma
     read_port = (port < vport_t'(VRF_RD_PORTS)) ? data[port] : '0;
   endfunction
 
+  // FADD, FSUB AND FWIDEN OPERANDS
+  // An add takes b * 1 + c with b moved to c, and fwiden multiplies by one.
+  // The choice is made here rather than in the lanes, because the control bits
+  // of the op fan out to every lane and would start the E1 paths late.
+  localparam vreg_t ONES_H = {LANES16{16'h3C00}};
+  localparam vreg_t ONES_S = {LANES32{32'h3F80_0000}};
+
+  vreg_t read_b;
+  vreg_t operand_b;
+  vreg_t operand_c;
+
+  assign read_b = read_port(op.port_b, vrf_rd.data);
+
+  always_comb begin
+    operand_b = read_b;
+    operand_c = read_port(op.port_c, vrf_rd.data);
+    if (ctrl.add_only) begin
+      operand_c = read_b;
+    end
+    if (ctrl.add_only || ctrl.widen) begin
+      operand_b = ctrl.fp32 ? ONES_S : ONES_H;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // OPERAND REGISTERS
   // ---------------------------------------------------------------------------
@@ -147,8 +171,8 @@ module pds_vfma
     r_stage.mask <= mask.data;
     r_stage.tag  <= op.tag;
     r_va         <= read_port(op.port_a, vrf_rd.data);
-    r_vb         <= read_port(op.port_b, vrf_rd.data);
-    r_vc         <= read_port(op.port_c, vrf_rd.data);
+    r_vb         <= operand_b;
+    r_vc         <= operand_c;
     r_coef       <= coef.data[15:0];
     r_shift      <= op.vb;
     r_rmode      <= issue.rmode;
@@ -217,7 +241,6 @@ module pds_vfma
       .c_i        (r_vc[16*lane +: 16]),
       .rmode_i    (r_rmode),
       .mul_only_i (r_stage.ctrl.mul_only),
-      .add_only_i (r_stage.ctrl.add_only),
       .widen_i    (1'b0),
       .neg_prod_i (r_stage.ctrl.neg_prod),
       .neg_add_i  (r_stage.ctrl.neg_add),
@@ -251,7 +274,6 @@ module pds_vfma
       .c_i        (r_vc[32*elem +: 32]),
       .rmode_i    (r_rmode),
       .mul_only_i (r_stage.ctrl.mul_only),
-      .add_only_i (r_stage.ctrl.add_only),
       .widen_i    (r_stage.ctrl.widen),
       .neg_prod_i (r_stage.ctrl.neg_prod),
       .neg_add_i  (r_stage.ctrl.neg_add),
@@ -311,6 +333,7 @@ module pds_vfma
       .shift_i     (r_shift),
       .acc_we_i    (e5_acc_write && s4_stage.mask[lane]),
       .acc_idx_i   (s4_stage.sub[0]),
+      .next_idx_i  (s3_stage.sub[0]),
       .acc_set_i   (s4_stage.ctrl.acc_set),
       .acc_clear_i (s4_stage.ctrl.acc_clear),
       .acc_next_o  (acc_next[lane]),

@@ -13,7 +13,6 @@ module pds_vfma_fp_lane
   input  logic [EXP_W+FRAC_W:0]   c_i,
   input  rmode_e                  rmode_i,
   input  logic                    mul_only_i,   // no addend: fmul, fwiden
-  input  logic                    add_only_i,   // a + b: fadd, fsub
   input  logic                    widen_i,
   input  logic                    neg_prod_i,
   input  logic                    neg_add_i,
@@ -30,10 +29,11 @@ module pds_vfma_fp_lane
   localparam int unsigned CLAMP_D = 2 * P + 2;          // highest addend offset kept exact
   localparam int unsigned ADD_POS = CLAMP_D + GUARD;    // addend LSB before alignment
   localparam int unsigned SH_W    = $clog2(W + 2);
+  localparam int unsigned LOW_W   = (W + 1) / 2;         // low half of the E3 sum
+  localparam int unsigned HIGH_W  = W + 1 - LOW_W;       // high half, sign bit included
   localparam int          BIAS    = (1 << (EXP_W - 1)) - 1;
   localparam logic [EXP_W-1:0] EXP_ONES = '1;
 
-  localparam logic [FMT_W-1:0] ONE       = {1'b0, 1'b0, {(EXP_W - 1){1'b1}}, {FRAC_W{1'b0}}};
   localparam logic [FMT_W-1:0] QNAN      = {1'b0, EXP_ONES, 1'b1, {(FRAC_W - 1){1'b0}}};
 
   typedef logic signed [XEXP_W-1:0] xexp_t;
@@ -41,16 +41,11 @@ module pds_vfma_fp_lane
   // ---------------------------------------------------------------------------
   // E1 UNPACK AND EXPONENTS
   // ---------------------------------------------------------------------------
-  logic [FMT_W-1:0] b_sel;
-  logic [FMT_W-1:0] c_sel;
   logic             a_sign, a_zero, a_inf, a_nan, a_snan;
   logic             b_sign, b_zero, b_inf, b_nan, b_snan;
   logic             c_sign, c_zero_raw, c_inf_raw, c_nan_raw, c_snan_raw;
   logic [P-1:0]     a_sig, b_sig, c_sig;
   xexp_t            a_xexp, b_xexp, c_xexp;
-
-  assign b_sel = (add_only_i || widen_i) ? ONE : b_i;
-  assign c_sel = add_only_i ? b_i : c_i;
 
   pds_vfma_unpack #(
     .EXP_W  (EXP_W),
@@ -75,7 +70,7 @@ module pds_vfma_fp_lane
     .XEXP_W (XEXP_W),
     .WIDEN  (1'b0)
   ) u_unpack_b (
-    .value_i (b_sel),
+    .value_i (b_i),
     .half_i  (1'b0),
     .sign_o  (b_sign),
     .zero_o  (b_zero),
@@ -92,7 +87,7 @@ module pds_vfma_fp_lane
     .XEXP_W (XEXP_W),
     .WIDEN  (1'b0)
   ) u_unpack_c (
-    .value_i (c_sel),
+    .value_i (c_i),
     .half_i  (1'b0),
     .sign_o  (c_sign),
     .zero_o  (c_zero_raw),
@@ -175,54 +170,71 @@ module pds_vfma_fp_lane
   assign add_shifted = {add_field, {W{1'b0}}} >> s1_align;
   assign add_aligned = add_shifted[2*W-1:W] | W'(|add_shifted[W-1:0]);
 
+  logic subtract;
+
+  assign subtract = s1_prod_sign ^ s1_add_sign;
+
   logic [P+HALF_P-1:0]     s2_pp_lo;
   logic [2*P-HALF_P-1:0]   s2_pp_hi;
-  logic [W-1:0]            s2_add;
+  logic [W-1:0]            s2_add;          // complemented for a subtraction
+  logic                    s2_subtract;
+  logic                    s2_prod_sticky;
   xexp_t                   s2_sub_shift;
-  logic                    s2_clamp;
-  logic                    s2_prod_zero;
   logic                    s2_prod_sign, s2_add_sign;
   logic                    s2_nan, s2_invalid, s2_inf, s2_inf_sign;
   rmode_e                  s2_rmode;
 
   always_ff @(posedge clk_i) begin
-    s2_pp_lo     <= s1_a_sig * s1_b_sig[HALF_P-1:0];
-    s2_pp_hi     <= s1_a_sig * s1_b_sig[P-1:HALF_P];
-    s2_add       <= add_aligned;
-    s2_sub_shift <= s1_prod_xexp - xexp_t'(GUARD) + xexp_t'(W - 2) + xexp_t'(BIAS);
-    s2_clamp     <= s1_clamp;
-    s2_prod_zero <= s1_prod_zero;
-    s2_prod_sign <= s1_prod_sign;
-    s2_add_sign  <= s1_add_sign;
-    s2_nan       <= s1_nan;
-    s2_invalid   <= s1_invalid;
-    s2_inf       <= s1_inf;
-    s2_inf_sign  <= s1_inf_sign;
-    s2_rmode     <= s1_rmode;
+    s2_pp_lo       <= s1_a_sig * s1_b_sig[HALF_P-1:0];
+    s2_pp_hi       <= s1_a_sig * s1_b_sig[P-1:HALF_P];
+    s2_add         <= add_aligned ^ {W{subtract}};
+    s2_subtract    <= subtract;
+    s2_prod_sticky <= s1_clamp && !s1_prod_zero;
+    s2_sub_shift   <= s1_prod_xexp - xexp_t'(GUARD) + xexp_t'(W - 2) + xexp_t'(BIAS);
+    s2_prod_sign   <= s1_prod_sign;
+    s2_add_sign    <= s1_add_sign;
+    s2_nan         <= s1_nan;
+    s2_invalid     <= s1_invalid;
+    s2_inf         <= s1_inf;
+    s2_inf_sign    <= s1_inf_sign;
+    s2_rmode       <= s1_rmode;
   end
 
   // ---------------------------------------------------------------------------
   // E3 PRODUCT AND SUM
   // ---------------------------------------------------------------------------
-  // The partial products enter the sum window directly, which lets synthesis build each
-  // result below as one carry-save tree with a single carry chain. A clamped product was
-  // zeroed at the multiplier input in E1 and comes back here as its sticky bit alone.
-  // The choice between the difference and its reverse waits for E4, where its
-  // select is a register, because it hangs on the carry out of the difference.
-  logic [W-1:0] prod_lo;
-  logic [W-1:0] prod_hi;
-  logic         effective_sub;
-  logic [W-1:0] sum;
-  logic [W:0]   diff;
-  logic [W-1:0] diff_rev;
+  // The partial products and the addend meet in one carry-save sum. A subtraction
+  // takes the complemented addend from E2 and a carry-in of one. The reverse
+  // difference is the complement of the same sum without the carry-in, so both
+  // orders share the carry-save sum. A clamped product was zeroed at the
+  // multiplier input in E1 and comes back here as its sticky bit alone.
+  logic [W:0] prod_lo;
+  logic [W:0] prod_hi;
+  logic [W:0] addend;
+  logic [W:0] save_sum;
+  logic [W:0] save_carry;
 
-  assign prod_lo = (W'(s2_pp_lo) << GUARD) | W'(s2_clamp && !s2_prod_zero);
-  assign prod_hi = W'(s2_pp_hi) << (HALF_P + GUARD);
+  assign prod_lo = ((W + 1)'(s2_pp_lo) << GUARD) | (W + 1)'(s2_prod_sticky);
+  assign prod_hi = (W + 1)'(s2_pp_hi) << (HALF_P + GUARD);
+  assign addend  = {s2_subtract, s2_add};
 
-  assign effective_sub = s2_prod_sign ^ s2_add_sign;
-  assign sum           = prod_lo + prod_hi + s2_add;
-  assign diff          = {1'b0, prod_lo} + {1'b0, prod_hi} - {1'b0, s2_add};
-  assign diff_rev      = s2_add - prod_lo - prod_hi;
+  assign save_sum   = prod_lo ^ prod_hi ^ addend;
+  assign save_carry = ((prod_lo & prod_hi) | (prod_lo & addend) | (prod_hi & addend)) << 1;
+
+  // CARRY-PROPAGATE HALVES
+  // The sum is added in two halves side by side. The high half is formed for
+  // both carries out of the low half, and E4 picks one by the registered carry,
+  // so no carry runs across the whole window here and no select waits on one.
+  logic [LOW_W:0]    low_fwd;
+  logic [LOW_W:0]    low_rev;
+  logic [HIGH_W-1:0] high_0;
+  logic [HIGH_W-1:0] high_1;
+
+  assign low_fwd = (LOW_W + 1)'(save_sum[LOW_W-1:0]) + (LOW_W + 1)'(save_carry[LOW_W-1:0])
+                 + (LOW_W + 1)'(s2_subtract);
+  assign low_rev = (LOW_W + 1)'(save_sum[LOW_W-1:0]) + (LOW_W + 1)'(save_carry[LOW_W-1:0]);
+  assign high_0  = save_sum[W:LOW_W] + save_carry[W:LOW_W];
+  assign high_1  = save_sum[W:LOW_W] + save_carry[W:LOW_W] + HIGH_W'(1);
 
   // NORMALIZE AMOUNTS
   // Both depend on the exponent alone, so they are ready before the sum. A result
@@ -246,28 +258,36 @@ module pds_vfma_fp_lane
     end
   end
 
-  logic [W-1:0]    s3_fwd;
-  logic [W-1:0]    s3_rev;
-  logic            s3_use_rev;
-  xexp_t           s3_sub_shift;
-  logic            s3_right;
-  logic [SH_W-1:0] s3_right_amount;
-  logic [W-1:0]    s3_cap;
-  logic            s3_sign;
-  logic            s3_zero_sign;
-  logic            s3_nan, s3_invalid, s3_inf, s3_inf_sign;
-  rmode_e          s3_rmode;
+  logic [LOW_W-1:0]  s3_fwd_low;
+  logic              s3_fwd_carry;
+  logic [LOW_W-1:0]  s3_rev_low;       // complemented
+  logic              s3_rev_carry;
+  logic [HIGH_W-1:0] s3_high [2];
+  logic [XEXP_W-1:0] s3_exp_base [1:2];   // sub_shift + 1 and + 2
+  logic              s3_right;
+  logic [SH_W-1:0]   s3_right_amount;
+  logic [W-1:0]      s3_cap;
+  logic              s3_prod_sign, s3_add_sign;
+  logic              s3_zero_sign;
+  logic              s3_nan, s3_invalid, s3_inf, s3_inf_sign;
+  rmode_e            s3_rmode;
 
   always_ff @(posedge clk_i) begin
-    s3_fwd          <= effective_sub ? diff[W-1:0] : sum;
-    s3_rev          <= diff_rev;
-    s3_use_rev      <= effective_sub && diff[W];
-    s3_sub_shift    <= s2_sub_shift;
+    s3_fwd_low      <= low_fwd[LOW_W-1:0];
+    s3_fwd_carry    <= low_fwd[LOW_W];
+    s3_rev_low      <= ~low_rev[LOW_W-1:0];
+    s3_rev_carry    <= low_rev[LOW_W];
+    s3_high[0]      <= high_0;
+    s3_high[1]      <= high_1;
+    for (int k = 1; k <= 2; k++) begin
+      s3_exp_base[k] <= XEXP_W'(s2_sub_shift + xexp_t'(k));
+    end
     s3_right        <= right;
     s3_right_amount <= right_amount;
     s3_cap          <= cap;
-    s3_sign         <= (effective_sub && diff[W]) ? s2_add_sign : s2_prod_sign;
-    s3_zero_sign    <= effective_sub ? (s2_rmode == RM_RDN) : s2_prod_sign;
+    s3_prod_sign    <= s2_prod_sign;
+    s3_add_sign     <= s2_add_sign;
+    s3_zero_sign    <= s2_subtract ? (s2_rmode == RM_RDN) : s2_prod_sign;
     s3_nan          <= s2_nan;
     s3_invalid      <= s2_invalid;
     s3_inf          <= s2_inf;
@@ -278,41 +298,52 @@ module pds_vfma_fp_lane
   // ---------------------------------------------------------------------------
   // E4 LEADING ZEROS AND NORMALIZE
   // ---------------------------------------------------------------------------
-  // Both orders of the difference are counted, so the select between them runs
-  // beside the counters instead of ahead of them.
+  // Both orders of the difference are counted for both high halves, so the
+  // selects by the carries and by the order run beside the counters instead of
+  // ahead of them.
+  logic [W:0]      forward;
+  logic [W-1:0]    reverse;
+  logic            use_rev;
   logic [W-1:0]    magnitude;
-  logic [SH_W-1:0] fwd_zeros;
-  logic [SH_W-1:0] rev_zeros;
+  logic [SH_W-1:0] fwd_zeros [2];
+  logic [SH_W-1:0] rev_zeros [2];
   logic [SH_W-1:0] shift_left;
   logic [W-1:0]    left_win;
   logic [2*W-1:0]  right_win;
 
-  assign magnitude = s3_use_rev ? s3_rev : s3_fwd;
+  assign forward   = {s3_high[s3_fwd_carry], s3_fwd_low};
+  assign reverse   = {~s3_high[s3_rev_carry][HIGH_W-2:0], s3_rev_low};
+  assign use_rev   = forward[W];
+  assign magnitude = use_rev ? reverse : forward[W-1:0];
 
-  pds_vfma_lzc #(
-    .WIDTH (W),
-    .CNT_W (SH_W)
-  ) u_lzc_fwd (
-    .value_i (s3_fwd | s3_cap),
-    .count_o (fwd_zeros)
-  );
+  for (genvar carry = 0; carry < 2; carry++) begin : g_count
+    pds_vfma_lzc #(
+      .WIDTH (W),
+      .CNT_W (SH_W)
+    ) u_lzc_fwd (
+      .value_i ({s3_high[carry][HIGH_W-2:0], s3_fwd_low} | s3_cap),
+      .count_o (fwd_zeros[carry])
+    );
 
-  pds_vfma_lzc #(
-    .WIDTH (W),
-    .CNT_W (SH_W)
-  ) u_lzc_rev (
-    .value_i (s3_rev | s3_cap),
-    .count_o (rev_zeros)
-  );
+    pds_vfma_lzc #(
+      .WIDTH (W),
+      .CNT_W (SH_W)
+    ) u_lzc_rev (
+      .value_i ({~s3_high[carry][HIGH_W-2:0], s3_rev_low} | s3_cap),
+      .count_o (rev_zeros[carry])
+    );
+  end
 
-  assign shift_left = s3_use_rev ? rev_zeros : fwd_zeros;
+  assign shift_left = use_rev ? rev_zeros[s3_rev_carry] : fwd_zeros[s3_fwd_carry];
   assign left_win   = magnitude << shift_left;
   assign right_win  = {magnitude, {W{1'b0}}} >> s3_right_amount;
 
-  // Exponent field less one of a normal result, and the fields with the hidden bit and its carry
-  logic [XEXP_W-1:0] exp_m1;
+  // Exponent fields of a normal result, with the hidden bit and with its carry
+  logic [XEXP_W-1:0] exp_candidate [1:2];
 
-  assign exp_m1 = XEXP_W'(s3_sub_shift - xexp_t'(shift_left));
+  for (genvar k = 1; k <= 2; k++) begin : g_exp
+    assign exp_candidate[k] = s3_exp_base[k] - XEXP_W'(shift_left);
+  end
 
   logic [W-1:0]      s4_window;
   logic              s4_right_sticky;
@@ -329,10 +360,10 @@ module pds_vfma_fp_lane
     s4_right_sticky <= s3_right && (|right_win[W-1:0]);
     s4_mag_zero     <= (magnitude == '0);
     for (int k = 1; k <= 2; k++) begin
-      s4_exp[k]      <= EXP_W'(exp_m1 + XEXP_W'(k));
-      s4_exp_huge[k] <= (exp_m1 + XEXP_W'(k)) >= XEXP_W'(EXP_ONES);
+      s4_exp[k]      <= EXP_W'(exp_candidate[k]);
+      s4_exp_huge[k] <= exp_candidate[k] >= XEXP_W'(EXP_ONES);
     end
-    s4_sign         <= s3_sign;
+    s4_sign         <= use_rev ? s3_add_sign : s3_prod_sign;
     s4_zero_sign    <= s3_zero_sign;
     s4_nan          <= s3_nan;
     s4_invalid      <= s3_invalid;

@@ -20,6 +20,7 @@ module pds_vfma_int_lane
   // E5
   input  logic               acc_we_i,
   input  logic               acc_idx_i,
+  input  logic               next_idx_i,   // E4, acc_idx_i of the next cycle
   input  logic               acc_set_i,    // imul, firseed
   input  logic               acc_clear_i,
   output logic [ACC_W-1:0]   acc_next_o,   // accumulator acc_idx_i after this cycle
@@ -117,32 +118,44 @@ module pds_vfma_int_lane
   // ---------------------------------------------------------------------------
   // E5 ACCUMULATE
   // ---------------------------------------------------------------------------
+  // The accumulator that E5 adds to is chosen a cycle early from the values it
+  // will hold, so the add starts from a register and the index, which reaches
+  // every lane, selects only after it.
+  logic [1:0][ACC_W-1:0] acc_d;
+  logic [ACC_W-1:0]      base_q;
+
   always_comb begin
-    acc_next_o = acc_q[acc_idx_i];
+    acc_next_o = base_q;
     if (acc_we_i) begin
       if (acc_clear_i) begin
         acc_next_o = '0;
       end else if (acc_set_i) begin
         acc_next_o = s4_prod;
       end else begin
-        acc_next_o = acc_q[acc_idx_i] + s4_prod;
+        acc_next_o = base_q + s4_prod;
       end
     end
   end
 
   // Accumulators are cleared at reset so the trace never shows undefined lanes.
-  always_ff @(posedge clk_i) begin
+  always_comb begin
+    acc_d = acc_q;
     if (!rst_ni || ctx_clear_i) begin
-      acc_q <= '0;
+      acc_d = '0;
     end else if (|ctx_we_i) begin
       for (int i = 0; i < 2; i++) begin
         if (ctx_we_i[i]) begin
-          acc_q[i] <= ctx_data_i;
+          acc_d[i] = ctx_data_i;
         end
       end
     end else if (acc_we_i) begin
-      acc_q[acc_idx_i] <= acc_next_o;
+      acc_d[acc_idx_i] = acc_next_o;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    acc_q  <= acc_d;
+    base_q <= acc_d[next_idx_i];
   end
 
   assign acc_o = acc_q;
