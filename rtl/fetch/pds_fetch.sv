@@ -296,6 +296,7 @@ module pds_fetch
   logic      [NUM_LOOPS-1:0][LBUF_LINES-1:0] lbuf_fill_a;
   logic      [NUM_LOOPS-1:0][LBUF_LINES-1:0] lbuf_fill_b;
   line_idx_t [NUM_LOOPS-1:0]                 lbuf_base_q;
+  line_idx_t [NUM_LOOPS-1:0][LBUF_LINES:0]   lbuf_line_q;      // base - 1 to base + LBUF_LINES - 1
   line_idx_t [NUM_LOOPS-1:0]                 lbuf_base_next;
   logic      [NUM_LOOPS-1:0]                 lbuf_retarget;
   logic      [NUM_LOOPS-1:0]                 lbuf_serving_q;   // extraction relies on it since a jump
@@ -328,23 +329,21 @@ module pds_fetch
   assign line_b = line_a + 1'b1;
 
   // LINE LOOKUP
+  // The line numbers of each buffer are kept beside its base, so a lookup is
+  // a compare with line_a alone. Entry i of lbuf_line_q is the line before
+  // buffered line i, which is where line_b finds it.
   always_comb begin
-    line_idx_t offset_a;
-    line_idx_t offset_b;
-
     have_a = 1'b0;
     data_a = abuf_data_q[abuf_rd_q];
     have_b = 1'b0;
     data_b = abuf_data_q[abuf_rd_q];
     for (int k = 0; k < NUM_LOOPS; k++) begin
-      offset_a = line_a - lbuf_base_q[k];
-      offset_b = line_b - lbuf_base_q[k];
       for (int i = 0; i < LBUF_LINES; i++) begin
-        if (lbuf_valid_q[k][i] && offset_a == line_idx_t'(i)) begin
+        if (lbuf_valid_q[k][i] && line_a == lbuf_line_q[k][i+1]) begin
           have_a = 1'b1;
           data_a = lbuf_data_q[k][i];
         end
-        if (lbuf_valid_q[k][i] && offset_b == line_idx_t'(i)) begin
+        if (lbuf_valid_q[k][i] && line_a == lbuf_line_q[k][i]) begin
           have_b = 1'b1;
           data_b = lbuf_data_q[k][i];
         end
@@ -576,11 +575,21 @@ module pds_fetch
     if (!rst_ni) begin
       lbuf_valid_q <= '0;
       lbuf_base_q  <= '0;
+      for (int k = 0; k < NUM_LOOPS; k++) begin
+        for (int j = 0; j <= LBUF_LINES; j++) begin
+          lbuf_line_q[k][j] <= line_idx_t'(j - 1);
+        end
+      end
     end else if (!run_i) begin
       lbuf_valid_q <= '0;
     end else begin
       lbuf_valid_q <= lbuf_valid_next;
       lbuf_base_q  <= lbuf_base_next;
+      for (int k = 0; k < NUM_LOOPS; k++) begin
+        for (int j = 0; j <= LBUF_LINES; j++) begin
+          lbuf_line_q[k][j] <= lbuf_base_next[k] + line_idx_t'(j - 1);
+        end
+      end
     end
   end
 
@@ -613,6 +622,22 @@ module pds_fetch
 
   assign lbuf_refill = !bundle.redirect && !loop_jump && |lbuf_refill_level;
 
+  // Whether line_a or line_b is a line of the buffered part of a body, worked
+  // out before the bundle length picks the fall-through line
+  logic [NUM_LOOPS-1:0] body_a;
+  logic [NUM_LOOPS-1:0] body_b;
+
+  always_comb begin
+    for (int k = 0; k < NUM_LOOPS; k++) begin
+      body_a[k] = 1'b0;
+      body_b[k] = 1'b0;
+      for (int i = 0; i < LBUF_LINES; i++) begin
+        body_a[k] = body_a[k] || line_a == lbuf_line_q[k][i+1];
+        body_b[k] = body_b[k] || line_a == lbuf_line_q[k][i];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       lbuf_serving_q <= '0;
@@ -622,7 +647,7 @@ module pds_fetch
       lbuf_serving_q <= lbuf_hit_level;
     end else if (fire) begin
       for (int k = 0; k < NUM_LOOPS; k++) begin
-        if (fall_line - lbuf_base_q[k] >= line_idx_t'(LBUF_LINES)) begin
+        if (!(reaches_b[length[2:0]] ? body_b[k] : body_a[k])) begin
           lbuf_serving_q[k] <= 1'b0;
         end
       end
