@@ -596,6 +596,15 @@ once by timing in an earlier run, and it is listed in ``known.csv`` with a
 planned test. The nine rows m148 to m156 of the CSR line reads were all killed
 there, and so were the seventh draw's rows m131 to m145 and m147.
 
+The timing changes of run M in the fetch unit and the FMA slot moved or
+removed the lines of eight rows. Fetch now finds a line in a loop buffer by
+comparing line_a with stored line numbers, so the old text of m050 (the
+compare of ``offset_b``) is gone. m050 left the table with ``draw.py --drop``,
+and ``--units fetch --control 1 --datapath 0 --sections "LINE LOOKUP"``
+replaces it in kind with m157. The statements of m051 (fetch), m070 (the
+accumulator write of ``pds_vfma_int_lane``), m071, m072, m094 and m095 are
+unchanged and were moved to their new lines with ``draw.py --move``.
+
 Survivors
 ---------
 
