@@ -40,7 +40,7 @@ module pds_csr_lines
   logic [NSLOTS-1:0][WADDR_W-1:0]        row_q;
   logic [NSLOTS-1:0][VM_BANKS-1:0]       missing_q;   // banks not yet granted
   logic [NSLOTS-1:0][WAIT_W-1:0]         wait_q;
-  logic [MEM_W-1:0]                      data_q [NSLOTS];
+  logic [NSLOTS-1:0][MEM_W-1:0]          data_q;
   logic [CLIENTS-1:0][PTR_W-1:0]         wr_ptr_q;
   logic [CLIENTS-1:0][PTR_W-1:0]         rd_ptr_q;
   logic [GEN_W-1:0]                      gen_q;
