@@ -23,7 +23,9 @@ output delay, max   600 ps                  600 ps
 output delay, min   0                       0
 =================== ======================= =======================
 
-The one timing exception leaves out every path from ``rst_ni``. The reset net is not buffered before placement, so synthesis would time its whole fan-out as one wire, and only data pins are timed before placement. Layout must time the reset paths once the reset tree is built. Synthesis does not time hold, so the minimum delays take effect only in layout.
+The timing exception of both constraints leaves out every path from ``rst_ni``. The reset net is not buffered before placement, so synthesis would time its whole fan-out as one wire, and only data pins are timed before placement. Layout must time the reset paths once the reset tree is built. Synthesis does not time hold, so the minimum delays take effect only in layout.
+
+The unit constraint has a second exception. It leaves out the paths to the trace ports (``trace.*``) of a unit. These ports feed the testbench monitor alone. They are not ports of ``pds_top``, where nothing loads them and synthesis removes their logic, and the layout port tables give them no delay for the same reason. With the 600 ps output delay the FMA slot's accumulator trace was the latest path of its unit run by the estimate (-246 ps in the first run M), and synthesis then builds the whole unit for a clock that this path sets.
 
 Slack figures
 -------------
@@ -53,9 +55,10 @@ I   H, merged units, bank arbitration              1,143,832 119,626   387,032  
 J   I, reduction adder and tree (withdrawn)        1,153,716 119,626   388,275    +3 ps    -767 ps -1,139,738 ps
 K   I, CSR walk engine and JACC in the top         1,376,666 164,671   419,558    +2 ps    -473 ps -1,634,009 ps
 L   K, context engine, switch, context ports       1,436,138 173,228   428,940    +80 ps   -416 ps -424,482 ps
+M   L, CSR line reads, run M timing changes        1,609,060 206,572   452,594    -274 ps  -493 ps -713,258 ps
 === ============================================== ========= ========= ========== ======== ======= =============
 
-The clock is missed in runs A to H. Runs I to L meet it by the estimate, and run L is the state of the RTL (see Runs K and L). In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
+The clock is missed in runs A to H. Runs I to L meet it by the estimate. Run M is the state of the RTL and misses the estimate in the CSR line reads (see Run M of the full design). In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
 
 No change touched the arbiter, yet its path moved between -305 ps and -407 ps by the estimate from run to run (about 200 ps worse from run A to run B). We have not found why. Synthesis can move a path by several percent with any change of the text, so a difference of a few tens of picoseconds between two runs does not rank them.
 
@@ -109,6 +112,40 @@ Runs K and L
 
 Run K was made after the CSR walk engine and JACC were wired into the top level, with no change for timing. Run L added the context engine, the switch sequencer, the arbiter's context port and the context ports of every unit. By the estimate run K meets the clock with 2 ps to spare and run L with 80 ps. By the report both still fail in the ALU slot's segmented reduction (the fp32 tree's first level, ``wide_data_q`` to ``u_add.mid_s``, -473 ps in run K and -416 ps in run L) and in the FMA slot's fp32 lanes (``s3_use_rev`` to ``s4_window``, -468 ps and -365 ps). In run L the fetch unit fails the report by 80 ps, the scalar slots by 76 ps and the load-store unit by 24 ps, while the CSR walk engine (+286 ps), JACC (+107 ps), the host control (+42 ps) and the context engine (+1,898 ps) meet it. Every endpoint in the CSR walk engine, where the pop path from decode's issue decision ends, meets the report in run L. Run K's report put the decode-to-scalar cone at -409 ps and the DMA at -289 ps, which run L meets, with no change of those units in between, so these figures move with the whole design as the notes on run J say.
 
+Run M of the full design
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run M was made with ``make synth`` (``SYNTH_THREADS=3``) on the RTL after the whole-line CSR reads and every change marked run M under Changes for timing. It took 38 minutes on a machine loaded with other jobs. The estimate misses the clock by 274 ps, on a path inside the CSR line reads (``u_csr.u_lines.turn_q`` to ``age_hold_q``), and the same registers reach the vector-memory macro addresses through the bank arbiter at -152 ps. No other path is among the latest of the estimate. A path that misses by this much makes synthesis build the whole design for a longer clock, so every report figure below was taken with less effort on the other units than in run L. The estimate is given for the whole design only, because no module was built apart.
+
+By the report the failing endpoints are:
+
+========== ======= ======= ================================================== ==============================================
+End unit   Failing Worst   Worst path                                         Stage
+========== ======= ======= ================================================== ==============================================
+u_csr      184     -493 ps ``u_lines.turn_q`` to ``age_hold_q``               line request rotation
+u_fetch    2,577   -478 ps ``al_pc_q`` to ``al_pc_q``                         bundle extraction and next PC
+u_vlsu     997     -411 ps ``u_csr.u_lines.turn_q`` to a vector-memory macro  CSR line request through the bank arbiter
+u_dma      500     -342 ps ``kern_check_base_end_q`` to a channel's ``end_q`` kernel push check
+u_decode   282     -306 ps ``u_fetch.al_pc_q`` to ``de_nwords_q``             bundle extraction into the decode register
+u_valu     136     -245 ps ``both_q2`` of a tree node to the next ``align_q`` segmented reduction, select and next align
+u_scalar   992     -230 ps ``u_mul_s0.pp_low_high_q`` to ``regs_q``           multiplier final add and register write
+u_vfma     53      -132 ps ``s3_fwd_carry`` to ``s4_exp_huge``                FMA E4 exponent, E1 and the E2 multipliers
+u_agu      71      -84 ps  ``u_decode.s0_q`` to a stream's ``last_q``         stream set-up from the issue register
+========== ======= ======= ================================================== ==============================================
+
+Host control (+6 ps), the register file (+37 ps), JACC (+183 ps), the context engine (+2,282 ps) and the ports (+1,525 ps) meet the report. The CSR line reads appear in a full run for the first time. Their line data was declared as an unpacked array of 10,240 bits, which synthesis refused as a memory, and is now a packed array (see Changes for timing).
+
+The clock rule concerns the floating-point adds. Of the failing groups, only the ALU and FMA slots hold such adds, and neither breaks the rule:
+
+- ALU slot. The failing stage is a tree node's select, shared with the next add's align, as designed in the first run M change. The select takes a precomputed sum by a registered decision and shifts a near-path difference by a registered count, and the align compares the exponents and shifts each operand. No significand add is in this stage.
+- FMA slot. No E3 endpoint fails (the worst meets the report by 143 ps). The failing endpoints are the E4 exponent fields (4, from the registered carry through the carry pick, the leading-zero count and one exponent subtraction, -132 ps), E1 of one fp32 lane (39, from the operand register through the unpack, the exponent sums and the clamp, -119 ps) and the E2 half multipliers (10, -37 ps). E4 holds no significand add, and its exponent subtraction runs beside the normalize shift, not before it. E1 holds the exponent compare and no shift. E2 holds the half multipliers beside the addend alignment, and neither waits on the other.
+
+The other groups are control, integer or address paths: the CSR line rotation and its bank requests, fetch's bundle extraction with the PC add after the bundle length, the DMA push check, the scalar multiplier's last stage and register write, and the stream set-up.
+
+Fetch is worse than in run L (-80 ps). Its worst endpoints are now ``al_pc_q`` itself (-478 ps), the align buffer count (-350 ps) and the program macros (-281 ps), all after the bundle length, while ``fetch_line_q`` is at -250 ps. The unit runs above met the estimate and missed the report by 97 ps, so most of this is the longer clock that the CSR path set.
+
+The trace ports of the FMA slot are not ports of ``pds_top``. The testbench monitor reads them in simulation, and synthesis removes their logic, so no endpoint of run M is a trace port. The accumulator path of the unit runs' estimate was therefore an artefact of the unit constraint. Its real part, the INT16 accumulate into the accumulators and the new base registers, meets the report in run M (``acc_q`` +64 ps, ``base_q`` +47 ps).
+
 
 Changes for timing
 ------------------
@@ -120,6 +157,11 @@ Only the floating-point change of run M alters the specification's latency table
 - ALU conversions (run M). The fp32 to fp16 and the integer to floating-point conversions rounded, shifted a subnormal result and selected the overflow result in one stage. The shared rounder now aligns and decides the rounding in one stage and increments and packs in the next, with the overflow and exponent chosen from precomputed values. fp32 to fp16 aligns in the stage that used to only register the operand, and integer to floating point decides in its normalize stage, so the class C latency stays at 4.
 - JACC readout conversion (run M). The normalize shift moved from the rounding stage into the leading-zero stage, so the rounding add has a stage of its own. The readout latency is unchanged.
 - The rounding decision, the overflow choice and the rounding injection are one package (``pds_fp_pkg``) for the ALU, FMA and JACC conversions.
+- FMA slot, E3 (run M, second change). The partial products and the addend are summed once in carry-save form, with the addend complemented in E2 for an effective subtraction and a carry-in of one. E3 then adds the low half of the sum window and, beside it, the high half for both carries out of the low half. E4 picks the high half by the registered carry. It counts the leading zeros of both orders of the difference for both high halves, so the picks run beside the counters. The reverse difference is the complement of the same sum without the carry-in, so no carry runs across the whole window in E3 and no select there waits on one. The sign, and the choice of the reverse difference, come from the picked high half in E4. E3 also registers the two exponent bases (the subnormal shift plus one and plus two), so the E4 exponent fields take one subtraction after the count instead of a subtraction and an add. The leading-zero counter works on groups of eight bits, so its count is a short priority over the groups. A SAT proof (Yosys, run by hand) showed the new counter equal to the old one at the widths 8, 15, 24, 38 and 77. The latency stays at 6.
+- FMA slot, register read (run M). ``fadd``, ``fsub`` and ``fwiden`` choose their second and third operands in the register-read cycle, where the op is decoded, instead of in E1 of every lane. The op's control bits reach all 48 floating-point lanes, and in run M's unit runs this fan-out started the latest E1 paths.
+- FMA slot, INT16 accumulate (run M). E4 registers the accumulator that E5 adds to, taken from the values the two accumulators will hold after the current cycle, so the 40-bit add starts from a register and the accumulator index selects only after it. The accumulators and their readout are unchanged.
+- Fetch (run M, second change). Each loop buffer keeps the numbers of its lines (from the line before its base to its last line) in registers beside its base. The line lookup, and the test of whether the fall-through line is still a buffered line of a body, compare line_a with these registers, with no subtraction of the base. The issue rate is unchanged.
+- CSR line reads. The line data of ``pds_csr_lines`` (10,240 bits, written by 16 banks at once) was declared as an unpacked array, which synthesis took as a memory and refused. It is now a packed array, which synthesis builds as registers. Nothing else changed.
 
 - Load-store unit, bank arbitration (run I). The fixed path's column map (which columns its access uses, their rows and the lane each column takes) is worked out in the register-read cycle and registered, so the access stage drives the arbiter from registers and the access itself stays in c+2. While a DMA or host request is aged, the scheduler is kept off every column, and an aged CSR read waits until no client is aged, so the scheduler's block no longer waits for the column decode of the DMA and host requests. The macro inputs select a granted client last, after the sources known early. A client's hole request to decode is registered, so decode sees it a cycle later and the grant no longer reaches the issue hold, and the client port's access registers load every request instead of only the granted one. The grants themselves stay in the request cycle, because a grant means that the access is made in that cycle: a DMA burst completes on its last grant, and ordering with the core rests on that. ``make -C dv vlsu`` passes, with the longest wait at 20 cycles against the bound of 48.
 
@@ -184,7 +226,7 @@ A unit run gives the issue fields 600 ps as input delay, so the scalar write pat
 Run M
 ~~~~~
 
-Run M synthesized the three units with floating-point adds or roundings alone, after the changes marked run M under Changes for timing, with ``make synth-unit-valu``, ``make synth-unit-vfma`` and ``make synth-unit-jacc`` (``SYNTH_THREADS=4``). The full design has not been synthesized on this RTL.
+Run M synthesized the three units with floating-point adds or roundings alone, after the changes marked run M under Changes for timing, with ``make synth-unit-valu``, ``make synth-unit-vfma`` and ``make synth-unit-jacc`` (``SYNTH_THREADS=4``). The full design was synthesized only after the second changes below (see Run M of the full design).
 
 ========== ======= ========= ========== ========= ========= =========== ======= =========================================
 Unit       Cells   Registers Area (um2) Estimate  Report    Report TNS  Failing Worst path by the report
@@ -197,6 +239,22 @@ pds_jacc   176,366 31,313    24,968     +80 ps    +203 ps   0           0       
 - ALU slot. The segmented reduction's first tree level and carry loop no longer fail the report. The two failing endpoints are in the add stage of the fp32 tree's first level, where the operand order (a register with a fan-out of about 50, unbuffered in the report) selects the adder inputs and the exact difference goes through the leading-zero count. That stage holds one carry-propagate add and no shift or wide select after it. The select stages, each shared with the next add's align, meet the report by 73 ps or more.
 - FMA slot. No E4 or E5 endpoint fails the report (the E4 registers meet it by 148 ps, against -365 ps in run L). Every failing endpoint is in E3 of an fp32 lane (``s2_clamp`` and ``s2_add`` to ``s3_rev``, ``s3_fwd`` and ``s3_sign``), the significand sum with its carry-save tree, which holds no shift and no wide select. The estimate's latest path is not in the floating-point lanes. It runs from an INT16 accumulator register (``s4_stage``) to the trace port (``trace.acc_data``), an output port with the unit constraint's 600 ps output delay, and misses by 246 ps. We have not changed that path.
 - JACC. Every endpoint meets both figures, and the worst is the readout conversion's new normalize stage.
+
+Second changes
+~~~~~~~~~~~~~~
+
+The FMA slot and fetch were changed a second time for the misses above (the items marked second change, and the register-read and accumulate items, under Changes for timing). Both units were run alone again with ``make synth-unit-vfma`` and ``make synth-unit-fetch`` (``SYNTH_THREADS`` 2 or 3), under the unit constraint with its trace exception. The row marked "first RTL" is the RTL of the first run M under that constraint, synthesized by hand with the same script and file list.
+
+========== ================== ======= ========= ========== ======== ======= ========== ======= ==========================================
+Unit       RTL                Cells   Registers Area (um2) Estimate Report  Report TNS Failing Worst path by the report
+========== ================== ======= ========= ========== ======== ======= ========== ======= ==========================================
+pds_vfma   first RTL          257,685 36,590    34,841     +96 ps   -50 ps  -795 ps    80      fp32 lane, E3 sum (``s2_clamp`` to ``s3_rev``)
+pds_vfma   second change      263,617 38,525    35,623     +30 ps   -6 ps   -38 ps     13      INT16 accumulate (``acc_set`` to ``base_q``)
+pds_fetch  second change      25,317  4,047     25,672     +43 ps   -97 ps  -288 ps    9       ``loop_set_level_i`` to ``fetch_line_q``
+========== ================== ======= ========= ========== ======== ======= ========== ======= ==========================================
+
+- FMA slot. The trace exception alone took the E3 miss from -174 ps to -50 ps, because the accumulator trace no longer sets the clock that synthesis builds for. After the second change every E3 endpoint meets the report by 276 ps or more, and no E1, E2, E3 or E4 endpoint fails. The 13 failing endpoints are the new accumulator base registers of the INT16 lanes (``base_q``), reached from the ``acc_set`` control bit through the 40-bit accumulate, at -6 ps. That stage holds one integer add and a select by a registered index after it, so it keeps the clock rule. The changes were made one at a time, and each moved the worst endpoint to another stage, because synthesis spends any time that a change frees on area until the estimate is just met. With the E3 change alone the worst was E1 of two lanes (-249 ps, the fan-out of the ``fadd`` control bit), with the operand change the accumulate (-95 ps), with the accumulate change the E4 exponent (-90 ps), and with the exponent change the E4 normalize shift (-204 ps), after a leading-zero count that synthesis had built as one chain of 77 gates. The grouped counter closed that one.
+- Fetch. The lookup is now a compare with registers, but the endpoints are the same. The worst path from ``al_pc_q`` to ``fetch_line_q`` misses by 93 ps (lookup, bundle length, then the line tests of the length). The worst of all starts at the loop set-up port (``loop_set_level_i``, with its 600 ps input delay) and runs through the loop-end prediction and the loop-buffer hit. The report is 33 ps worse than the first change's -64 ps, and the estimate 35 ps better, which is within the spread of the report from one build to the next. ``make -C dv fetch`` gives the same bundle counts, redirect latencies and loop stalls before and after the change, and the top-level test ``issue_rate`` passes.
 
 Layout
 ------
@@ -311,7 +369,8 @@ A copy of the reset testbench that never asserts ``rst_ni`` failed, with the han
 Limitations
 -----------
 
-- The clock is met at the top level by the estimate in run L (+80 ps) and missed by the report (-416 ps). The worst paths are listed above with their figures.
+- The clock is missed at the top level in run M, by the estimate (-274 ps, in the CSR line reads) and by the report (-493 ps). Run L met the estimate (+80 ps). The worst paths are listed above with their figures.
+- The unit runs of the FMA slot and fetch still miss the report, by 6 ps (INT16 accumulate) and 97 ps (bundle extraction to ``fetch_line_q``). Their best figures are -6 ps and -64 ps, the latter from the first fetch change.
 - The unit runs give each port 20 % of the period, which hides the paths that cross units. The top-level run times them, and most of its misses cross units.
 - Synthesis does not time hold. Layout times and repairs it unit by unit (see Layout), and the units are not joined in one layout.
 - The equivalence check covers the routed units listed under Equivalence, not the joined design, and ``pds_agu`` differs from its RTL.
