@@ -603,7 +603,12 @@ compare of ``offset_b``) is gone. m050 left the table with ``draw.py --drop``,
 and ``--units fetch --control 1 --datapath 0 --sections "LINE LOOKUP"``
 replaces it in kind with m157. The statements of m051 (fetch), m070 (the
 accumulator write of ``pds_vfma_int_lane``), m071, m072, m094 and m095 are
-unchanged and were moved to their new lines with ``draw.py --move``.
+unchanged and were moved to their new lines with ``draw.py --move``. m157,
+m051 and m070 were run with ``python3 dv/mutants/run.py m157 m051 m070
+--parallel 1 --build-jobs 1`` on copies of commit 8447878. Both baselines
+passed and all three rows were killed, m157 and m051 by the align buffer's
+progress assertion in the fetch checker and m070 by a write-data mismatch of
+the VFMA testbench. m071, m072, m094 and m095 were not run again.
 
 Survivors
 ---------
