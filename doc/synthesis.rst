@@ -171,6 +171,8 @@ Only the floating-point change of run M alters the specification's latency table
 - FMA slot. E1 zeroes the multiplier input of a clamped product, whose sticky bit alone enters the E3 sum. The choice between the difference and its reverse, which hangs on the carry out of the difference, moved from E3 to E4. E4 now also normalizes, after the leading-zero count, with the left and right shifts side by side, because only one of them is ever non-zero. E5 holds only the rounding, the packing and the write to the register file. By the estimate the fp32 lane went from -11 ps (run D) to +28 ps (run E), and from run D on no register-file endpoint has its worst path in the FMA slot (run C, 14,331 failing endpoints, -602 ps).
 - Stream generators. The divisor of the circular-buffer set-up is shifted one place a cycle in a register, and its bits above the remainder decide the compare alone, so a step is one 32-bit subtraction (run B, -111 ps). They meet from run C.
 
+On the RTL of run M, ``make -C dv vfma``, ``fetch`` and ``csr`` pass, and so do the top-level tests ``main_path``, ``issue_rate``, ``frm_kernel``, ``csr_spmv_ops``, ``illegal_bundles``, ``loop_nesting`` (seed 1) and ``random_lockstep`` (seeds 1 and 5). Seeds 2 to 4 of ``random_lockstep`` and seed 2 of ``loop_nesting`` passed on the same RTL without the grouped leading-zero counter and the CSR declaration change. The rest of the top-level list was not run. ``issue_rate`` gives the same cycle count as before the fetch change (83,116 cycles for 7,048 bundles).
+
 ``make -C dv vfma``, ``ctrl``, ``dma``, ``agu`` and ``top`` pass on the RTL of run H. ``make -C dv vlsu``, ``valu`` and ``top`` pass on the RTL of run I, with the top level's known issues of the Jacobian accumulator and the CSR walk, which are not yet part of the top level.
 
 Remaining misses
