@@ -683,6 +683,7 @@ void Model::cfg_write(unsigned group, unsigned fieldno, uint32_t value) {
     if (fieldno == 0) {
       uint32_t mode = value & 3;
       walk_.mode = mode == 3 ? 0 : mode;
+      walk_.running = walk_.written;
       walk_.started = walk_.mode != 0;
       walk_.any_walk = walk_.any_walk || walk_.started;
       walk_.ended_seen = false;
@@ -692,8 +693,8 @@ void Model::cfg_write(unsigned group, unsigned fieldno, uint32_t value) {
       walk_take_ranges();
       return;
     }
-    if (walk_may_run()) note_error(6, "CSR walk descriptor written while the walk may run");
-    uint32_t* f[6] = {nullptr, &walk_.rp_base, &walk_.col_base, &walk_.val_base, &walk_.first, &walk_.end};
+    CsrDescriptor& d = walk_.written;
+    uint32_t* f[6] = {nullptr, &d.rp_base, &d.col_base, &d.val_base, &d.first, &d.end};
     *f[fieldno] = fieldno >= 4 ? value & 0xFFFF : value;
   } else if (group == 8 && fieldno <= 1 && !base_core_) {
     if (fieldno == 0) {
@@ -734,11 +735,11 @@ bool Model::cfg_read(unsigned group, unsigned fieldno, uint32_t& v) {
   } else if (group == 7 && !base_core_) {
     switch (fieldno) {
       case 0: v = walk_.mode; break;
-      case 1: v = walk_.rp_base; break;
-      case 2: v = walk_.col_base; break;
-      case 3: v = walk_.val_base; break;
-      case 4: v = walk_.first; break;
-      case 5: v = walk_.end; break;
+      case 1: v = walk_.written.rp_base; break;
+      case 2: v = walk_.written.col_base; break;
+      case 3: v = walk_.written.val_base; break;
+      case 4: v = walk_.written.first; break;
+      case 5: v = walk_.written.end; break;
       case 6:
         // Whether a started walk has ended is known only once a pop has
         // completed after its end.
@@ -1167,7 +1168,7 @@ StepResult Model::step() {
           Chunk chunk = pop_chunk(0);
           VReg x{};
           for (unsigned i = 0; i < chunk.count; ++i) {
-            uint32_t column = b.mem16(walk_.col_base + 2 * chunk.k[i]);
+            uint32_t column = b.mem16(walk_.running.col_base + 2 * chunk.k[i]);
             set16(x, i, b.mem16((base + 2 * column) & ~1u));
           }
           b.write_v(Port::ls, vd, x, pred, 1, true);
@@ -1305,7 +1306,7 @@ StepResult Model::step() {
       check_walk_op(b.op_);
       Chunk chunk = pop_chunk(1);
       VReg x{};
-      for (unsigned i = 0; i < chunk.count; ++i) set16(x, i, b.mem16(walk_.val_base + 2 * chunk.k[i]));
+      for (unsigned i = 0; i < chunk.count; ++i) set16(x, i, b.mem16(walk_.running.val_base + 2 * chunk.k[i]));
       b.write_v(Port::alu, vd, x, pred, kLatA);
       b.write_p(pd, chunk.row_ends, pred, kLatA);
       continue;

@@ -118,15 +118,21 @@ struct Stream {
   uint64_t uses = 0;           // uses since the last restart, for the live check
 };
 
-// CSR walk descriptor and queue positions (configuration group 7). The
-// nonzeros themselves are read from memory when a chunk is popped.
-struct CsrWalk {
-  uint32_t mode = 0;           // 0 off, 1 SpMV, 2 JACC
+// Fields 1 to 5 of configuration group 7.
+struct CsrDescriptor {
   uint32_t rp_base = 0;
   uint32_t col_base = 0;
   uint32_t val_base = 0;
   uint32_t first = 0;
   uint32_t end = 0;
+};
+
+// CSR walk descriptor and queue positions (configuration group 7). The
+// nonzeros themselves are read from memory when a chunk is popped.
+struct CsrWalk {
+  uint32_t mode = 0;           // 0 off, 1 SpMV, 2 JACC
+  CsrDescriptor written;       // as read back
+  CsrDescriptor running;       // taken at the mode write, used by the walk
   bool started = false;
   bool ended_seen = false;     // a pop completed after the end, so the walk has ended
   bool any_walk = false;       // a walk started since reset or the fresh start

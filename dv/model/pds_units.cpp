@@ -96,15 +96,15 @@ uint32_t round_jacc_sum(__int128 sum, uint32_t rmode, bool& inexact) {
 CsrLayout Model::walk_layout() const {
   CsrLayout layout;
   if (!walk_.started || walk_.mode == 0) return layout;
-  const uint64_t rp = walk_.rp_base;
-  uint32_t previous = word_at(vmem_, rp + 4ull * walk_.first);
-  for (uint32_t row = walk_.first; row < walk_.end; ++row) {
+  const uint64_t rp = walk_.running.rp_base;
+  uint32_t previous = word_at(vmem_, rp + 4ull * walk_.running.first);
+  for (uint32_t row = walk_.running.first; row < walk_.running.end; ++row) {
     uint32_t next = word_at(vmem_, rp + 4ull * (row + 1));
     bool bad = next < previous || rp + 4ull * (row + 1) + 4 > kVmBytes;
     if (walk_.mode == 1) {
-      bad = bad || walk_.col_base + 2ull * next > kVmBytes || walk_.val_base + 2ull * next > kVmBytes;
+      bad = bad || walk_.running.col_base + 2ull * next > kVmBytes || walk_.running.val_base + 2ull * next > kVmBytes;
     } else {
-      bad = bad || walk_.val_base + 20ull * next > kVmBytes;
+      bad = bad || walk_.running.val_base + 20ull * next > kVmBytes;
     }
     if (bad) {
       layout.error = true;
@@ -134,18 +134,18 @@ void Model::check_walk_op(const char* op) {
 // READ-ONLY ARRAYS
 void Model::walk_take_ranges() {
   walk_.read_only = {};
-  if (!walk_.started || walk_.end <= walk_.first) return;
+  if (!walk_.started || walk_.running.end <= walk_.running.first) return;
   auto clip = [](uint64_t a) { return std::min<uint64_t>(a, kVmBytes); };
-  walk_.read_only[0] = {clip(walk_.rp_base + 4ull * walk_.first), clip(walk_.rp_base + 4ull * walk_.end + 4)};
+  walk_.read_only[0] = {clip(walk_.running.rp_base + 4ull * walk_.running.first), clip(walk_.running.rp_base + 4ull * walk_.running.end + 4)};
   CsrLayout layout = walk_layout();
   if (layout.nonzeros.empty()) return;
   uint64_t first = layout.nonzeros.front().k;
   uint64_t last = layout.nonzeros.back().k + 1;
   if (walk_.mode == 1) {
-    walk_.read_only[1] = {clip(walk_.col_base + 2 * first), clip(walk_.col_base + 2 * last)};
-    walk_.read_only[2] = {clip(walk_.val_base + 2 * first), clip(walk_.val_base + 2 * last)};
+    walk_.read_only[1] = {clip(walk_.running.col_base + 2 * first), clip(walk_.running.col_base + 2 * last)};
+    walk_.read_only[2] = {clip(walk_.running.val_base + 2 * first), clip(walk_.running.val_base + 2 * last)};
   } else {
-    walk_.read_only[2] = {clip(walk_.val_base + 20 * first), clip(walk_.val_base + 20 * last)};
+    walk_.read_only[2] = {clip(walk_.running.val_base + 20 * first), clip(walk_.running.val_base + 20 * last)};
   }
 }
 
@@ -260,7 +260,7 @@ void Model::jacc_feed_walk_block() {
   uint32_t begin = block == 0 ? 0 : layout.block_ends[block - 1] + 1;
   for (uint32_t index = begin; index <= layout.block_ends[block]; ++index) {
     std::array<uint16_t, 10> row{};
-    uint64_t address = walk_.val_base + 20ull * layout.nonzeros[index].k;
+    uint64_t address = walk_.running.val_base + 20ull * layout.nonzeros[index].k;
     for (unsigned e = 0; e < 10; ++e) row[e] = half_at(vmem_, address + 2 * e);
     jacc_feed_row(row);
   }

@@ -220,6 +220,37 @@ void spmv_first_cases() {
   check_eq(m.sreg(6), 0xFFFFFFFF, "spmv first: after the end");
 }
 
+// Fields 1 to 5 written while a walk runs read back at once and take
+// effect at the next mode write.
+void descriptor_during_walk_cases() {
+  Model m;
+  small_matrix(m);
+  Program p;
+  walk_setup(p, 1, 0, 10);
+  p.s0(lui(r1, kX)).end();
+  p.s0(cfgi(7, 4, 3)).end();
+  p.s0(cfgi(7, 5, 8)).end();
+  p.s0(rdcfg(r3, 7, 4)).end();
+  p.s0(rdcfg(r4, 7, 5)).end();
+  p.ls(vgather_csr(v1, r1)).end();
+  p.s0(csr_pop(r5)).end();
+  p.s0(cfgi(7, 0, 1)).end();
+  p.ls(vgather_csr(v2, r1)).end();
+  p.s0(csr_pop(r6)).end();
+  p.s0(csr_pop(r7)).end();
+  p.s0(csr_pop(r8)).end();
+  run(m, p);
+  check(m.program_errors().empty(), "descriptor during walk: legal program", first_error(m));
+  check_eq(m.sreg(3), 3, "descriptor during walk: FIRST reads back at once");
+  check_eq(m.sreg(4), 8, "descriptor during walk: END reads back at once");
+  check_eq(lane(m.vreg(1), 0), 100, "descriptor during walk: running walk keeps FIRST 0");
+  check_eq(m.sreg(5), 1, "descriptor during walk: running walk chunk 0 row ends");
+  check_eq(lane(m.vreg(2), 0), 100 + (7 * 3) % 50, "descriptor during walk: mode write starts at FIRST 3");
+  check_eq(m.sreg(6), 0, "descriptor during walk: new walk chunk 0 row ends");
+  check_eq(m.sreg(7), 2, "descriptor during walk: new walk chunk 1 row ends");
+  check_eq(m.sreg(8), 1, "descriptor during walk: new walk chunk 2 row ends");
+}
+
 // ROW_PTR ERRORS
 void error_cases() {
   {
@@ -964,6 +995,7 @@ int main(int argc, char** argv) {
   spmv_scatter_cases();
   spmv_shared_pop_cases();
   spmv_first_cases();
+  descriptor_during_walk_cases();
   error_cases();
   pop_before_walk_cases();
   read_only_cases();
