@@ -205,6 +205,15 @@ Tests
        segmented ops that continue an open segment one and two bundles
        apart are flagged in every element type, three apart are legal
        (design review DR16)
+   * - walk fields written during a walk (``csr_descriptor_during_walk``)
+     - top, model
+     - a kernel writes fields 1 to 5 for a second walk right after starting
+       a first one and again between its pops, reads them back, pops the
+       first walk to its end and then starts the second with a mode write.
+       The fields must read back at once, the first walk's chunks must come
+       from its own arrays and the second must start on the last fields
+       written, checked in lock-step and against chunks cut from the arrays
+       in the test. The model's own test does the same on a smaller walk
    * - pops before any walk
      - top
      - ``csr_pop_before_walk``, ``csr_gather_before_walk``,

@@ -427,7 +427,173 @@ bool jacc_any_order(Harness& h) {
   return true;
 }
 
+// DESCRIPTOR WRITTEN DURING A WALK
+// Walk A runs on its descriptor while the kernel writes fields 1 to 5 for
+// walk B, once right after the start and again between pops. The fields
+// read back at once, walk A's chunks still come from A's arrays, and the
+// next mode write starts walk B on the last fields written. Lanes are
+// checked against chunks cut from the arrays here, as well as in lock-step.
+constexpr uint32_t kColumnsA = 0x10000;
+constexpr uint32_t kValuesA = 0x11000;
+constexpr uint32_t kRowPtrB = 0x12000;
+constexpr uint32_t kColumnsB = 0x13000;
+constexpr uint32_t kValuesB = 0x14000;
+constexpr uint32_t kXColumns = 256;
+
+struct SmallWalk {
+  std::vector<uint32_t> pointer{0};
+  std::vector<uint16_t> column, value;
+};
+
+SmallWalk small_walk(Harness& h, const std::vector<uint32_t>& lengths) {
+  SmallWalk w;
+  for (uint32_t length : lengths) {
+    for (uint32_t k = 0; k < length; ++k) {
+      w.column.push_back(static_cast<uint16_t>(h.rng() % kXColumns));
+      w.value.push_back(random_half(h.rng));
+    }
+    w.pointer.push_back(static_cast<uint32_t>(w.column.size()));
+  }
+  return w;
+}
+
+void put_small_walk(Image& image, const SmallWalk& w, uint32_t rp, uint32_t col, uint32_t val) {
+  for (size_t r = 0; r < w.pointer.size(); ++r) image.put32(rp + 4 * static_cast<uint32_t>(r), w.pointer[r]);
+  image.touch(rp, rp + 4 * static_cast<uint32_t>(w.pointer.size()));
+  for (size_t k = 0; k < w.column.size(); ++k) {
+    image.put16(col + 2 * static_cast<uint32_t>(k), w.column[k]);
+    image.put16(val + 2 * static_cast<uint32_t>(k), w.value[k]);
+  }
+  image.touch(col, col + 2 * static_cast<uint32_t>(w.column.size()));
+  image.touch(val, val + 2 * static_cast<uint32_t>(w.value.size()));
+}
+
+// Gathered x and values of chunk j of the walk over rows first to end - 1,
+// zero above the lane count, and the chunk's row ends.
+struct Expected {
+  std::array<uint16_t, 32> gathered{};
+  std::array<uint16_t, 32> values{};
+  uint32_t row_ends = 0;
+};
+
+Expected expected_chunk(const SmallWalk& w, const std::vector<uint16_t>& x, uint32_t first, uint32_t end, uint32_t j) {
+  Expected e;
+  uint32_t begin = w.pointer[first] + 32 * j;
+  for (uint32_t i = 0; i < 32 && begin + i < w.pointer[end]; ++i) {
+    uint32_t k = begin + i;
+    e.gathered[i] = x[w.column[k]];
+    e.values[i] = w.value[k];
+    for (uint32_t r = first; r < end; ++r)
+      if (w.pointer[r + 1] == k + 1 && w.pointer[r + 1] > w.pointer[r]) ++e.row_ends;
+  }
+  return e;
+}
+
+bool csr_descriptor_during_walk(Harness& h) {
+  SmallWalk a = small_walk(h, {3, 0, 40, 5, 0, 10});
+  SmallWalk b = small_walk(h, {7, 20, 33, 2, 9});
+  std::vector<uint16_t> x(kXColumns);
+  for (uint16_t& v : x) v = random_half(h.rng);
+  Image image;
+  put_small_walk(image, a, kRowPtr, kColumnsA, kValuesA);
+  put_small_walk(image, b, kRowPtrB, kColumnsB, kValuesB);
+  for (uint32_t c = 0; c < kXColumns; ++c) image.put16(kX + 2 * c, x[c]);
+  image.touch(kX, kX + 2 * kXColumns);
+  clear_results(image);
+  if (!load_image(h, image)) return false;
+
+  Program p;
+  p.bundle().s0(lui(r1, 0x7000)).s1(lui(r9, kX)).end();
+  p.s0(lui(r11, kScalars)).end();
+  p.s0(cfgi(7, 1, kRowPtr)).end();
+  p.s0(cfgi(7, 2, kColumnsA)).end();
+  p.s0(cfgi(7, 3, kValuesA)).end();
+  p.s0(cfgi(7, 4, 0)).end();
+  p.s0(cfgi(7, 5, 6)).end();
+  p.s0(cfgi(7, 0, 1)).end();
+
+  // walk A runs while B's descriptor is written
+  p.s0(cfgi(7, 1, kRowPtrB)).end();
+  p.s0(cfgi(7, 2, kColumnsB)).end();
+  p.s0(cfgi(7, 3, kValuesB)).end();
+  p.s0(cfgi(7, 4, 0)).end();
+  p.s0(cfgi(7, 5, 5)).end();
+  p.ls(vgather_csr(v1, r9)).alu(csr_val(v2, p1)).end();
+  p.s0(csr_pop(r12)).end();
+  p.s0(cfgi(7, 4, 1)).end();
+  p.s0(cfgi(7, 5, 4)).end();
+  for (unsigned f = 1; f <= 5; ++f) p.s0(rdcfg(R{static_cast<uint8_t>(3 + f)}, 7, f)).end();
+  p.ls(vgather_csr(v3, r9)).alu(csr_val(v4, p2)).end();
+  p.s0(csr_pop(r13)).end();
+  p.s0(csr_pop(r14)).ls(vgather_csr(v5, r9)).end();
+
+  // walk B from the last fields written
+  p.s0(cfgi(7, 0, 1)).end();
+  p.ls(vgather_csr(v6, r9)).alu(csr_val(v7, p3)).end();
+  p.s0(csr_pop(r15)).end();
+  p.ls(vgather_csr(v8, r9)).alu(csr_val(v9, p4)).end();
+  p.s0(csr_pop(r16)).end();
+  p.s0(csr_pop(r17)).end();
+  p.s0(rdcfg(r18, 7, 6)).end();
+  p.s0(rdcfg(r19, 7, 7)).end();
+  p.s0(rdcfg(r20, 7, 8)).end();
+  p.s0(rdcfg(r21, 7, 9)).end();
+  pad(p, 6);
+  unsigned slot = 0;
+  store_vectors(p, 1, 9, slot);
+  const uint8_t stored[15] = {4, 5, 6, 7, 8, 12, 13, 14, 15, 16, 17, 18, 19, 20, 21};
+  for (unsigned k = 0; k < 15; ++k) p.ls(sw(R{stored[k]}, r11, static_cast<int32_t>(4 * k))).end();
+  p.s0(done()).end();
+  p.finish();
+  if (!h.load_program(0, 0, p.words())) return false;
+  if (!run_kernel(h, 40000)) return false;
+
+  // fields as read back
+  const uint32_t fields[5] = {kRowPtrB, kColumnsB, kValuesB, 1, 4};
+  for (unsigned f = 0; f < 5; ++f) {
+    if (model_scalar(h, f) != fields[f]) {
+      return h.fail("field " + std::to_string(f + 1) + " read back " + hex(model_scalar(h, f)) + ", written " + hex(fields[f]));
+    }
+  }
+
+  // chunks of walk A (rows 0 to 5), then of walk B (rows 1 to 3)
+  struct Seen {
+    unsigned gathered, values;
+    const SmallWalk* walk;
+    uint32_t first, end, chunk;
+  };
+  const Seen chunks[4] = {{1, 2, &a, 0, 6, 0}, {3, 4, &a, 0, 6, 1}, {6, 7, &b, 1, 4, 0}, {8, 9, &b, 1, 4, 1}};
+  for (const Seen& c : chunks) {
+    Expected e = expected_chunk(*c.walk, x, c.first, c.end, c.chunk);
+    std::string what = std::string(c.walk == &a ? "walk A" : "walk B") + " chunk " + std::to_string(c.chunk);
+    for (unsigned i = 0; i < 32; ++i) {
+      uint16_t gathered = model_half(h.model(), kOut + 64 * (c.gathered - 1) + 2 * i);
+      uint16_t value = model_half(h.model(), kOut + 64 * (c.values - 1) + 2 * i);
+      if (gathered != e.gathered[i] || value != e.values[i]) {
+        return h.fail(what + " lane " + std::to_string(i) + ": gathered " + hex(gathered) + " value " + hex(value) +
+                      ", expected " + hex(e.gathered[i]) + " and " + hex(e.values[i]));
+      }
+    }
+  }
+  for (unsigned i = 0; i < 32; ++i) {
+    if (model_half(h.model(), kOut + 64 * 4 + 2 * i) != 0) return h.fail("walk A gather after its end is not empty");
+  }
+  // csr.pop results, then walk B's status and queue positions
+  const uint32_t after_end = 0xFFFFFFFFu;
+  const uint32_t results[10] = {expected_chunk(a, x, 0, 6, 0).row_ends, expected_chunk(a, x, 0, 6, 1).row_ends, after_end,
+                                expected_chunk(b, x, 1, 4, 0).row_ends, expected_chunk(b, x, 1, 4, 1).row_ends, after_end,
+                                2, 2, 2, 2};
+  for (unsigned k = 0; k < 10; ++k) {
+    if (model_scalar(h, 5 + k) != results[k]) {
+      return h.fail("scalar result " + std::to_string(5 + k) + " is " + hex(model_scalar(h, 5 + k)) + ", expected " +
+                    hex(results[k]));
+    }
+  }
+  return true;
+}
+
 RegisterTest register_csr_pop_before_walk("csr_pop_before_walk", csr_pop_before_walk);
+RegisterTest register_csr_descriptor_during_walk("csr_descriptor_during_walk", csr_descriptor_during_walk);
 RegisterTest register_csr_gather_before_walk("csr_gather_before_walk", csr_gather_before_walk);
 RegisterTest register_csr_val_before_walk("csr_val_before_walk", csr_val_before_walk);
 RegisterTest register_csr_scatter_before_walk("csr_scatter_before_walk", csr_scatter_before_walk);

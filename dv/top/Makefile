@@ -49,7 +49,7 @@ RUNS := main_path:1 \
         page_random:6 page_random:7 page_random:8 stream_pointer_affine:1 \
         resume_held_wait:1 \
         csr_pop_before_walk:1 csr_gather_before_walk:1 csr_val_before_walk:1 csr_scatter_before_walk:1 \
-        jacc_rd_walk_error:1 jacc_rd_mode_write:1 jacc_rd_trailing_empty:1 \
+        jacc_rd_walk_error:1 jacc_rd_mode_write:1 jacc_rd_trailing_empty:1 csr_descriptor_during_walk:1 \
         jacc_walk_strided_rows:1 jacc_walk_strided_rows:2 jacc_any_order:1 jacc_any_order:2 \
         random_csr:1 random_csr:2 random_csr:3 \
         preempt_spmv_loads:1 csr_restart_after_error:1 \
