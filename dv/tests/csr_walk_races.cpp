@@ -8,6 +8,7 @@
 #include "preempt.h"
 #include "preempt_common.h"
 #include "schedule.h"
+#include "spmv_program.h"
 #include "vm_image.h"
 
 namespace tb {
@@ -247,45 +248,20 @@ void put_other(Harness& h, Image& image) {
 // 64-byte lines of the index array, so between them they cover all 16 banks
 // and the walk's line reads wait behind them on the fixed path.
 constexpr uint32_t kLoadsRows = 300;
-constexpr unsigned kPeriod = 3;             // bundles a chunk
-constexpr unsigned kBodyChunks = 24;
-
-V gathered(uint32_t j) { return V{static_cast<uint8_t>(j % 8 < 6 ? 1 + j % 8 : 7 + j % 8)}; }
-V values(uint32_t j) { return V{static_cast<uint8_t>(7 + j % 2)}; }
-V products(uint32_t j) { return V{static_cast<uint8_t>(9 + j % 4)}; }
-V sums(uint32_t j) { return V{static_cast<uint8_t>(16 + j % 8)}; }
-P ends(uint32_t j) { return P{static_cast<uint8_t>(1 + j % 6)}; }
 
 std::vector<uint32_t> build_spmv_loads(const Walk& w, Schedule& schedule) {
-  Program p;
-  p.bundle().s0(lui(r1, kX)).s1(lui(r2, kY)).end();
-  p.s0(lui(r3, kResults)).s1(lui(r9, w.col_base)).end();
-  p.alu(vbcast(v0, r0)).end();
-  pad(p, 1);
-  clear_y(p, kLoadsRows);
-  p.s0(cfgi(7, 1, w.rp_base)).end();
-  p.s0(cfgi(7, 2, w.col_base)).end();
-  p.s0(cfgi(7, 3, w.val_base)).end();
-  p.s0(cfgi(7, 4, 0)).end();
-  p.s0(cfgi(7, 5, w.rows())).alu(vsegclr()).end();
-  p.s0(cfgi(7, 0, 1)).end();
-
-  uint32_t chunks = w.chunks();
-  for (uint32_t j = 0; j < chunks; ++j) {
-    size_t base = kPeriod * j;
-    schedule.place(base, LS, vgather_csr(gathered(j), r1));
-    schedule.place(base + 16, ALU, csr_val(values(j), ends(j)));
-    schedule.place(base + 18, FMA, fmul_h(products(j), gathered(j), values(j)));
-    schedule.place(base + 27, ALU, vsegsum(sums(j), products(j), ends(j), 2));
-    schedule.place(base + 43, LS, vscatter_csr(sums(j), r2));
-  }
-  for (size_t pair = 0; kPeriod * pair + 2 < schedule.size(); ++pair) {
-    schedule.place(kPeriod * pair + 2, LS, vld(v26, r9, pair % 2 ? 32 : 0));
-  }
-  schedule.emit(p, kPeriod * kBodyChunks);
-  tail_bundles(p);
-  p.finish();
-  return p.words();
+  SpmvKernel kernel;
+  kernel.x = kX;
+  kernel.y = kY;
+  kernel.results = kResults;
+  kernel.rp_base = w.rp_base;
+  kernel.col_base = w.col_base;
+  kernel.val_base = w.val_base;
+  kernel.rows = w.rows();
+  kernel.chunks = w.chunks();
+  kernel.registers = SpmvRegisters::low_gathers;
+  kernel.loads = true;
+  return build_spmv_kernel(kernel, schedule);
 }
 
 bool preempt_spmv_loads(Harness& h) {
@@ -313,7 +289,7 @@ bool preempt_spmv_loads(Harness& h) {
   h.model().set_entry(1, kEntryB);
 
   TimedBody body{"body", folded_body(schedule)};
-  if (body.positions.size() != kPeriod * kBodyChunks) {
+  if (body.positions.size() != kSpmvPeriod * kSpmvBodyChunks) {
     return h.fail("loop body of " + std::to_string(body.positions.size()) + " bundles");
   }
 

@@ -6,6 +6,7 @@
 
 #include "preempt.h"
 #include "schedule.h"
+#include "spmv_program.h"
 #include "vm_image.h"
 
 namespace tb {
@@ -34,9 +35,6 @@ constexpr uint32_t kOtherY = 0x31800;
 constexpr uint32_t kOtherOut = 0x32000;
 constexpr uint32_t kOtherStreams = 0x33000;
 constexpr uint32_t kOtherRows = 4;
-
-constexpr unsigned kPeriod = 3;             // bundles a chunk
-constexpr unsigned kBodyChunks = 24;
 
 // Values and x are small positive integers, so every product and every
 // partial sum is exact in fp16. A nonzero counted twice or dropped changes
@@ -113,56 +111,19 @@ Image make_image(Harness& h, const Matrix& m) {
   return image;
 }
 
-// The schedule of the SpMV kernel test: a chunk every three bundles, 24
-// chunks in the loop body.
-V gathered(uint32_t j) { return V{static_cast<uint8_t>(j % 8 < 6 ? 1 + j % 8 : 7 + j % 8)}; }
-V values(uint32_t j) { return V{static_cast<uint8_t>(7 + j % 2)}; }
-V products(uint32_t j) { return V{static_cast<uint8_t>(9 + j % 4)}; }
-V sums(uint32_t j) { return V{static_cast<uint8_t>(16 + j % 8)}; }
-P ends(uint32_t j) { return P{static_cast<uint8_t>(1 + j % 6)}; }
-
+// The schedule of the SpMV kernel test, with the low register rotation.
 std::vector<uint32_t> build_spmv(const Matrix& m, Schedule& schedule) {
-  Program p;
-  p.bundle().s0(lui(r1, kX)).s1(lui(r2, kY)).end();
-  p.s0(lui(r3, kResults)).alu(vbcast(v0, r0)).end();
-  pad(p, 1);
-
-  // clear y
-  for (uint32_t offset = 0; offset < 2 * kRows; offset += 64) p.ls(vst_ext(v0, r2, static_cast<int32_t>(offset))).end();
-
-  // walk
-  p.s0(cfgi(7, 1, kRowPtr)).end();
-  p.s0(cfgi(7, 2, kColumnIndex)).end();
-  p.s0(cfgi(7, 3, kValueArray)).end();
-  p.s0(cfgi(7, 4, 0)).end();
-  p.s0(cfgi(7, 5, kRows)).alu(vsegclr()).end();
-  p.s0(cfgi(7, 0, 1)).end();
-
-  for (uint32_t j = 0; j < m.chunks; ++j) {
-    size_t base = kPeriod * j;
-    schedule.place(base, LS, vgather_csr(gathered(j), r1));
-    schedule.place(base + 16, ALU, csr_val(values(j), ends(j)));
-    schedule.place(base + 18, FMA, fmul_h(products(j), gathered(j), values(j)));
-    schedule.place(base + 27, ALU, vsegsum(sums(j), products(j), ends(j), 2));
-    schedule.place(base + 43, LS, vscatter_csr(sums(j), r2));
-  }
-  schedule.emit(p, kPeriod * kBodyChunks);
-
-  // tail
-  p.ls(vsync()).end();
-  p.s0(csr_pop(r4)).end();
-  p.s0(rdcfg(r5, 7, 6)).end();
-  p.s0(rdcfg(r6, 7, 7)).end();
-  p.s0(rdcfg(r7, 7, 8)).end();
-  p.s0(rdcfg(r8, 7, 9)).end();
-  p.ls(sw(r4, r3, 0)).end();
-  p.ls(sw(r5, r3, 4)).end();
-  p.ls(sw(r6, r3, 8)).end();
-  p.ls(sw(r7, r3, 12)).end();
-  p.ls(sw(r8, r3, 16)).end();
-  p.s0(done()).end();
-  p.finish();
-  return p.words();
+  SpmvKernel kernel;
+  kernel.x = kX;
+  kernel.y = kY;
+  kernel.results = kResults;
+  kernel.rp_base = kRowPtr;
+  kernel.col_base = kColumnIndex;
+  kernel.val_base = kValueArray;
+  kernel.rows = kRows;
+  kernel.chunks = m.chunks;
+  kernel.registers = SpmvRegisters::low_gathers;
+  return build_spmv_kernel(kernel, schedule);
 }
 
 // Kernel B overwrites every register kernel A uses, the ALU carry, the
@@ -241,7 +202,7 @@ bool preempt_spmv(Harness& h) {
   h.model().set_entry(1, kEntryB);
 
   TimedBody body{"body", folded_body(schedule)};
-  if (body.positions.size() != kPeriod * kBodyChunks) {
+  if (body.positions.size() != kSpmvPeriod * kSpmvBodyChunks) {
     return h.fail("loop body of " + std::to_string(body.positions.size()) + " bundles");
   }
 

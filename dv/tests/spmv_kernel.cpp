@@ -10,6 +10,7 @@
 
 #include "directed.h"
 #include "schedule.h"
+#include "spmv_program.h"
 #include "vm_image.h"
 
 namespace tb {
@@ -90,80 +91,22 @@ Image matrix_image(const Matrix& m) {
   return image;
 }
 
-// KERNEL
-// Chunk j is issued over 42 bundles starting at bundle 3j:
-//   vgather.csr     3j
-//   csr.val         3j + 16
-//   fmul            3j + 18, eighteen bundles after the gather, which covers
-//                   its time in the scheduler behind three other ops
-//   vsegsum         3j + 27, after the product lands
-//   vscatter.csr    3j + 43, as the sum lands
-// Consecutive vsegsum ops continue one open segment three bundles apart,
-// the carry-to-carry latency of segmented ops. csr.val issues at 1 and
-// vsegsum at 0 modulo 3, and csr.val (latency 2) lands at 0 and vsegsum
-// (latency 16) at 1 modulo 3, so the two never meet on the ALU slot or its
-// write port. The gather and the scatter share the LS slot at 0 and 1
-// modulo 3. A chunk every 3 bundles gives 10.7 nonzeros a bundle at
-// the issue rate, so the memory system sets the figure.
-constexpr unsigned kPeriod = 3;
-constexpr unsigned kBodyChunks = 24;       // common multiple of the register rotations
 constexpr double kTarget = 6.0;            // nonzeros per cycle
 
-V gathered(uint32_t j) { return V{static_cast<uint8_t>(24 + j % 8)}; }
-V values(uint32_t j) { return V{static_cast<uint8_t>(j % 4 < 2 ? 7 + j % 4 : 11 + j % 4)}; }
-V products(uint32_t j) { return V{static_cast<uint8_t>(1 + j % 4)}; }
-V sums(uint32_t j) { return V{static_cast<uint8_t>(16 + j % 8)}; }
-P ends(uint32_t j) { return P{static_cast<uint8_t>(1 + j % 6)}; }
-
-struct Marks {
-  uint32_t walk_start = 0;
-  uint32_t finished = 0;
-};
-
-std::vector<uint32_t> build_kernel(const Matrix& m, Schedule& schedule, Marks& marks) {
-  Program p;
-  p.bundle().s0(lui(r1, kX)).s1(lui(r2, kY)).end();
-  p.s0(lui(r3, kResults)).alu(vbcast(v0, r0)).end();
-  pad(p, 1);
-
-  // clear y
-  for (uint32_t offset = 0; offset < 2 * m.rows; offset += 64) p.ls(vst_ext(v0, r2, static_cast<int32_t>(offset))).end();
-
-  // walk
-  p.s0(cfgi(7, 1, m.rp_base)).end();
-  p.s0(cfgi(7, 2, m.col_base)).end();
-  p.s0(cfgi(7, 3, m.val_base)).end();
-  p.s0(cfgi(7, 4, 0)).end();
-  p.s0(cfgi(7, 5, m.rows)).alu(vsegclr()).end();
-  marks.walk_start = p.s0(cfgi(7, 0, 1)).end();
-
-  for (uint32_t j = 0; j < m.chunks; ++j) {
-    size_t base = kPeriod * j;
-    schedule.place(base, LS, vgather_csr(gathered(j), r1));
-    schedule.place(base + 16, ALU, csr_val(values(j), ends(j)));
-    schedule.place(base + 18, FMA, fmul_h(products(j), gathered(j), values(j)));
-    schedule.place(base + 27, ALU, vsegsum(sums(j), products(j), ends(j), 2));
-    schedule.place(base + 43, LS, vscatter_csr(sums(j), r2));
-  }
-  uint32_t passes = schedule.emit(p, kPeriod * kBodyChunks);
+std::vector<uint32_t> build_kernel(const Matrix& m, Schedule& schedule, SpmvMarks& marks) {
+  SpmvKernel kernel;
+  kernel.x = kX;
+  kernel.y = kY;
+  kernel.results = kResults;
+  kernel.rp_base = m.rp_base;
+  kernel.col_base = m.col_base;
+  kernel.val_base = m.val_base;
+  kernel.rows = m.rows;
+  kernel.chunks = m.chunks;
+  std::vector<uint32_t> words = build_spmv_kernel(kernel, schedule, &marks);
   std::printf("spmv_kernel: %s schedule of %zu bundles for %u chunks, loop of %u passes\n", m.name.c_str(),
-              schedule.size(), m.chunks, passes);
-
-  // tail: the last scatter's completion, then a pop after the end
-  marks.finished = p.ls(vsync()).end();
-  p.s0(csr_pop(r4)).end();
-  p.s0(rdcfg(r5, 7, 6)).end();
-  p.s0(rdcfg(r6, 7, 7)).end();
-  p.s0(rdcfg(r7, 7, 8)).end();
-  p.s0(rdcfg(r8, 7, 9)).end();
-  p.ls(sw(r4, r3, 0)).end();
-  p.ls(sw(r5, r3, 4)).end();
-  p.ls(sw(r6, r3, 8)).end();
-  p.ls(sw(r7, r3, 12)).end();
-  p.ls(sw(r8, r3, 16)).end();
-  p.s0(done()).end();
-  p.finish();
-  return p.words();
+              schedule.size(), m.chunks, marks.passes);
+  return words;
 }
 
 // SCIPY CHECK
@@ -241,7 +184,7 @@ bool spmv_run(Harness& h, Matrix& m) {
   if (!load_image(h, image)) return false;
 
   Schedule schedule;
-  Marks marks;
+  SpmvMarks marks;
   std::vector<uint32_t> program = build_kernel(m, schedule, marks);
   if (!h.load_program(0, 0, program)) return false;
 
