@@ -225,11 +225,15 @@ perf-jacc:
 
 # KERNEL SWITCH
 # Cycles from the PREEMPT write to the other kernel's first bundle, in the
-# specification's worst case and in a typical switch, checked in lock-step.
-# The run fails past 256 cycles or when no switch could be measured.
+# specification's worst case and in a typical switch, and out of an SpMV and
+# a JACC-mode CSR walk at its start, at a resume and in its loop, each
+# checked in lock-step. A run fails past 256 cycles or when no switch could
+# be measured.
+PERF_SWITCH_TESTS := perf_switch perf_switch_spmv perf_switch_jacc
+
 perf-switch:
 	$(MAKE) -C dv/top build BUILD_JOBS=2
-	@$(call perf_runs,perf_switch,perf_switch)
+	@$(call perf_runs,$(PERF_SWITCH_TESTS),perf_switch)
 
 # A run that fails prints no figure, and the target fails.
 define perf_runs

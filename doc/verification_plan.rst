@@ -195,6 +195,25 @@ Tests
        JACC rows entering, host DMA and aged host reads on the same bank,
        the other slot resuming) and a typical switch, measured from the
        ``PREEMPT`` write to the other kernel's first bundle
+   * - switch time out of a CSR walk (``perf_switch_spmv``,
+       ``perf_switch_jacc``)
+     - top
+     - the pipelined SpMV kernel with its unit-stride loads, and a
+       JACC-mode walk read out block by block, are each stopped ten times:
+       a few bundles after the walk start, at the first bundle after a
+       resume while every queue refetches, and at eight points 8 to 360
+       bundles into the loop after a resume. A host DMA on every bank runs
+       into each switch and the other slot always resumes its image. The
+       eleven switches back into the walking kernel, whose first bundle
+       after a resume may be a CSR pop waiting for its queue to refetch,
+       are measured too. Each switch is measured like ``perf_switch`` and
+       must stay within 256 cycles, and both kernels run to done in
+       lock-step, with y also checked against its exact sums. Whether lines
+       are outstanding at a given request is arranged by timing and is not
+       observed at the ports. ``switch_busy_walk_resume`` repeats the SpMV
+       run with ``CTX_STATUS`` read throughout each switch back into the
+       walking kernel, where bit 2 must stay set until its first bundle
+       issues
    * - CSR and JACC model rules
      - model
      - pops of every queue before any walk give empty chunks and ``csr.pop``

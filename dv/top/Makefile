@@ -42,7 +42,7 @@ RUNS := main_path:1 \
         switch_pingpong:1 switch_pingpong:2 switch_dma:1 switch_dma_staging:1 switch_next:1 \
         switch_jacc_shape:1 switch_halt_bank:1 switch_halt_bank:2 \
         preempt_refused:1 \
-        perf_switch:1 \
+        perf_switch:1 perf_switch_spmv:1 perf_switch_jacc:1 switch_busy_walk_resume:1 \
         preempt_spmv:1 preempt_spmv:2 preempt_jacc:1 \
         fresh_start_next:1 fresh_start_same_slot:1 fresh_start_preempted:1 resume_start:1 \
         page_random:1 page_random:2 page_random:3 page_random:4 page_random:5 \
@@ -60,8 +60,10 @@ RUNS := main_path:1 \
 # An entry is TEST:SEED, or TEST for every seed.
 # reset_core_mid_traffic:1 sees a kernel vst issued before the reset write
 # its 64 bytes as zeros in the reset cycle. The SpMV kernels miss the
-# target of 6 nonzeros a cycle, which their runs check.
-KNOWN_ISSUES := reset_core_mid_traffic:1 spmv_kernel_16 spmv_kernel_32
+# target of 6 nonzeros a cycle, which their runs check. switch_busy_walk_resume
+# reads CTX_STATUS bit 2 clear after a switch back into an SpMV kernel whose
+# first bundle, a CSR pop, has not yet issued.
+KNOWN_ISSUES := reset_core_mid_traffic:1 spmv_kernel_16 spmv_kernel_32 switch_busy_walk_resume
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
