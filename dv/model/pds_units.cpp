@@ -444,7 +444,8 @@ bool Model::page_read(unsigned slot, uint32_t offset, uint32_t& value) const {
 }
 
 // Written groups in group order, each as cfg writes of its written fields in
-// field order. A group live at this point is refused as a whole.
+// field order with a written mode field last. A group live at this point is
+// refused as a whole.
 void Model::apply_page(unsigned slot, bool at_commit) {
   ShadowPage& page = page_[slot & 1];
   if (!page.armed) return;
@@ -460,7 +461,8 @@ void Model::apply_page(unsigned slot, bool at_commit) {
       err_status_ |= 1u << 4;
       continue;
     }
-    for (unsigned f = 0; f < 11; ++f) {
+    for (unsigned k = 1; k <= 11; ++k) {
+      unsigned f = k % 11;
       if (!(page.field_written[g] >> f & 1)) continue;
       if (g == 7 && f == 0) jacc_stop_walk("a shadow page write of the walk mode");
       if (g == 0 && f == 1) flag_events_.push_back({lands, true, page.field[g][f] & 0xF});

@@ -240,9 +240,8 @@ void commit_cases() {
     check_eq(m.sreg(2), 1, "commit walk: row-number position");
   }
   {
-    // In field order the mode comes before the descriptor, so a page that
-    // carries both starts the walk on the old descriptor and then changes
-    // it under the running walk.
+    // The mode is applied after the other fields, so a page that carries
+    // a descriptor and a mode starts the walk on the new descriptor.
     Model m;
     Program p;
     p.s0(commit()).end();
@@ -253,7 +252,8 @@ void commit_cases() {
     m.page_write(0, field_offset(7, 0), 1);
     m.page_write(0, kCtrl, 1);
     run_to_stop(m);
-    check(has_rule(m, 6), "commit walk: mode and descriptor on one page are flagged");
+    check(m.program_errors().empty(), "commit walk: mode and descriptor on one page", first_error(m));
+    check_eq(m.walk().running.rp_base, 0x1000, "commit walk: the walk runs on the page's descriptor");
   }
 }
 
