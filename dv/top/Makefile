@@ -42,14 +42,14 @@ RUNS := main_path:1 \
         switch_pingpong:1 switch_pingpong:2 switch_dma:1 switch_dma_staging:1 switch_next:1 \
         switch_jacc_shape:1 switch_halt_bank:1 switch_halt_bank:2 \
         preempt_refused:1 \
-        perf_switch:1 \
+        perf_switch:1 perf_switch_spmv:1 perf_switch_jacc:1 switch_busy_walk_resume:1 \
         preempt_spmv:1 preempt_spmv:2 preempt_jacc:1 \
         fresh_start_next:1 fresh_start_same_slot:1 fresh_start_preempted:1 resume_start:1 \
         page_random:1 page_random:2 page_random:3 page_random:4 page_random:5 \
         page_random:6 page_random:7 page_random:8 stream_pointer_affine:1 \
         resume_held_wait:1 \
         csr_pop_before_walk:1 csr_gather_before_walk:1 csr_val_before_walk:1 csr_scatter_before_walk:1 \
-        jacc_rd_walk_error:1 jacc_rd_mode_write:1 jacc_rd_trailing_empty:1 \
+        jacc_rd_walk_error:1 jacc_rd_mode_write:1 jacc_rd_trailing_empty:1 csr_descriptor_during_walk:1 \
         jacc_walk_strided_rows:1 jacc_walk_strided_rows:2 jacc_any_order:1 jacc_any_order:2 \
         random_csr:1 random_csr:2 random_csr:3 \
         preempt_spmv_loads:1 csr_restart_after_error:1 \
@@ -59,8 +59,9 @@ RUNS := main_path:1 \
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
 # The SpMV kernels miss the target of 6 nonzeros a cycle, which their runs
-# check.
-KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32
+# check. switch_busy_walk_resume reads CTX_STATUS bit 2 clear after a switch
+# back into an SpMV kernel whose first bundle, a CSR pop, has not yet issued.
+KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32 switch_busy_walk_resume
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
