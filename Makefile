@@ -296,6 +296,8 @@ FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_c
                csr/csr_engine.sby:bmc csr/csr_lines.sby:bmc csr/csr_lines.sby:cover \
                csr/csr_cursor.sby:row_progress csr/csr_cursor.sby:index_progress \
                csr/csr_cursor.sby:row_cover \
+               csr/csr_rowwalk.sby:spmv_bmc csr/csr_rowwalk.sby:jacc_bmc \
+               csr/csr_rowwalk.sby:spmv_cover csr/csr_rowwalk.sby:jacc_cover \
                fifo/fifo.sby:depth2 fifo/fifo.sby:depth4 \
                switch/switch.sby:prove switch/switch.sby:cover \
                dma/dma_own.sby:own dma/dma_own.sby:cover
