@@ -52,10 +52,22 @@ module pds_csr_lines_fv
     .line         (line)
   );
 
+  // GENERATIONS
+  // The harness counts the cancels on its own, wide enough not to wrap
+  // within the depth.
+  logic [3:0] gen_q = '0;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n && cancel_i) begin
+      gen_q <= gen_q + 4'd1;
+    end
+  end
+
   // BANKS
-  // A bank word holds its own bank row and bank number, read the cycle
-  // after its grant.
+  // A bank word holds its own bank row and bank number, and the generation
+  // of the cycle of its grant, read the cycle after the grant.
   logic [VM_BANKS-1:0][VM_ROW_W-1:0] read_row_q;
+  logic [VM_BANKS-1:0][3:0]          read_gen_q;
 
   assign line.grant        = line.want & bank_free_i;
   assign line.sched_ops    = '0;
@@ -63,11 +75,12 @@ module pds_csr_lines_fv
 
   always_ff @(posedge clk_i) begin
     read_row_q <= line.row;
+    read_gen_q <= {VM_BANKS{gen_q}};
   end
 
   always_comb begin
     for (int b = 0; b < VM_BANKS; b++) begin
-      line.rdata[b] = WORD_W'({read_row_q[b], 4'(b)});
+      line.rdata[b] = WORD_W'({read_gen_q[b], read_row_q[b], 4'(b)});
     end
   end
 
@@ -125,14 +138,27 @@ module pds_csr_lines_fv
 
   logic delivered;
   logic data_ok;
+  logic gen_ok;
 
   assign delivered = tracked_q && resp_valid[client_q] && ahead_q == '0;
 
   always_comb begin
     data_ok = 1'b1;
     for (int b = 0; b < VM_BANKS; b++) begin
-      if (resp_data[client_q][b*WORD_W +: WORD_W] != WORD_W'({addr_q, 4'(b)})) begin
+      if (resp_data[client_q][b*WORD_W +: VM_ROW_W+4] != {addr_q, 4'(b)}) begin
         data_ok = 1'b0;
+      end
+    end
+  end
+
+  // Every bank word of a delivered line was read in the current generation.
+  always_comb begin
+    gen_ok = 1'b1;
+    for (int c = 0; c < CLIENTS; c++) begin
+      for (int b = 0; b < VM_BANKS; b++) begin
+        if (resp_valid[c] && resp_data[c][b*WORD_W+VM_ROW_W+4 +: 4] != gen_q) begin
+          gen_ok = 1'b0;
+        end
       end
     end
   end
@@ -143,6 +169,7 @@ module pds_csr_lines_fv
   a_no_stale:     assert property (@(posedge clk_i)
     !rst_n || cancel_i || ((!resp_valid[0] || open_q[0] != '0) && (!resp_valid[CLIENTS-1] || open_q[CLIENTS-1] != '0)));
   a_line_data:    assert property (@(posedge clk_i) !rst_n || cancel_i || !delivered || data_ok);
+  a_gen:          assert property (@(posedge clk_i) !rst_n || gen_ok);
   a_idle:         assert property (@(posedge clk_i) !rst_n || !idle || line.want == '0);
   a_want_granted: assert property (@(posedge clk_i) !rst_n || (line.grant & ~line.want) == '0);
 
