@@ -298,6 +298,8 @@ FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_c
                csr/csr_cursor.sby:row_cover \
                csr/csr_rowwalk.sby:spmv_bmc csr/csr_rowwalk.sby:jacc_bmc \
                csr/csr_rowwalk.sby:spmv_cover csr/csr_rowwalk.sby:jacc_cover \
+               csr/csr_walk.sby:index_bmc csr/csr_walk.sby:row_bmc csr/csr_walk.sby:jacc_bmc \
+               csr/csr_walk.sby:index_cover csr/csr_walk.sby:row_cover csr/csr_walk.sby:jacc_cover \
                fifo/fifo.sby:depth2 fifo/fifo.sby:depth4 \
                switch/switch.sby:prove switch/switch.sby:cover \
                dma/dma_own.sby:own dma/dma_own.sby:cover
