@@ -58,8 +58,10 @@ Proofs
        cancel no line is delivered to a reader that has opened none since,
        so no line or bank word of an older generation reaches a reader. The
        idle signal is raised only with no bank asked for, and a bank is
-       granted only when asked for. The cover task delivers a followed line
-       to the second reader.
+       granted only when asked for. Every bank word of a delivered line was
+       read in the generation of the delivery (``a_gen``), counted by the
+       harness from the cancels. The cover task delivers a followed line to
+       the second reader.
      - bmc, depth 12, and cover, depth 12
      - two readers, two lines each, 16 banks
    * - ``csr_cursor`` row, index and value tasks
@@ -91,6 +93,59 @@ Proofs
      - A first and a second chunk are handed out, a two-chunk walk runs out,
        and a walk cut by an error hands out its second chunk.
      - cover, depth 16
+     - as above
+   * - ``csr_rowwalk`` (row_ptr reader) SpMV and JACC tasks
+     - Each row end handed out is the next non-empty row of the walk, with
+       its row number and the index of its last nonzero counted from
+       ``row_ptr[FIRST]``. No row is skipped, repeated or reordered, and
+       empty rows give none. The walk end rides on the last row when that
+       row is not empty and no row failed, and otherwise comes as one more
+       entry without a row, which is the end marker at a failing row.
+       Nothing follows the walk end. The base is ``row_ptr[FIRST]`` in a
+       walk with rows. The error output needs a failing row and is up at
+       the end marker exactly when a row failed. The two tasks differ in
+       the rule for the end of vector memory.
+     - bmc, depth 12
+     - up to four rows, ``row_ptr`` below 40 (16 in JACC mode), two rows
+       in flight
+   * - ``csr_rowwalk`` cover tasks
+     - A complete walk of two rows of one nonzero each and an empty row, and
+       a walk cut by an error after two non-empty rows.
+     - cover, depth 12
+     - as above
+   * - ``csr_walk`` index, value and row-number tasks (SpMV walk)
+     - Chunk n must hold nonzeros 32n on. One nonzero, chosen by the solver,
+       is checked in the lane it owns: its column index or value as the
+       memory holds it, its row-end bit, and for the row-number queue its
+       row number when it ends a row. A lane past the walk is zero. The
+       index and value lane counts and the row-end count of each chunk are
+       those of the walk. When the queue returns the empty chunk, every
+       chunk of the walk has been handed out and the chosen nonzero exactly
+       once (in the row-number queue, as a row end exactly when it ends its
+       row). A finished cursor reports an error exactly when a row failed,
+       and the chunks stop before that row.
+     - bmc, depth 13 (index) and 8 (row number). The value task does
+       not finish and is not in the target (see below).
+     - up to four rows, ``row_ptr`` below 40 (so up to two chunks), two
+       array lines chosen by the solver, two lines buffered
+   * - ``csr_walk`` JACC task
+     - The value queue sends row m of the stream as nonzero m of the walk.
+       The chosen nonzero's row carries the 20 bytes the memory holds at
+       ``VAL_BASE + 20k`` and a block end exactly when it is the last
+       nonzero of its CSR row. No row is sent past the walk, and a finished
+       value cursor has sent every row of the walk, the chosen one once.
+       Each pop of the row-number queue returns the next non-empty row of
+       the walk in lane 0 with a one-lane mask, only after the block end of
+       that row has been sent, and the empty result comes only after the
+       last one. Both cursors report an error exactly when a row failed.
+     - bmc, depth 14
+     - up to four rows, ``row_ptr`` below 16, four lines of JACC rows
+       chosen by the solver
+   * - ``csr_walk`` cover tasks
+     - A complete walk of two rows of one nonzero each and an empty row, in
+       the index and row-number queues and in JACC mode, and a walk cut by
+       an error. In JACC mode also rows sent in two cycles in a row.
+     - cover, depth 14
      - as above
    * - ``csr_engine`` (whole CSR engine)
      - With every bank granted in any cycle the harness leaves it free, the
@@ -207,7 +262,80 @@ its first chunk, so at depth 19 its chunk checks are not reached. Its proof
 covers the start of the walk, the first reads on the port and walks that end
 without a chunk.
 
-Every proof in the table passed. A planted fault in a copy of the FIFO (the
+The walk proofs are split in two, because the whole cursor does not reach
+the end of a walk in the time the target allows. ``csr_rowwalk`` runs the
+row_ptr reader alone on the memory above and checks its stream of row ends
+entry by entry. ``csr_walk`` builds the cursors with an abstract row walker
+(``formal/csr/pds_csr_rowwalk_stub.sv``) in place of the reader. It hands
+out exactly that stream at a pace the solver chooses, from the cycle after
+go on, and raises the base and the error at any time the reader could. The
+cursor proofs thus rely on the stream property, which holds for the reader
+to depth 12. The abstract walker can hand out its first row end in the
+cycle after go, earlier than the reader, so a depth of ``csr_walk`` covers
+walks that the cursor with its reader finishes only some cycles later.
+
+Both walk harnesses start one walk in the first cycle after reset, with no
+mode write, resume or restore during it, which the ``csr_cursor`` and
+``csr_engine`` proofs cover. ``FIRST`` and ``END`` are free with ``END`` at
+most 4. In ``csr_walk`` the lines from the first line of the array on are
+chosen by the solver and held (two lines of ``col_idx`` or values, or four
+of JACC rows), and every other line reads as zero. ``COL_BASE`` and
+``VAL_BASE`` are free above line 0, so walks that pass the end of vector
+memory are included. The memory accepts reads one a cycle in any pattern
+and answers them in order after any delay. Pops and the ready of the JACC
+row stream are free. One nonzero of the walk is chosen by the solver and
+held, so each property is checked for every nonzero without a scoreboard.
+The cursors are built with two rows in flight and two lines buffered.
+
+The walk proofs were run one or two at a time on the shared machine at a
+load average of about 19, so the processor times in parentheses are the
+better guide. ``csr_rowwalk`` passed in 351 seconds (125) in SpMV mode and
+151 seconds (71) in JACC mode. ``csr_walk`` passed in 386 seconds (151) for
+the index queue and 348 seconds (181) in JACC mode. The row-number task
+passed at depth 9 in 870 seconds (424), and the target runs it at depth 8,
+which that run had passed after 296 seconds. The value task did not finish
+at depth 13. It was stopped after 608 seconds in step 11 with the step
+undecided, so the value queue is not proved and its task is left out of
+the target. The cover tasks reached a complete walk of two rows of one
+nonzero each and an empty row in step 10 of the row_ptr reader, step 7 of
+the row-number queue, step 12 of the index queue and step 13 in JACC mode,
+so each bounded proof above checks complete walks of that shape. JACC rows
+were sent in two cycles in a row from step 11. With ``a_gen`` added, the
+line-read task passed in 468 seconds (275).
+
+Each walk proof failed on a copy of the design with a planted fault:
+
+.. list-table::
+   :header-rows: 1
+
+   * - copy
+     - task
+     - failed
+   * - row_ptr reader whose failing row ends nothing
+     - ``csr_rowwalk`` SpMV
+     - ``a_has_row``, step 9
+   * - cursor that puts the row end of every odd row one lane late
+     - ``csr_walk`` row number
+     - ``a_row_lane`` and ``a_row_mask``, step 5
+   * - cursor whose index lanes take the element after their own
+     - ``csr_walk`` index
+     - ``a_lane``, step 11
+   * - cursor whose JACC rows step by 16 bytes
+     - ``csr_walk`` JACC
+     - ``a_row_data``, step 12
+   * - row-number cursor that ignores the sent block ends
+     - ``csr_walk`` JACC
+     - ``a_block_sent``, step 5
+   * - line reads that keep their open lines at a cancel
+     - ``csr_lines``
+     - ``a_gen``, step 5
+
+The JACC copy passed at depth 11 and failed only in step 12, and the
+complete walk of its cover needs depth 14, so the JACC task runs to depth
+14. These runs were made by hand and are not part of the target.
+
+Apart from the value task of ``csr_walk``, every proof in the table
+passed. A planted fault in a copy of the FIFO (the
 read index never advanced) failed ``a_in_order`` at step 4, and a progress
 bound of 11 cycles failed for the row-number queue, which handed out its
 first chunk 12 cycles after go. A planted fault in a copy of the switch
@@ -303,11 +431,25 @@ the Verilator build.
 Left out
 --------
 
-- JACC mode, the row stream to JACC and the gate of row numbers by sent
-  block ends. The harnesses never start a JACC walk.
-- The lane count, lanes and mask of index and value chunks as safety
-  checks, which need a depth beyond 16. The runs did not reach that depth
-  in the time the target allows. The ``CONTENT`` parameter of the cursor harness holds these checks.
+- JACC mode in the engine: the switch hold that withdraws a JACC row, the
+  index queue that counts as ended, and a mode write or restart during a
+  JACC walk. ``csr_walk`` checks the value and row-number cursors alone.
+- The rate of one JACC row a cycle as a safety property. ``csr_walk`` only
+  covers rows sent in two cycles in a row.
+- The value queue in ``csr_walk``, whose task did not finish step 11 at
+  depth 13. Its lanes and mask are not proved, since the cursor harness
+  hands out no value chunk within its depth either.
+- Unbounded walk proofs. The walk proofs are bounded at the depths above,
+  and no invariants for k-induction of the cursor were found.
+- Walks longer than four rows, ``row_ptr`` values of 40 or more (16 in
+  JACC mode), and so more than two chunks or 15 JACC rows.
+- Walks with a restart. The walk proofs start one walk and never flush it,
+  so the generation drop is proved at the line reads (``a_gen``) and the
+  cursor harnesses model the drop of answers at a flush.
+- The lane count, lanes and mask of index and value chunks on the whole
+  cursor, which need a depth beyond 16. ``csr_walk`` checks the index
+  chunks with the abstract row walker, and the ``CONTENT`` parameter of the
+  cursor harness holds the same checks on the whole cursor.
 - Unbounded proofs of the cursor and the engine. k-induction of the
   arbiter fails without invariants on its internal state, and the cursor
   and engine proofs are bounded at the depths above.
