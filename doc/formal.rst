@@ -292,11 +292,10 @@ load average of about 19, so the processor times in parentheses are the
 better guide. ``csr_rowwalk`` passed in 351 seconds (125) in SpMV mode and
 151 seconds (71) in JACC mode. ``csr_walk`` passed in 386 seconds (151) for
 the index queue and 348 seconds (181) in JACC mode. The row-number task
-passed at depth 9 in 870 seconds (424), and the target runs it at depth 8,
-which that run had passed after 296 seconds. The value task did not finish
-at depth 13. It was stopped after 608 seconds in step 11 with the step
-undecided, so the value queue is not proved and its task is left out of
-the target. The cover tasks reached a complete walk of two rows of one
+passed at depth 9 in 870 seconds (424), and at depth 8, which the target
+runs, in 139 seconds (126). The value task did not finish at depth 13. It
+was stopped after 608 seconds in step 11 with the step undecided, so the
+value queue is not proved and its task is left out of the target. The cover tasks reached a complete walk of two rows of one
 nonzero each and an empty row in step 10 of the row_ptr reader, step 7 of
 the row-number queue, step 12 of the index queue and step 13 in JACC mode,
 so each bounded proof above checks complete walks of that shape. JACC rows
