@@ -439,7 +439,7 @@ Left out
   depth 13. Its lanes and mask are not proved, since the cursor harness
   hands out no value chunk within its depth either.
 - Unbounded walk proofs. The walk proofs are bounded at the depths above,
-  and no invariants for k-induction of the cursor were found.
+  and k-induction was not tried on them.
 - Walks longer than four rows, ``row_ptr`` values of 40 or more (16 in
   JACC mode), and so more than two chunks or 15 JACC rows.
 - Walks with a restart. The walk proofs start one walk and never flush it,
