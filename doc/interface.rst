@@ -1830,7 +1830,8 @@ that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
      - ``CTX_STATUS``
      - RO
      - bit 0 slot 0 image valid, bit 1 slot 1 image valid, bit 2 switch in
-       progress
+       progress (from the accepted ``PREEMPT`` until the incoming kernel's
+       first bundle issues, or until it halts, faults or is aborted first)
 
 ``IRQ_STATUS`` bit 8 is set when a switch ends with the other kernel's first
 bundle.

@@ -268,12 +268,27 @@ module pds_ctrl_switch
 
   assign switch_done_o = irq_armed_q && issue_i;
 
+  // A switch stays in progress after the start until the incoming kernel's
+  // first bundle, which may wait on a refetching queue. A halt before that
+  // bundle ends it as seen by the debugger, though the interrupt stays armed.
+  logic first_pending_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      first_pending_q <= 1'b0;
+    end else if (start_o && switch_q) begin
+      first_pending_q <= 1'b1;
+    end else if (issue_i || fault_i || abort_i || halted_i) begin
+      first_pending_q <= 1'b0;
+    end
+  end
+
   // STATUS
   assign busy_o        = state_q != SW_IDLE;
   assign stopping_o    = state_q == SW_STOP;
   assign busy_slot_o   = slot_q;
   assign applying_o    = state_q == SW_APPLY;
-  assign switching_o   = switch_q;
+  assign switching_o   = switch_q || first_pending_q;
   assign image_valid_o = image_valid_q;
   assign next_queued_o = next_queued_q;
   assign next_slot_o   = next_slot_q;
