@@ -341,6 +341,10 @@ Interrupts
 its event and cleared by writing one. An event in the same cycle as the clear
 wins, so no event is lost.
 
+Bit 2 is set once per halt, when the core halts on a breakpoint, a step or a
+halt request. A clear written while the core stays halted holds until the core
+halts again. A fault halts the core without setting bit 2.
+
 Instruction set
 ---------------
 
