@@ -1025,6 +1025,13 @@ module tb_pds_ctrl #(
     check(run.halt_req === 1'b0, "halt_req dropped once halted");
     expected_irq[IRQ_HALTED] = 1'b1;
     check_irq_state("halt raises bit 2");
+
+    // bit 2 marks the halt, not the halted state, so a clear holds while halted
+    write_ok(A_IRQ_STATUS, 32'(1 << IRQ_HALTED));
+    expected_irq[IRQ_HALTED] = 1'b0;
+    repeat (8) @(negedge clk);
+    check(run.halted === 1'b1, "still halted after the clear of bit 2");
+    check_irq_state("bit 2 stays clear while halted");
     read_expect(A_STATUS, {16'h1456, 12'h0, 4'b0111}, OKAY, "STATUS halted");
     write_expect(A_BANK1, 32'h0, 4'hF, SLVERR, "write to the halted kernel's bank");
 
@@ -1056,6 +1063,12 @@ module tb_pds_ctrl #(
     write_ok(A_DBG_CTRL, 32'h4);
     check(step_count == 1, "step pulse");
     wait_halted(20, "halt after step");
+    expected_irq[IRQ_HALTED] = 1'b1;
+    check_irq_state("step raises bit 2 again");
+    write_ok(A_IRQ_STATUS, 32'(1 << IRQ_HALTED));
+    expected_irq[IRQ_HALTED] = 1'b0;
+    repeat (8) @(negedge clk);
+    check_irq_state("bit 2 stays clear after the step");
     write_ok(A_DBG_CTRL, 32'h2);
     check(resume_count == 1, "resume pulse");
     check(run.halted === 1'b0, "running after resume");
