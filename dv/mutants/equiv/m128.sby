@@ -1,0 +1,53 @@
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top ctrl_wrap pds_pkg.sv pds_ctrl_pkg.sv pds_runctl_if.sv pds_progwr_if.sv pds_vmport_if.sv pds_regbus_if.sv pds_dbg_if.sv pds_irq_if.sv pds_cfg_load_if.sv pds_ctrl_switch.sv pds_ctrl_page.sv pds_ctrl_host.sv gold/pds_ctrl.sv ctrl_wrap.sv
+prep -top ctrl_wrap
+flatten
+memory_map
+opt_clean
+rename ctrl_wrap gold
+design -stash gold
+
+read_slang --top ctrl_wrap pds_pkg.sv pds_ctrl_pkg.sv pds_runctl_if.sv pds_progwr_if.sv pds_vmport_if.sv pds_regbus_if.sv pds_dbg_if.sv pds_irq_if.sv pds_cfg_load_if.sv pds_ctrl_switch.sv pds_ctrl_page.sv pds_ctrl_host.sv gate/pds_ctrl.sv ctrl_wrap.sv
+prep -top ctrl_wrap
+flatten
+memory_map
+opt_clean
+rename ctrl_wrap gate
+design -stash gate
+
+# Memories are mapped to registers above, so that every register is compared except the
+# halted flag of the last cycle, which is compared from the second cycle after reset on.
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+expose -dff -shared gold/w:* gold/w:u_dut.halted_prev_q %d gate/w:* gate/w:u_dut.halted_prev_q %d
+miter -equiv -flatten -make_outputs gold gate miter
+
+read_verilog -formal m128_top.v
+prep -top m128_top
+flatten
+setundef -undriven -anyseq
+
+[files]
+rtl/common/pds_pkg.sv
+rtl/ctrl/pds_ctrl_pkg.sv
+rtl/common/pds_runctl_if.sv
+rtl/common/pds_progwr_if.sv
+rtl/common/pds_vmport_if.sv
+rtl/common/pds_regbus_if.sv
+rtl/common/pds_dbg_if.sv
+rtl/common/pds_irq_if.sv
+rtl/common/pds_cfg_load_if.sv
+rtl/ctrl/pds_ctrl_switch.sv
+rtl/ctrl/pds_ctrl_page.sv
+rtl/ctrl/pds_ctrl_host.sv
+gold/pds_ctrl.sv gold/pds_ctrl.sv
+gate/pds_ctrl.sv gate/pds_ctrl.sv
+ctrl_wrap.sv
+m128_top.v
