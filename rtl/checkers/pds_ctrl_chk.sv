@@ -64,6 +64,11 @@ module pds_ctrl_chk
     !rst_ni |-> !(vm_req || progwr_req || regs_req)
   ) else $error("host window, program bank or DMA register request during reset");
 
+  a_idle_after_reset: assert property (
+    @(posedge clk_i)
+    !rst_ni |=> !(core_running || core_halted)
+  ) else $error("core running or halted in the first cycle after reset");
+
   // ONE TRANSACTION AT A TIME
   logic write_open;
   logic read_open;
