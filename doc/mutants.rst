@@ -721,10 +721,12 @@ that adds the step passed the baseline and killed the row in 50 s. The first
 readout after the reset mismatched, because the shape stayed at the full
 layout, so m103 has left ``known.csv``.
 
-m113, and m127 on the same line after the line moved, clear ``finish`` in the default branch of the host transaction's step
-case in ``pds_ctrl``. The step register is reset to ``STEP_DECIDE`` and only
-ever takes named steps, so the branch is not taken after reset. It can be
-taken while reset is asserted, though. The response registers (``resp_q``,
+m113, and m127 on the same line after the line moved, clear ``finish`` in
+the default branch of the host transaction's step case, which is in
+``pds_ctrl_host`` since host control was split. The step register is reset to
+``STEP_DECIDE`` and only ever takes named steps, so the branch is not taken
+after reset. It can be taken while reset is asserted, though. The response
+registers (``resp_q``,
 ``rdata_q``) have no reset and load on ``finish`` from the state found at
 power-up, so the response fields at the pins can differ from reset until the
 first response. The host does not sample them then, because ``bvalid`` and
@@ -755,11 +757,11 @@ ends in a proof. The script copies the RTL to ``build/mutants/equiv_<id>``
 and applies the row's fault to a second copy of the row's file from the
 table's line, old text and new text, as ``run.py`` does. A row whose line has
 moved is refused. m033 is checked by a Yosys equivalence script (``.ys``), and
-m090 by a SymbiYosys miter (``.sby``), which is built as follows. The miter
-of m127 and its host control wrapper left with the row.
+m048, m090, m127 and m128 by SymbiYosys miters (``.sby``), which are built as
+follows.
 
-- A wrapper puts the unit on plain ports (``m090_wrap.sv`` for decode). It
-  is read twice, once with the
+- A wrapper puts the unit on plain ports (``m090_wrap.sv`` for decode,
+  ``ctrl_wrap.sv`` for host control). It is read twice, once with the
   original file and once with the faulted copy, and memories are mapped to
   registers.
 - ``expose -dff`` makes every register of both copies an output, except the
@@ -777,6 +779,8 @@ sharing the machine with other builds. The miters of m090, m113 and m114 took
 88, 130 and 79 s, and m033 took 2.5 s on its own. After the switch sequencer
 changed ``pds_ctrl``, ``python3 dv/mutants/equiv/prove.py m127`` proved the
 m113 miter, renamed for its new row, again. ``make mutant-proofs`` runs in CI.
+With the host control miters of the restored rows, it proved all five (m033,
+m048, m090, m127 and m128) in 510 s, beside a top-level test run.
 
 We checked that each miter can fail, on copies with faults that do change
 the behaviour. Keeping ``step_q`` set after a stepped bundle in decode
@@ -816,6 +820,75 @@ proof, so it stands for both. m114's statement (the halt request's reset
 value) is gone from the design, so it stays out. No other row that left
 the table was a listed survivor when it left (checked against the history
 of ``known.csv``).
+
+The four host control rows are settled as follows. One is killed by a new
+test and three are proved equivalent. The three miters share ``ctrl_wrap.sv``,
+the wrapper of the earlier m113 miter. It now reads the host transaction's
+registers in ``pds_ctrl_host`` and has the outputs and masks that the m048
+and m128 miters need.
+
+m046 loads ``halted_prev_q`` with zero instead of the halted flag, so
+``IRQ_STATUS`` bit 2 is set again in every cycle while the core stays halted.
+The host control test read the bit after a halt but never cleared it while
+the core was halted. The specification (section Interrupts) now says that the
+bit is set once per halt. The test clears the bit while the core is halted,
+once after the halt request and once after a single step, and reads
+``IRQ_STATUS`` eight cycles after each clear, expecting the bit clear. It also
+expects the step to set the bit again. ``python3 dv/mutants/run.py m046
+--parallel 2 --build-jobs 1`` passed the baseline (162 s) and killed the row
+in 16 s, at the first read after the clear, so m046 has left ``known.csv``.
+
+m048 sets the host transaction's strobe register to all ones on a read
+instead of zero. A read then shows all-ones strobes on the vector-memory
+port, and a read of a program bank or a DMA register loads the last write's
+data into the bus write register, which fetch and the DMA registers see as
+write data. None of the three takes write data or strobes without a write
+request. The VLSU host port (``pds_vlsu_port``) forms its column needs, write
+enables and merge only under ``we_i``, the DMA writes a register only under
+``regs.we``, and fetch writes the merged line only for a request with ``we``
+set. This was read, not proved. ``m048.sby`` compares every register and
+output of the two copies of ``pds_ctrl``, with these exceptions:
+
+- Write data and strobes of the three ports are compared only while the port
+  raises a write request.
+- The strobe register is compared only while the transaction is a write.
+- The bus write register is compared only through the ports.
+
+The miter also asserts that a merge step belongs to a write, because a merge
+loads write data under the strobes. ``python3 dv/mutants/equiv/prove.py
+m048`` proved it in 118 s. Without the masks the miter is not proved, and a
+bounded run of it (depth 6) fails at step 1, where a start state that takes a
+read in the reset cycle shows all-ones strobes on the vector-memory port.
+
+m127 is the m113 miter on the split files. ``m127.sby`` reads the original
+and the faulted ``pds_ctrl_host.sv``, with ``pds_ctrl.sv`` and the other host
+control files from the RTL, and masks, compares and asserts as described for
+m113 above. ``python3 dv/mutants/equiv/prove.py m127`` proved it in 99 s.
+
+m128 resets ``halted_prev_q`` to one. ``m128.sby`` compares every register
+except ``halted_prev_q``, which the wrapper shows as zero in the first cycle
+after reset, so the miter holds for a reset of any length. The miter assumes
+that the halted input is low in the first cycle after reset, and it needs
+that assumption. Without it the miter is not proved, and a bounded run
+(depth 6) fails at step 2 with the core halted in the first cycle after reset,
+where only the original copy sets ``IRQ_STATUS`` bit 2. The assumption holds
+in ``pds_top``, because the input is decode's halted flag, which is low while
+decode's ``running_q`` is low, and decode clears ``running_q`` with the same
+reset. The specification (section Reset) also leaves both kernel slots idle
+after reset. The new assertion ``a_idle_after_reset`` in ``pds_ctrl_chk``
+checks in simulation that the core is neither running nor halted in the cycle
+after a reset cycle. It held in the three seeds of the host control test
+under both simulators, and in 36 of the 130 Verilator runs of the top-level
+list, which include every reset test and the debug and run-control tests
+(``reset_core_mid_traffic`` seed 1 failed as its known issue does). The
+other top-level runs were not made with it.
+``python3 dv/mutants/equiv/prove.py m128`` proved the miter in 91 s.
+
+Each of the three miters fails on a copy that holds a behaviour-changing
+fault besides the row's own. Inverting ``finish`` in ``STEP_WAIT_STOP``
+(m127), the fault of m046 (m128) and all-ones strobes on every write (m048)
+each gave an induction counterexample, in 157, 123 and 148 s, so none was
+proved. The proofs ran two at a time on a machine shared with other builds.
 
 Limits
 ------
