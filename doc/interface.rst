@@ -2002,6 +2002,10 @@ then one 128-bit field per queue ``q`` (0 index, 1 value, 2 row number) at bit
    * - +66
      - no walk has run since the mode write
 
+After reset, and after the clear of a fresh start, row 37 is zero except bit
++66 of each queue field. The JACC mode bit is set only by a mode write of 2
+and by a restored row that holds it.
+
 Row 38 holds the kernel's DMA staging descriptor and the ALU carry.
 
 .. list-table::

@@ -847,7 +847,7 @@ module tb_pds_csr;
   endtask
 
   task automatic reset_in_walk();
-    random_walk(0, 100 + below(100), 1);
+    random_walk(chance(50), 100 + below(100), 1);
     random_paces();
     start_walk();
     repeat (20 + below(300)) @(negedge clk);
@@ -856,6 +856,7 @@ module tb_pds_csr;
     rst_n = 1'b0;
     repeat (1 + below(3)) @(negedge clk);
     rst_n = 1'b1;
+    check_idle_image("reset in a walk");
     spmv_walk("walk after reset", 50 + below(100), 0);
   endtask
 
@@ -1015,6 +1016,30 @@ module tb_pds_csr;
     ctx_req = '0;
   endtask
 
+  // IDLE IMAGE
+  // After reset or the clear of a fresh start the walk's row is zero but for
+  // the no-walk flag of each queue field.
+  localparam int unsigned IMAGE_QUEUE_LSB  = 256;
+  localparam int unsigned IMAGE_QUEUE_STEP = 128;
+  localparam int unsigned IMAGE_FRESH_BIT  = 66;
+
+  int unsigned idle_images;
+
+  task automatic check_idle_image(string name);
+    ctx_row_t image;
+    ctx_row_t expected;
+    expected = '0;
+    for (int q = 0; q < 3; q++) begin
+      expected[IMAGE_QUEUE_LSB + IMAGE_QUEUE_STEP * q + IMAGE_FRESH_BIT] = 1'b1;
+    end
+    ctx_read(CTX_ROW_CSR, image);
+    if (image !== expected) begin
+      errors++;
+      $error("%s: walk row %h, expected %h", name, image, expected);
+    end
+    idle_images++;
+  endtask
+
   int unsigned quiet_max;    // cycles from a hold to quiet
   int unsigned stops_done;
 
@@ -1137,6 +1162,7 @@ module tb_pds_csr;
     // the other kernel
     ctx_clear();
     if (chance(50)) begin
+      check_idle_image(name);
       check_field(name, CSR_F_MODE, '0);
       check_field(name, CSR_F_RP_BASE, '0);
       check_field(name, CSR_F_END, '0);
@@ -1253,6 +1279,7 @@ module tb_pds_csr;
     switches_done  = 0;
     quiet_max      = 0;
     idle_checks    = 0;
+    idle_images    = 0;
     fence_walks    = 0;
     scribbling     = 1'b0;
     scribbles      = 0;
@@ -1286,6 +1313,7 @@ module tb_pds_csr;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
+    check_idle_image("image after reset");
     idle_pops("pops after reset");
     measure_spmv();
     measure_jacc(1'b0, jacc_rate);
@@ -1326,11 +1354,11 @@ module tb_pds_csr;
              walks_done, jacc_walks, error_walks, ahead_runs, resumes_done, chunks_checked, lanes_checked, reads);
     $display("tb_pds_csr: %0d context switches (%0d onto a cleared walk, %0d after another walk, %0d inside a row), quiet at most %0d cycles after a hold",
              switches_done, switch_clears, switch_disturbs, switch_mid_row, quiet_max);
-    $display("tb_pds_csr: %0d bank words read, %0d bank refusals, %0d stops dropping lines, %0d fenced walks, %0d bytes written beside walks, %0d idle pop checks",
-             reads, line_waits, stops_done, fence_walks, scribbles, idle_checks);
+    $display("tb_pds_csr: %0d bank words read, %0d bank refusals, %0d stops dropping lines, %0d fenced walks, %0d bytes written beside walks, %0d idle pop checks, %0d idle images",
+             reads, line_waits, stops_done, fence_walks, scribbles, idle_checks, idle_images);
     if (walks_done < 100 || error_walks < 20 || jacc_walks < 20 || chunks_checked < 5000 || resumes_done < 20
         || switches_done < 2 * CONTEXT_WALKS || switch_clears < 4 || switch_disturbs < 4
-        || switch_mid_row < 4 || fence_walks < 8 || stops_done < 4 || scribbles < 1000 || idle_checks < 3 || line_waits < 1000) begin
+        || switch_mid_row < 4 || fence_walks < 8 || stops_done < 4 || scribbles < 1000 || idle_checks < 3 || idle_images < 9 || line_waits < 1000) begin
       errors++;
       $error("traffic too thin to judge the CSR walk");
     end
