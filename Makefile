@@ -281,8 +281,9 @@ MUTANT_TIMEOUT  ?= 1200
 mutants:
 	python3 dv/mutants/run.py --tests $(MUTANT_TESTS) --parallel $(MUTANT_PARALLEL) --timeout $(MUTANT_TIMEOUT)
 
-# One proof per script in dv/mutants/equiv, run one after another; anything but a proof fails
-MUTANT_PROOFS := $(sort $(basename $(notdir $(wildcard dv/mutants/equiv/m*.ys dv/mutants/equiv/m*.sby))))
+# One proof per row in dv/mutants/equiv, run one after another, with its <id>_base.sby where
+# there is one; anything but a proof fails
+MUTANT_PROOFS := $(sort $(filter-out %_base,$(basename $(notdir $(wildcard dv/mutants/equiv/m*.ys dv/mutants/equiv/m*.sby)))))
 
 .PHONY: mutant-proofs
 mutant-proofs:

@@ -60,6 +60,16 @@ def main():
     proved = status == 0
     if proved and script.suffix == ".sby":
         proved = "DONE (PASS" in log.read_text()
+
+    # Yosys's equiv_induct has no base case, so a script that uses it may come with a bounded
+    # check of the first cycles after a common start, equiv/<id>_base.sby, which must pass too.
+    base = HERE / f"{args.id}_base.sby"
+    if proved and base.exists():
+        shutil.copy(base, work)
+        start = len(log.read_text())
+        status, _ = run.run_logged(["sby", "-f", "-d", "base", base.name], work, log,
+                                   time.monotonic() + args.timeout)
+        proved = status == 0 and "DONE (PASS" in log.read_text()[start:]
     outcome = "equivalent" if proved else ("time-out" if status is None else "not proved")
     print(f"{args.id}: {outcome}, log in {log}")
     return 0 if proved else 1
