@@ -542,7 +542,8 @@ baselines passed, and nine rows were killed. m146 survived. It sets
 ``half_exp`` to all ones in the branch of ``pds_vfma_unpack`` that is built
 where ``WIDEN`` is 0, and there ``half_exp`` is read only under
 ``WIDEN && half_i``, which is constant false. It looks equivalent, but no
-proof was run, so it is listed in ``known.csv`` and not waived.
+proof was run, so it is listed in ``known.csv`` and not waived. It has since
+been proved (see Closing the datapath survivors).
 
 ==== ====== ======== ======== ====== ========= ==============================
 Id   Unit   Class    Operator Test   Result    Action
@@ -669,7 +670,8 @@ ports, with DMA and host widths, are unchanged. A copy with a real fault in
 the enable (``we_i || !partial``) fails the same check. The arbiter side of
 the argument was read, not proved. A full eqy run on the wrapper was stopped
 after 5 minutes, because it split the ports into thousands of one-bit
-partitions.
+partitions. The row is now listed as proved rather than waived (see Closing
+the datapath survivors).
 
 m043 changes the DMA's register read data on writes and on unmapped offsets
 to the value of the decoded field instead of zero. We waived it as equivalent
@@ -677,7 +679,8 @@ at the core. ``pds_ctrl`` is the only reader of that data, and it returns zero
 for a register write and for any error response, and every unmapped offset
 answers with an error. This was read, not proved by a tool. The register bus
 interface sets no value for read data in those cases, so no unit check was
-added.
+added. The row was restored later and is now proved by a tool (see Closing
+the datapath survivors).
 
 The fourth draw left four survivors. One is killed by a new check, one is
 waived as equivalent, and two are listed in ``known.csv`` with a planned proof
@@ -699,7 +702,8 @@ m078 changes the default of ``lane_en`` in ``pds_jacc_rd`` from zero to all
 ones. We waived it as equivalent. The loop that follows the default assigns
 both lanes of each of the 16 output values, which is all 32 bits of
 ``lane_en``, in every evaluation, so the default never reaches an output. This
-was read, not proved by a tool.
+was read, not proved by a tool. It is now proved (see Closing the datapath
+survivors).
 
 m090 sets ``step_q`` instead of clearing it when a preempted kernel stops in
 ``pds_decode``. ``step_q`` is read only while ``running_q`` is set, only a
@@ -754,9 +758,11 @@ another through ``dv/mutants/equiv/prove.py <id>``, and fails unless each one
 ends in a proof. The script copies the RTL to ``build/mutants/equiv_<id>``
 and applies the row's fault to a second copy of the row's file from the
 table's line, old text and new text, as ``run.py`` does. A row whose line has
-moved is refused. m033 is checked by a Yosys equivalence script (``.ys``), and
-m090 by a SymbiYosys miter (``.sby``), which is built as follows. The miter
-of m127 and its host control wrapper left with the row.
+moved is refused. m033, m043 and m146 are checked by Yosys equivalence
+scripts (``.ys``), and m078 and m090 by SymbiYosys miters (``.sby``), which are
+built as follows. A script may come with ``<id>_base.sby``, a bounded check of
+its first cycles that ``prove.py`` runs after it and that must pass too
+(m043). The miter of m127 and its host control wrapper left with the row.
 
 - A wrapper puts the unit on plain ports (``m090_wrap.sv`` for decode). It
   is read twice, once with the
@@ -765,8 +771,9 @@ of m127 and its host control wrapper left with the row.
 - ``expose -dff`` makes every register of both copies an output, except the
   few that the script names, and ``miter -equiv`` compares all outputs of the
   two copies on shared inputs.
-- The top (``<id>_top.v``) holds reset low in the first cycle and assumes
-  that both copies start in the same arbitrary state. From the next cycle on
+- The top (``<id>_top.v``) assumes that both copies start in the same
+  arbitrary state. The m090 top also holds reset low in the first cycle, and
+  the m078 top leaves reset free. From the next cycle on
   it asserts equal outputs, and so equal registers. The registers left out
   are compared through wrapper outputs that state their invariant.
 - Since every register is compared, the assertion is inductive, and
@@ -817,9 +824,106 @@ value) is gone from the design, so it stays out. No other row that left
 the table was a listed survivor when it left (checked against the history
 of ``known.csv``).
 
+Closing the datapath survivors
+------------------------------
+
+The restored rows of the DMA and the CSR walk and the listed or waived rows of
+the FMA slot, JACC and load-store slot were each killed or proved as follows.
+The rows were run with ``python3 dv/mutants/run.py <ids> --parallel 2
+--build-jobs 1`` and the proofs with ``python3 dv/mutants/equiv/prove.py
+<id>``, on a machine shared with other builds.
+
+m043 changes the DMA's register read data after a mapped write and after an
+unmapped read from zero to the decoded field. The interface specification
+gives no value for the DMA's register port in those cases, so no unit check
+can kill the row, and we proved it equivalent at the level of host control
+and the DMA together, which is where it is equivalent. ``m043_wrap.sv``
+joins ``pds_ctrl_host`` and ``pds_dma`` by their register bus and leaves every
+other port of both free in every cycle. ``pds_ctrl_host`` is the only reader
+of that bus in the core, which was read, not proved. The proof has two parts:
+
+- ``m043.ys`` matches every register and named wire of the original and
+  faulted copies, except the read data registers of both modules and the two
+  wires between them. The wrapper adds ``dma_read_data_o``, the DMA's read
+  data gated by an answered read with no error while host control waits for
+  it, and the host's own AXI4-Lite read data is zero with an error response.
+  ``equiv_simple -seq 2`` and ``equiv_induct -seq 2`` prove every matched
+  signal, so the two copies never diverge once they have agreed for two
+  cycles.
+- ``m043_base.sby`` checks that base case. It is a miter with every matched
+  wire as an output, both copies in one arbitrary start state (the read data
+  registers included), reset free, and a bounded check with bitwuzla of the
+  first three cycles.
+
+``python3 dv/mutants/equiv/prove.py m043`` proved all 29,101 matched bits in
+281 s and passed the base case in 59 s. On a copy with a fault in the same
+statement that does change behaviour (reads answered with zero, writes with
+the field), the equivalence script left 64 bits unproved and the base case
+gave a counterexample at cycle 1. m043 is therefore listed as proved, with
+the level and the reading above.
+
+m064 inverts ``reader_start`` where a CSR cursor loads the element offset of
+its array in the head line. It survived when the CSR port read 32 bytes at a
+time. With the whole-line reads the fault reloads the offset from the pop
+position in every cycle, so a chunk built ahead of the pops takes its lanes
+from the wrong half of the line. The CSR unit test already draws every array
+base at a 2-byte alignment. Run on copies of the restored table (commit
+42abdbd) and again on the change below, the baseline passed and the row was
+killed both times by the value queue check (``value chunk 1``), so m064 has
+left ``known.csv`` with no new test.
+
+m066 resets the CSR walk's JACC mode flag to one. The queues behave alike in
+both modes before a walk starts, so pops and the group 7 fields are the same
+either way, and the row survived the first run above. The flag is saved in the
+walk's context row (bit 175), though, and that row is written to the context
+area in vector memory, where the host can read it. The interface
+specification (section Row packing) now states the row after reset and after
+the clear of a fresh start: zero except the no-walk flag of each queue field.
+The CSR unit test reads the row back over the context port right after the
+first reset, after each reset in the middle of a walk, and after each cleared
+fresh start (31 to 44 reads a seed, at least 9 required), and about half of
+the walks that are reset are now JACC walks. The five seeds of ``make -C
+dv/unit/csr test`` pass. On copies of the change the baseline passed and the
+row was killed by the first read after reset, which found bit 175 set.
+
+m146 sets ``half_exp`` to all ones in the ``g_no_half`` branch of
+``pds_vfma_unpack``. ``m146.ys`` reads the unpacker at the three parameter
+sets that ``pds_vfma_fp_lane`` instantiates (fp16 with ``WIDEN`` 0, fp32 with
+``WIDEN`` 0 and fp32 with ``WIDEN`` 1) and proves all 107 output bits of the
+original and faulted copies equal with ``equiv_simple``. The unpacker is
+combinational, so no unrolling or start state is involved. ``half_i`` is a
+free input, which covers more than the FMA slot, where it is tied low for
+both ``WIDEN`` 0 instances. The proof took about a second. A copy that also
+sets ``half_exp`` to all ones in the ``g_half`` branch, a fault that does
+change fwiden, left 22 output bits unproved.
+
+m078 changes the default of ``lane_en`` in ``pds_jacc_rd``. ``m078.sby`` is a
+miter of the readout module on its own ports, built as in Equivalence proofs,
+with every register compared (the control pipeline mapped from a memory to
+registers). It passed by k-induction at depth 1 in 57 s. A copy that also
+sets the odd bits of ``lane_en`` from ``present`` instead of ``enable`` was
+not proved (induction counterexample). A first Yosys ``equiv_induct`` script
+also proved the row, but without a start state (see Limits), so the miter
+replaced it.
+
+m033 is proved by ``m033.ys`` as described under Survivors, and ``python3
+dv/mutants/equiv/prove.py m033`` passed again on this change, so its line in
+``known.csv`` now reads proved rather than waived. With m043 and m078
+proved, no row of the table is waived.
+
 Limits
 ------
 
+- Yosys's ``equiv_induct`` proves only that the two copies do not diverge
+  once every matched signal has agreed for as many cycles as its ``-seq``.
+  It has no base case. ``m043_base.sby`` checks it for m043, but ``m033.ys``
+  has none, so the first four cycles after a common start are not checked by
+  a tool for m033. The fault there drives an output only and no register, so
+  the copies agree from the start, but this was read, not proved.
+- A SymbiYosys miter of host control and the DMA for m043, proved by
+  k-induction at depth 1 or 3 with bitwuzla or yices, had not finished after
+  15 to 25 minutes and was stopped, which is why m043 uses the equivalence
+  script with a bounded base case instead.
 - The class comes from signal names, so it can miss. For example ``read_q`` in
   ``pds_vlsu_port`` acts as a read-valid flag but counts as datapath.
 - A row names a line number. Any later edit that moves the line makes the row
