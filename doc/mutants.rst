@@ -911,6 +911,12 @@ dv/mutants/equiv/prove.py m033`` passed again on this change, so its line in
 ``known.csv`` now reads proved rather than waived. With m043 and m078
 proved, no row of the table is waived.
 
+On the commit that lists them, ``make mutant-proofs`` passed all five scripts
+(m033, m043, m078, m090 and m146) in 617 s, sharing the machine with a
+mutant run. That run, ``python3 dv/mutants/run.py m043 m078 m146 --parallel 1
+--build-jobs 1``, passed the DMA, JACC and FMA baselines, and the three rows
+survived as listed in ``known.csv``, so it passed.
+
 Limits
 ------
 
