@@ -762,7 +762,7 @@ moved is refused. m033, m043 and m146 are checked by Yosys equivalence
 scripts (``.ys``), and m078 and m090 by SymbiYosys miters (``.sby``), which are
 built as follows. A script may come with ``<id>_base.sby``, a bounded check of
 its first cycles that ``prove.py`` runs after it and that must pass too
-(m043). The miter of m127 and its host control wrapper left with the row.
+(m033 and m043). The miter of m127 and its host control wrapper left with the row.
 
 - A wrapper puts the unit on plain ports (``m090_wrap.sv`` for decode). It
   is read twice, once with the
@@ -906,26 +906,29 @@ not proved (induction counterexample). A first Yosys ``equiv_induct`` script
 also proved the row, but without a start state (see Limits), so the miter
 replaced it.
 
-m033 is proved by ``m033.ys`` as described under Survivors, and ``python3
-dv/mutants/equiv/prove.py m033`` passed again on this change, so its line in
-``known.csv`` now reads proved rather than waived. With m043 and m078
-proved, no row of the table is waived.
+m033 is proved by ``m033.ys`` as described under Survivors, which uses
+``equiv_induct`` with its default of four cycles. ``m033_base.sby`` now checks
+that base case: both ports of the wrapper from one start, with every register
+and every wire that the script matches compared for five cycles. It passed
+in 4 s, and on the copy with the fault in the enable (``we_i || !partial``)
+it gave a counterexample at cycle 1. ``python3 dv/mutants/equiv/prove.py
+m033`` passed with both parts, so its line in ``known.csv`` now reads proved
+rather than waived. With m043 and m078 proved, no row of the table is waived.
 
-On the commit that lists them, ``make mutant-proofs`` passed all five scripts
-(m033, m043, m078, m090 and m146) in 617 s, sharing the machine with a
-mutant run. That run, ``python3 dv/mutants/run.py m043 m078 m146 --parallel 1
---build-jobs 1``, passed the DMA, JACC and FMA baselines, and the three rows
-survived as listed in ``known.csv``, so it passed.
+On the commit that lists the proved rows, ``python3 dv/mutants/run.py m043
+m078 m146 --parallel 1 --build-jobs 1`` passed the DMA, JACC and FMA
+baselines, and the three rows survived as listed in ``known.csv``, so the
+run passed. After the base case of m033 was added, ``make mutant-proofs``
+passed all five rows (m033, m043, m078, m090 and m146, with the base cases
+of m033 and m043) in 582 s on a machine shared with other builds.
 
 Limits
 ------
 
 - Yosys's ``equiv_induct`` proves only that the two copies do not diverge
   once every matched signal has agreed for as many cycles as its ``-seq``.
-  It has no base case. ``m043_base.sby`` checks it for m043, but ``m033.ys``
-  has none, so the first four cycles after a common start are not checked by
-  a tool for m033. The fault there drives an output only and no register, so
-  the copies agree from the start, but this was read, not proved.
+  It has no base case, so each script that uses it (m033 and m043) comes
+  with a bounded check of its first cycles from a common start.
 - A SymbiYosys miter of host control and the DMA for m043, proved by
   k-induction at depth 1 or 3 with bitwuzla or yices, had not finished after
   15 to 25 minutes and was stopped, which is why m043 uses the equivalence
