@@ -289,26 +289,36 @@ mutant-proofs:
 	@status=0; for id in $(MUTANT_PROOFS); do python3 dv/mutants/equiv/prove.py $$id || status=1; done; exit $$status
 
 # FORMAL
-# Each entry is an .sby file under formal/ and its task. FORMAL_JOBS proofs run at a time, and a
-# proof that ends in anything but PASS (a failure, a timeout, an unknown) fails the target.
-FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc \
-               csr/csr_cursor.sby:row_content \
-               csr/csr_engine.sby:bmc csr/csr_lines.sby:bmc csr/csr_lines.sby:cover \
-               csr/csr_cursor.sby:row_progress csr/csr_cursor.sby:index_progress \
-               csr/csr_cursor.sby:row_cover \
-               fifo/fifo.sby:depth2 fifo/fifo.sby:depth4 \
-               switch/switch.sby:prove switch/switch.sby:cover \
-               dma/dma_own.sby:own dma/dma_own.sby:cover
+# Each entry is an .sby file under formal/ and its task, longest first. Under make -j the proofs
+# take that make's job slots, and otherwise FORMAL_JOBS run at a time. A proof that ends in
+# anything but PASS (a failure, a timeout, an unknown) fails the target.
+FORMAL_RUNS := csr/csr_engine.sby:bmc csr/csr_cursor.sby:index_progress dma/dma_own.sby:cover \
+               csr/csr_cursor.sby:row_progress csr/csr_lines.sby:bmc \
+               csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc csr/csr_cursor.sby:row_bmc \
+               csr/csr_cursor.sby:row_content dma/dma_own.sby:own csr/csr_cursor.sby:row_cover \
+               switch/switch.sby:cover csr/csr_lines.sby:cover switch/switch.sby:prove \
+               fifo/fifo.sby:depth4 fifo/fifo.sby:depth2
 
 FORMAL_JOBS ?= 2
 
+formal_name   = $(basename $(notdir $(word 1,$(subst :, ,$(1)))))_$(word 2,$(subst :, ,$(1)))
+FORMAL_PROOFS := $(foreach run,$(FORMAL_RUNS),formal-proof-$(call formal_name,$(run)))
+
+.PHONY: formal formal-start formal-check $(FORMAL_PROOFS)
+
 formal:
-	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
-	@start=$$(date +%s); \
-	printf '%s\n' $(addprefix formal/,$(FORMAL_RUNS)) \
-	  | xargs -P $(FORMAL_JOBS) -I{} formal/run_proof.sh {} $(abspath $(BUILD))/formal > /dev/null; \
-	cat $(BUILD)/formal/*.status; \
-	echo "formal: $$(( $$(date +%s) - start ))s"; \
+	+@$(MAKE) --no-print-directory $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) formal-check
+
+formal-start:
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal && date +%s > $(BUILD)/formal/start
+
+# A proof's own verdict is read by formal-check, so that every proof runs and is listed.
+$(foreach run,$(FORMAL_RUNS),$(eval formal-proof-$(call formal_name,$(run)): formal-start ; \
+  @formal/run_proof.sh formal/$(run) $(abspath $(BUILD))/formal > /dev/null || true))
+
+formal-check: $(FORMAL_PROOFS)
+	@cat $(BUILD)/formal/*.status; \
+	echo "formal: $$(( $$(date +%s) - $$(cat $(BUILD)/formal/start) ))s"; \
 	test $$(cat $(BUILD)/formal/*.status | wc -l) -eq $(words $(FORMAL_RUNS)) \
 	  && ! grep -v -q ' PASS ' $(BUILD)/formal/*.status
 
