@@ -68,7 +68,9 @@ same verdicts and known issues, several at a time (``TEST_JOBS``, half the
 cores unless set), and CI takes its Verilator verdicts of the top level from
 them. CI sets ``TEST_JOBS`` to the number of cores, because these runs are
 most of the CPU time of its test stage and the second simulator runs only a
-short list there. Every run of ``RUNS`` in ``dv/top/Makefile`` is a coverage
+short list there. Under a ``make -j`` whose job slots are offered by a named pipe (GNU
+make 4.4) every run also takes one of those slots, so in CI the runs share
+the cores with the other checks. Every run of ``RUNS`` in ``dv/top/Makefile`` is a coverage
 run, a new test included. The script writes each run's CPU seconds (user and
 system) next to its log as ``TEST.seedN.cpu``, which is what the order of
 ``FIRST_RUNS`` is taken from. The unit runs and their seeds are repeated in ``dv/Makefile`` under

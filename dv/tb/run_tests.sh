@@ -3,6 +3,9 @@
 # A known issue is TEST:SEED for one run, or TEST for every seed of it.
 # Runs go side by side, TEST_JOBS at a time. The default is half the cores,
 # because the two simulators' suites run at the same time under make -j.
+# Under a make -j that offers its job slots by a named pipe (GNU make 4.4),
+# every run also takes one of those slots, so that the runs share the cores
+# with the other targets of that make.
 # With COVERAGE_DIR set, a coverage build writes each run's data there as
 # TEST.seedN.dat, known issues included.
 # Each run leaves its log, its verdict, its wall seconds and its CPU seconds
@@ -15,6 +18,15 @@ shift 3
 jobs=${TEST_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
 
 mkdir -p "${logs}" ${COVERAGE_DIR:+"${COVERAGE_DIR}"}
+
+# JOB SLOTS
+# The slot that make gave this script is put back into the pool at the start,
+# so that every run takes a slot of its own, and it is taken again at the end.
+slots=
+if [[ " ${MAKEFLAGS:-} " =~ \ --jobserver-auth=fifo:([^ ]+)\  ]] && [ -p "${BASH_REMATCH[1]}" ]; then
+  exec {slots}<>"${BASH_REMATCH[1]}"
+  printf '+' >&"${slots}"
+fi
 
 # ONE RUN
 # Writes the verdict line to LOG_DIR/TEST.seedN.verdict.
@@ -66,9 +78,18 @@ for run in "$@"; do
   while [ "$(jobs -rp | wc -l)" -ge "${jobs}" ]; do
     wait -n
   done
-  run_one "${run}" &
+  if [ -n "${slots}" ]; then
+    read -r -N 1 -u "${slots}" token
+    { run_one "${run}"; printf '%s' "${token}" >&"${slots}"; } &
+  else
+    run_one "${run}" &
+  fi
 done
 wait
+if [ -n "${slots}" ]; then
+  read -r -N 1 -u "${slots}" token
+  exec {slots}>&-
+fi
 
 # VERDICTS
 # A run that left no verdict counts as failed.
