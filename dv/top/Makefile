@@ -66,11 +66,12 @@ KNOWN_ISSUES := reset_core_mid_traffic:1 spmv_kernel_16 spmv_kernel_32
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
 
-# Runs of several minutes start first, longest first, so that none of them is left running
+# Runs of a minute or more start first, longest first, so that none of them is left running
 # alone at the end. An entry is TEST:SEED, or TEST for every seed of it, and the order comes
 # from the CPU seconds of the coverage runs (TEST.seedN.cpu in the log folder).
-FIRST_RUNS   := preempt_spmv jacc_batch preempt_random switch_pingpong preempt_jacc page_random \
-                jacc_min_blocks random_lockstep
+FIRST_RUNS   := preempt_spmv_loads preempt_spmv jacc_batch preempt_random random_csr random_illegal \
+                csr_restart_after_error switch_pingpong preempt_jacc page_random port_collision_hold \
+                jacc_min_blocks csr_error_prefetched_preempt random_lockstep random_dma_stop
 FIRST_LISTED := $(foreach first,$(FIRST_RUNS),$(filter $(first) $(first):%,$(RUNS)))
 ORDERED_RUNS := $(FIRST_LISTED) $(filter-out $(FIRST_LISTED),$(RUNS))
 
@@ -108,12 +109,13 @@ CPP_SRCS := $(wildcard $(ROOT)/dv/tb/*.cpp) $(wildcard $(ROOT)/dv/tests/*.cpp) \
 CPP_SRCS := $(patsubst $(ROOT)/%,%,$(CPP_SRCS))
 INCLUDES := $(addprefix -I$(abspath $(ROOT))/dv/,tb tests model asm gen)
 
-# Verilated code is compiled at -O1 and its slow paths at -O0 to keep the
-# build inside the time budget of the test target.
+# Verilated code and the testbench are compiled at -O1 and the slow paths at -O0 to keep the
+# build inside the time budget of the test target. No -O goes into CFLAGS, because those
+# flags follow OPT_SLOW on the compile line and would override it.
 BUILD_JOBS ?= $(shell nproc)
 VL_ARGS := --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique \
            -Wno-fatal --top-module pds_top rtl/lint_waivers.vlt \
-           -CFLAGS "-std=c++17 -O1 $(INCLUDES)" \
+           -CFLAGS "-std=c++17 $(INCLUDES)" \
            -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
            $(SV_SRCS) $(CPP_SRCS) -o $(TB_BIN)
 
