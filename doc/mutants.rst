@@ -127,7 +127,10 @@ unmutated copy of each test target runs first, and rows of a target whose
 baseline fails are not run. The copies are deleted after the run, and the
 make output of each is kept in ``build/mutants/<id>.log`` with a summary in
 ``build/mutants/results.csv``. The script clears the caller's make flags in
-every copy, so a ``make -j`` around it does not set the build width.
+every copy, so a ``make -j`` around it does not set the build width. Under a
+``make -j`` whose job slots are offered by a named pipe (GNU make 4.4), every
+copy also takes one of those slots while it runs, so the copies share the
+cores with the other targets of that make.
 
 ``make mutants`` runs the rows of every test target in ``MUTANT_TESTS`` of the
 top Makefile (fifo, ctrl, fetch, valu, vfma, vlsu, jacc, dma, csr, agu, regs,

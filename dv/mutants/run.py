@@ -89,6 +89,33 @@ CCACHE_ENV = {
 }
 
 
+# JOB SLOTS
+# Under a make -j that offers its job slots by a named pipe (GNU make 4.4), every copy also
+# takes one of those slots, so that the copies share the cores with the other targets of
+# that make. The slot that make gave this script is put back at the start, so that every
+# copy takes a slot of its own, and it is taken again at the end.
+class JobSlots:
+    def __init__(self):
+        self.fd = None
+        match = re.search(r"(?:^| )--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match and Path(match.group(1)).is_fifo():
+            self.fd = os.open(match.group(1), os.O_RDWR)
+            os.write(self.fd, b"+")
+
+    def take(self):
+        return os.read(self.fd, 1) if self.fd is not None else b""
+
+    def give(self, token):
+        if self.fd is not None:
+            os.write(self.fd, token)
+
+    def close(self):
+        if self.fd is not None:
+            os.read(self.fd, 1)
+            os.close(self.fd)
+            self.fd = None
+
+
 def run_logged(command, cwd, log, deadline):
     """Run a command into log. Returns the exit code, or None when the deadline passes, and
     the CPU seconds (user and system) of the command and every process it waited for."""
@@ -150,6 +177,13 @@ def reason_of(log, start):
             if pattern.search(line):
                 return line[:120]
     return "test exited non-zero"
+
+
+def run_in_slot(slots, token, name, row, target, args):
+    try:
+        return run_one(name, row, target, args)
+    finally:
+        slots.give(token)
 
 
 def run_one(name, row, target, args):
@@ -248,12 +282,14 @@ def main():
     targets = sorted({row["test"] for row in rows}, key=lambda target: -COST[target])
     ready = [(f"base_{target}", None, target) for target in targets]
     results = {}
+    slots = JobSlots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         running = {}
         while ready or running:
             while ready and len(running) < args.parallel:
+                token = slots.take()
                 name, row, target = ready.pop(0)
-                running[pool.submit(run_one, name, row, target, args)] = (name, row, target)
+                running[pool.submit(run_in_slot, slots, token, name, row, target, args)] = (name, row, target)
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 name, row, target = running.pop(future)
@@ -270,6 +306,8 @@ def main():
                     results[row["id"]] = result
                     print(f"{row['id']} {row['test']:6} {result['result']:14} {result['seconds']:4} s "
                           f"({cpu})  {result['detail']}", flush=True)
+
+    slots.close()
 
     for row in rows:
         if row["id"] not in results:
