@@ -40,7 +40,7 @@ UNIT_SOURCES  = rtl/common/pds_pkg.sv rtl/common/pds_fp_pkg.sv $(sort $(wildcard
 UNIT_COMMON_jacc := rtl/common/pds_fifo.sv
 UNIT_COMMON_fetch := rtl/common/pds_ram_prog.sv rtl/common/pds_loop_end.sv
 
-.PHONY: lint lint-verilator lint-slang test test-units elab synth synth-units perf-gather perf-spmv perf-jacc perf-switch formal clean
+.PHONY: lint lint-verilator lint-slang test test-units test-units-ci elab synth synth-units perf-gather perf-spmv perf-jacc perf-switch formal clean
 
 lint: lint-verilator lint-slang
 
@@ -62,6 +62,12 @@ test:
 # and make test runs all of it.
 test-units:
 	$(MAKE) -C dv $(if $(filter top-sim,$(TEST_TARGETS)),top-sim-ci) $(filter-out top top-sim,$(TEST_TARGETS))
+
+# The same less the unit tests of MUTANT_TESTS, which make mutants runs as its baselines (each
+# one unmutated copy of the unit and its test, which fails that target when it fails). CI
+# runs these two targets, so every unit test runs once.
+test-units-ci:
+	$(MAKE) -C dv $(if $(filter top-sim,$(TEST_TARGETS)),top-sim-ci) $(filter-out top top-sim $(MUTANT_TESTS),$(TEST_TARGETS))
 
 # The front end of synthesis refuses latches, loops, and undriven or multiply driven nets.
 elab:
@@ -250,7 +256,7 @@ coverage:
 	$(MAKE) -C dv coverage
 
 # Only the folders that these targets write, so that other work under build/ survives
-CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units $(BUILD)/cov \
+CLEAN_DIRS := $(BUILD)/ci $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units $(BUILD)/cov \
               $(BUILD)/pnr $(BUILD)/borders $(BUILD)/equiv $(BUILD)/gate
 
 # FRM filter design, its committed table and the fixed-point model (outside CI, about four minutes)
@@ -321,6 +327,15 @@ formal-check: $(FORMAL_PROOFS)
 	echo "formal: $$(( $$(date +%s) - $$(cat $(BUILD)/formal/start) ))s"; \
 	test $$(cat $(BUILD)/formal/*.status | wc -l) -eq $(words $(FORMAL_RUNS)) \
 	  && ! grep -v -q ' PASS ' $(BUILD)/formal/*.status
+
+# CI
+# ci-CHECK runs one check under the job slots of the make that calls it, and leaves the check's
+# exit code and wall seconds in build/ci, so that one make -j runs every check of CI.
+ci-%:
+	+@mkdir -p $(BUILD)/ci && rm -f $(BUILD)/ci/$*.status $(BUILD)/ci/$*.seconds; \
+	start=$$(date +%s); $(MAKE) --no-print-directory $*; status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(BUILD)/ci/$*.seconds; echo $$status > $(BUILD)/ci/$*.status; \
+	exit $$status
 
 clean:
 	rm -rf $(CLEAN_DIRS)

@@ -9,7 +9,7 @@ second time with ``--coverage-line --coverage-user`` (toggle coverage off)
 under ``build/cov``, apart from the test builds, runs the Verilator tests of
 ``make test``, merges the data and fails when a target is missed. The other
 simulator counts no coverage, so its runs are not part of it, and the C++
-model test holds no RTL. CI runs the target in its test stage.
+model test holds no RTL. CI runs the target beside its other checks.
 
 Counting
 --------
@@ -67,8 +67,8 @@ The top-level runs go through the same script as ``make test``, with the
 same verdicts and known issues, several at a time (``TEST_JOBS``, half the
 cores unless set), and CI takes its Verilator verdicts of the top level from
 them. CI sets ``TEST_JOBS`` to the number of cores, because these runs are
-most of the CPU time of its test stage and the second simulator runs only a
-short list there. Under a ``make -j`` whose job slots are offered by a named pipe (GNU
+most of the CPU time of CI and the second simulator runs only a short list
+there. Under a ``make -j`` whose job slots are offered by a named pipe (GNU
 make 4.4) every run also takes one of those slots, so in CI the runs share
 the cores with the other checks. Every run of ``RUNS`` in ``dv/top/Makefile`` is a coverage
 run, a new test included. The script writes each run's CPU seconds (user and

@@ -16,7 +16,7 @@ that the unit tests run them under both simulators.
 ends in anything but a pass. Under ``make -j`` the proofs take that make's job
 slots, one proof a slot, and otherwise ``FORMAL_JOBS`` run at a time (two
 unless set). In CI they share the slots of one make with every other check,
-so no more proofs and builds run than there are cores. A failed, timed-out or undecided proof, or a cover statement that is
+so about one job runs a core. A failed, timed-out or undecided proof, or a cover statement that is
 not reached, is a failure. A missing ``sby`` or solver fails the proof, and
 CI checks for the tools before it starts. The logs and counterexample traces
 are placed in ``build/formal``.

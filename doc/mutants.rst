@@ -124,7 +124,10 @@ Running
 the row's line still holds the old text, replaces it with the new text and
 runs the build goals of the test target before the test itself. One
 unmutated copy of each test target runs first, and rows of a target whose
-baseline fails are not run. The copies are deleted after the run, and the
+baseline fails are not run. A failed baseline fails the run, and every
+target named by ``--tests`` has its baseline run even when it has no rows,
+because CI takes the verdicts of those unit tests from the baselines and does
+not run them again. The copies are deleted after the run, and the
 make output of each is kept in ``build/mutants/<id>.log`` with a summary in
 ``build/mutants/results.csv``. The script clears the caller's make flags in
 every copy, so a ``make -j`` around it does not set the build width. Under a
@@ -136,8 +139,8 @@ cores with the other targets of that make.
 top Makefile (fifo, ctrl, fetch, valu, vfma, vlsu, jacc, dma, csr, agu, regs,
 scalar and front). It runs one copy per core (``MUTANT_PARALLEL``, ``nproc``
 by default), and a copy is stopped after 1200 s (``MUTANT_TIMEOUT``). A copy
-builds with one compile job. CI runs it after the lint, tests and
-elaboration. A unit is added to the list in the change where its rows are
+builds with one compile job. CI runs it beside the lint, tests,
+elaboration and proofs, on the job slots of one make. A unit is added to the list in the change where its rows are
 drawn, which is after its own tests pass.
 
 Most of a copy's time is its build, so the copies are set up for build time:

@@ -279,9 +279,12 @@ def main():
     # left running at the end are short ones. A target's rows are ready once its
     # baseline passes.
     WORK.mkdir(parents=True, exist_ok=True)
-    targets = sorted({row["test"] for row in rows}, key=lambda target: -COST[target])
+    # Every target named by --tests has its baseline run, rows or not, because CI takes the
+    # verdicts of those unit tests from the baselines.
+    targets = sorted({row["test"] for row in rows} | set(args.tests or []), key=lambda target: -COST[target])
     ready = [(f"base_{target}", None, target) for target in targets]
     results = {}
+    baselines = {}
     slots = JobSlots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         running = {}
@@ -297,6 +300,7 @@ def main():
                 cpu = f"CPU {result['build_cpu']:.0f} s build, {result['test_cpu']:.0f} s test"
                 if row is None:
                     passed = result["result"] == "survived"
+                    baselines[target] = result["result"]
                     print(f"baseline {target}: {'passes' if passed else result['result']} "
                           f"({result['seconds']} s, {cpu})", flush=True)
                     if passed:
@@ -326,7 +330,8 @@ def main():
 
     # VERDICT
     # A survivor listed in known.csv is a known issue and does not fail the run.
-    failures = []
+    failures = [f"baseline {target} {outcome}" for target, outcome in sorted(baselines.items())
+                if outcome != "survived"]
     for row in rows:
         outcome = results[row["id"]]["result"]
         if outcome == "killed":
