@@ -40,7 +40,7 @@ UNIT_SOURCES  = rtl/common/pds_pkg.sv rtl/common/pds_fp_pkg.sv $(sort $(wildcard
 UNIT_COMMON_jacc := rtl/common/pds_fifo.sv
 UNIT_COMMON_fetch := rtl/common/pds_ram_prog.sv rtl/common/pds_loop_end.sv
 
-.PHONY: lint lint-verilator lint-slang test test-units elab synth synth-units perf-gather perf-spmv perf-jacc perf-switch formal clean
+.PHONY: lint lint-verilator lint-slang test test-units test-units-ci elab synth synth-units perf-gather perf-spmv perf-jacc perf-switch formal clean
 
 lint: lint-verilator lint-slang
 
@@ -62,6 +62,12 @@ test:
 # and make test runs all of it.
 test-units:
 	$(MAKE) -C dv $(if $(filter top-sim,$(TEST_TARGETS)),top-sim-ci) $(filter-out top top-sim,$(TEST_TARGETS))
+
+# The same less the unit tests of MUTANT_TESTS, which make mutants runs as its baselines (each
+# one unmutated copy of the unit and its test, which fails that target when it fails). CI
+# runs these two targets, so every unit test runs once.
+test-units-ci:
+	$(MAKE) -C dv $(if $(filter top-sim,$(TEST_TARGETS)),top-sim-ci) $(filter-out top top-sim $(MUTANT_TESTS),$(TEST_TARGETS))
 
 # The front end of synthesis refuses latches, loops, and undriven or multiply driven nets.
 elab:
@@ -254,7 +260,7 @@ coverage:
 	$(MAKE) -C dv coverage
 
 # Only the folders that these targets write, so that other work under build/ survives
-CLEAN_DIRS := $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units $(BUILD)/cov \
+CLEAN_DIRS := $(BUILD)/ci $(BUILD)/dv $(BUILD)/elab $(BUILD)/synth $(BUILD)/synth_units $(BUILD)/cov \
               $(BUILD)/pnr $(BUILD)/borders $(BUILD)/equiv $(BUILD)/gate
 
 # FRM filter design, its committed table and the fixed-point model (outside CI, about four minutes)
@@ -294,32 +300,52 @@ mutant-proofs:
 	@status=0; for id in $(MUTANT_PROOFS); do python3 dv/mutants/equiv/prove.py $$id || status=1; done; exit $$status
 
 # FORMAL
-# Each entry is an .sby file under formal/ and its task. FORMAL_JOBS proofs run at a time, and a
-# proof that ends in anything but PASS (a failure, a timeout, an unknown) fails the target.
-FORMAL_RUNS := csr/csr_cursor.sby:row_bmc csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc \
-               csr/csr_cursor.sby:row_content \
-               csr/csr_engine.sby:bmc csr/csr_lines.sby:bmc csr/csr_lines.sby:cover \
-               csr/csr_cursor.sby:row_progress csr/csr_cursor.sby:index_progress \
-               csr/csr_cursor.sby:row_cover \
-               csr/csr_rowwalk.sby:spmv_bmc csr/csr_rowwalk.sby:jacc_bmc \
-               csr/csr_rowwalk.sby:spmv_cover csr/csr_rowwalk.sby:jacc_cover \
-               csr/csr_walk.sby:index_bmc csr/csr_walk.sby:row_bmc csr/csr_walk.sby:jacc_bmc \
+# Each entry is an .sby file under formal/ and its task, longest first. Under make -j the proofs
+# take that make's job slots, and otherwise FORMAL_JOBS run at a time. A proof that ends in
+# anything but PASS (a failure, a timeout, an unknown) fails the target.
+FORMAL_RUNS := csr/csr_engine.sby:bmc csr/csr_cursor.sby:index_progress dma/dma_own.sby:cover \
+               csr/csr_cursor.sby:row_progress csr/csr_lines.sby:bmc \
+               csr/csr_walk.sby:jacc_bmc csr/csr_walk.sby:index_bmc csr/csr_walk.sby:row_bmc \
+               csr/csr_rowwalk.sby:spmv_bmc \
+               csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc csr/csr_cursor.sby:row_bmc \
+               csr/csr_rowwalk.sby:jacc_bmc \
+               csr/csr_cursor.sby:row_content dma/dma_own.sby:own csr/csr_cursor.sby:row_cover \
+               switch/switch.sby:cover csr/csr_lines.sby:cover switch/switch.sby:prove \
                csr/csr_walk.sby:index_cover csr/csr_walk.sby:row_cover csr/csr_walk.sby:jacc_cover \
-               fifo/fifo.sby:depth2 fifo/fifo.sby:depth4 \
-               switch/switch.sby:prove switch/switch.sby:cover \
-               dma/dma_own.sby:own dma/dma_own.sby:cover
+               csr/csr_rowwalk.sby:spmv_cover csr/csr_rowwalk.sby:jacc_cover \
+               fifo/fifo.sby:depth4 fifo/fifo.sby:depth2
 
 FORMAL_JOBS ?= 2
 
+formal_name   = $(basename $(notdir $(word 1,$(subst :, ,$(1)))))_$(word 2,$(subst :, ,$(1)))
+FORMAL_PROOFS := $(foreach run,$(FORMAL_RUNS),formal-proof-$(call formal_name,$(run)))
+
+.PHONY: formal formal-start formal-check $(FORMAL_PROOFS)
+
 formal:
-	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
-	@start=$$(date +%s); \
-	printf '%s\n' $(addprefix formal/,$(FORMAL_RUNS)) \
-	  | xargs -P $(FORMAL_JOBS) -I{} formal/run_proof.sh {} $(abspath $(BUILD))/formal > /dev/null; \
-	cat $(BUILD)/formal/*.status; \
-	echo "formal: $$(( $$(date +%s) - start ))s"; \
+	+@$(MAKE) --no-print-directory $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) formal-check
+
+formal-start:
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal && date +%s > $(BUILD)/formal/start
+
+# A proof's own verdict is read by formal-check, so that every proof runs and is listed.
+$(foreach run,$(FORMAL_RUNS),$(eval formal-proof-$(call formal_name,$(run)): formal-start ; \
+  @formal/run_proof.sh formal/$(run) $(abspath $(BUILD))/formal > /dev/null || true))
+
+formal-check: $(FORMAL_PROOFS)
+	@cat $(BUILD)/formal/*.status; \
+	echo "formal: $$(( $$(date +%s) - $$(cat $(BUILD)/formal/start) ))s"; \
 	test $$(cat $(BUILD)/formal/*.status | wc -l) -eq $(words $(FORMAL_RUNS)) \
 	  && ! grep -v -q ' PASS ' $(BUILD)/formal/*.status
+
+# CI
+# ci-CHECK runs one check under the job slots of the make that calls it, and leaves the check's
+# exit code and wall seconds in build/ci, so that one make -j runs every check of CI.
+ci-%:
+	+@mkdir -p $(BUILD)/ci && rm -f $(BUILD)/ci/$*.status $(BUILD)/ci/$*.seconds; \
+	start=$$(date +%s); $(MAKE) --no-print-directory $*; status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(BUILD)/ci/$*.seconds; echo $$status > $(BUILD)/ci/$*.status; \
+	exit $$status
 
 clean:
 	rm -rf $(CLEAN_DIRS)
