@@ -11,6 +11,11 @@ foreach liberty $liberty_files {
 }
 set_dont_use $dont_use
 
+# MEMORIES
+# The CSR walk engine keeps its line slots (10,240 bits) in registers, over the default limit of
+# 4,096 bits. Larger arrays still stop the run, because those belong in the RAM macros.
+set_memory_limit 16384
+
 # SOURCES
 set sources {}
 set list_file [open $file_list]
