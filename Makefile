@@ -88,12 +88,20 @@ synth-unit-%:
 # that pds_top instantiates is laid out alone from one configuration and one SDC, in the order
 # below. Each unit's port delays come from a run of the whole design with the units kept in
 # place (make pnr-ports).
+# A unit is laid out and checked inside a generated shell (pds_<unit>_shell) that sizes its
+# interfaces as pds_top does, because alone it would take each interface at its defaults.
 PNR_UNITS     ?= agu decode ctx ctrl scalar dma csr jacc fetch vlsu vrf valu vfma
 PNR_DIR       := $(BUILD)/pnr
 LAYOUT_DIR    := syn/layout
 LAYOUT_CONFIG := $(LAYOUT_DIR)/config.mk
 LAYOUT_SDC    := $(LAYOUT_DIR)/unit.sdc
 UNIT_MODULES  := $(addprefix pds_,$(PNR_UNITS))
+UNIT_SHELL    := $(LAYOUT_DIR)/unit_shell.py
+
+# $(call unit_shell_list,UNIT,DIR): the shell of pds_UNIT in DIR, and a file list of the
+# shipped sources and the shell
+unit_shell_list = python3 $(UNIT_SHELL) $(SHIPPED_LIST) $(TOP).sv pds_$(1) $(2)/pds_$(1)_shell.sv && \
+  printf '%s\n' $(SHIPPED_SOURCES) $(2)/pds_$(1)_shell.sv > $(2)/files.f
 
 .PHONY: pnr pnr-ports pnr-summary equiv gate gate-reset gate-main-path
 
@@ -111,13 +119,14 @@ pnr-unit-%:
 	@git rev-parse HEAD > $(PNR_DIR)/$*/commit
 	@git status --porcelain -- rtl syn | grep -q . && echo "dirty" >> $(PNR_DIR)/$*/commit || true
 	@date +%s > $(PNR_DIR)/$*/start
+	@$(call unit_shell_list,$*,$(PNR_DIR)/$*/synth)
 	@echo "pnr $*: synthesis"
-	@$(call pnr_synth_run,pds_$*,$(SHIPPED_LIST),$(LAYOUT_SDC),$(PNR_DIR)/$*/synth,$(SLOW_LIBS),$(DONT_USE))
+	@$(call pnr_synth_run,pds_$*_shell,$(PNR_DIR)/$*/synth/files.f,$(LAYOUT_SDC),$(PNR_DIR)/$*/synth,$(SLOW_LIBS),$(DONT_USE))
 	@echo "pnr $*: layout"
-	@$(call pnr_flow_run,$(LAYOUT_CONFIG),$*,$(PNR_DIR)/$*/synth/pds_$*.v,$(PNR_DIR)/$*) \
+	@$(call pnr_flow_run,$(LAYOUT_CONFIG),$*,$(PNR_DIR)/$*/synth/pds_$*_shell.v,$(PNR_DIR)/$*) \
 	  || { echo "FAIL $*: layout flow stopped, see $(PNR_DIR)/$*/flow.log"; tail -n 5 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/start) )) > $(PNR_DIR)/$*/seconds
-	@python3 $(LAYOUT_DIR)/check_layout.py $(PNR_DIR)/$*/reports/asap7/pds_$*/base pds_$* $(PNR_DIR)/$*/summary.txt
+	@python3 $(LAYOUT_DIR)/check_layout.py $(PNR_DIR)/$*/reports/asap7/pds_$*_shell/base pds_$* $(PNR_DIR)/$*/summary.txt
 
 pnr-summary:
 	@for unit in $(PNR_UNITS); do \
@@ -150,9 +159,10 @@ equiv:
 
 # The macros' models declare their ports; the reference keeps them as black boxes.
 equiv-unit-%:
-	@mkdir -p $(BUILD)/equiv
-	@printf '%s\n' $(SHIPPED_SOURCES) $(MACRO_MODELS) > $(BUILD)/equiv/$*.f
-	@$(call equiv_run,pds_$*,$(BUILD)/equiv/$*.f,$(PNR_DIR)/$*/results/asap7/pds_$*/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(BUILD)/equiv/$*,$(EQUIV_LIBS),$(MACRO_CELLS))
+	@mkdir -p $(BUILD)/equiv/shells/$*
+	@$(call unit_shell_list,$*,$(BUILD)/equiv/shells/$*)
+	@cat $(BUILD)/equiv/shells/$*/files.f > $(BUILD)/equiv/$*.f && printf '%s\n' $(MACRO_MODELS) >> $(BUILD)/equiv/$*.f
+	@$(call equiv_run,pds_$*_shell,$(BUILD)/equiv/$*.f,$(PNR_DIR)/$*/results/asap7/pds_$*_shell/base/6_final.v,$(PNR_DIR)/$*/synth/stages,$(BUILD)/equiv/$*,$(EQUIV_LIBS),$(MACRO_CELLS))
 
 # GATE LEVEL
 # The synthesized pds_top is taken from an unknown state through reset in the four-state

@@ -1,5 +1,5 @@
 export PLATFORM    = asap7
-export DESIGN_NAME = pds_$(UNIT)
+export DESIGN_NAME = pds_$(UNIT)_shell
 
 LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
