@@ -100,7 +100,7 @@ UNIT_SHELL    := $(LAYOUT_DIR)/unit_shell.py
 
 # $(call unit_shell_list,UNIT,DIR): the shell of pds_UNIT in DIR, and a file list of the
 # shipped sources and the shell
-unit_shell_list = python3 $(UNIT_SHELL) $(SHIPPED_LIST) $(TOP).sv pds_$(1) $(2)/pds_$(1)_shell.sv && \
+unit_shell_list = python3 $(UNIT_SHELL) $(SHIPPED_LIST) rtl/$(TOP).sv pds_$(1) $(2)/pds_$(1)_shell.sv && \
   printf '%s\n' $(SHIPPED_SOURCES) $(2)/pds_$(1)_shell.sv > $(2)/files.f
 
 .PHONY: pnr pnr-ports pnr-summary equiv gate gate-reset gate-main-path
