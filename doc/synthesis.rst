@@ -203,7 +203,9 @@ Layout
 
 We lay the design out unit by unit. The full design has about 1.4 million cells, far more than one run of the stock flow can place and route in reasonable time on the four threads it gets on the shared build machines, so every unit that ``pds_top`` instantiates is laid out alone, from one configuration (``syn/layout/config.mk``) and one SDC (``syn/layout/unit.sdc``). The load-store unit carries its 64 vector-memory macros (``fakeram7_2048x39``) and fetch its eight program-memory macros (``fakeram7_256x256``). The few gates of ``pds_top`` itself (the OR of the units' context read data) are not laid out.
 
-Each unit is synthesized alone against the layout SDC, and its netlist goes to the stock OpenROAD flow for ASAP7, which places it, builds the clock tree, routes it and times it at the slow (WC) and fast (BC) corners with the clock at 3.0 ns. The tool of each step is listed in the Tools notes. A unit passes when all of these hold:
+Each unit is synthesized against the layout SDC inside a shell (``pds_<unit>_shell``) that ``syn/layout/unit_shell.py`` generates from ``pds_top`` for every run. A unit's interface ports have no size of their own, and a unit that is the top of a run would take each interface at its default parameters (a shadow-page load port of one group where ``pds_top`` gives four, for example). The shell instantiates every interface of the unit with the parameters that ``pds_top`` gives it, passes any parameters that ``pds_top`` sets on the unit, and brings each modport member out as a port named ``port.member``, the name synthesis gives an interface port of a top module. The unit is thus built exactly as it is inside ``pds_top``, and the port tables below apply to the shell unchanged. The shell holds no logic of its own.
+
+The shell's netlist goes to the stock OpenROAD flow for ASAP7, which places it, builds the clock tree, routes it and times it at the slow (WC) and fast (BC) corners with the clock at 3.0 ns. The tool of each step is listed in the Tools notes. A unit passes when all of these hold:
 
 - every signal net with two or more pins has wires,
 - the router reports no DRC violation,
@@ -231,61 +233,65 @@ output, max      period less the earliest setup required time at the loads outsi
 output, min      the latest hold required time at those loads, negated
 ================ ===============================================================================
 
-The bits of a port share its worst figure. A port that the whole design leaves untimed (tied off, or read by nothing that is timed) gets 0 for both delays. The layout SDC has no timing exceptions. The tables were made on the RTL of commit ``bdc1cf7``. They leave out the wire between two units and the clock skew between them, so a joined layout still needs a timing of the whole.
+The bits of a port share its worst figure. A port that the whole design leaves untimed (tied off, or read by nothing that is timed) gets 0 for both delays. The layout SDC has no timing exceptions. The tables were made on the RTL of commit ``fce8347`` (24 minutes on three threads). They leave out the wire between two units and the clock skew between them, so a joined layout still needs a timing of the whole.
 
 Results
 ~~~~~~~
 
-========== ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
-Unit       Cells   Macros Area (um2) Setup WC Hold WC Setup BC Hold BC DRC Time     Threads Result
-========== ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
-pds_agu    48,869  0      6,448      +706 ps  +38 ps  +1409 ps +35 ps  0   6.1 min  2       pass
-pds_decode 10,320  0      1,182      +463 ps  +35 ps  +572 ps  +24 ps  0   2.6 min  2       pass
-pds_ctx    1,771   0      145        +1113 ps +73 ps  +1251 ps +33 ps  0   1.8 min  2       pass
-pds_ctrl   17,419  0      2,421      +789 ps  +51 ps  +984 ps  +34 ps  0   4.0 min  2       pass
-pds_scalar 25,960  0      3,278      +348 ps  +29 ps  +853 ps  +26 ps  0   7.3 min  3       pass
-pds_dma    55,223  0      7,928      +632 ps  +50 ps  +960 ps  +33 ps  0   9.7 min  3       pass
-pds_csr    53,235  0      7,337      +914 ps  +38 ps  +1123 ps +33 ps  0   8.9 min  3       pass
-pds_jacc   223,998 0      29,382     +800 ps  +47 ps  +1316 ps +14 ps  0   26.5 min 4       pass
-pds_fetch  33,269  8      26,829     +629 ps  +90 ps  +1023 ps +18 ps  0   6.0 min  4       pass
-pds_vlsu                                                                                    not run
-pds_vrf    196,419 0      24,756     +510 ps  +45 ps  +789 ps  +39 ps  0   14.0 min 4       pass
-pds_valu                                                                                    not run
-pds_vfma                                                                                    not run
-========== ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
+The table holds two sets of runs. The new runs (the first rows) were made inside the shell, on the RTL of ``fce8347`` and with the port tables of that commit. The older runs were made on the RTL of ``bdc1cf7`` with the port tables of that commit, before the shell existed, so each unit took its interfaces at their default sizes. That changed no size for the units of the older rows, but the RTL of every one of them has changed since. The CSR walk engine now has 180,500 cells where the older run had 53,235. Its RTL now holds 10,240 bits of line slots in registers.
 
-All figures are from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on commits whose RTL is that of ``bdc1cf7``: ``pds_agu`` on ``69990b8``, before the pins were placed on every track, ``pds_decode`` to ``pds_scalar`` on ``d032ba9``, ``pds_vrf`` on ``d7a1ada``, and the rest on ``bdd2027``. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow, on the threads given, on a machine shared with other jobs.
+========== ======= ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
+Unit       Commit  Cells   Macros Area (um2) Setup WC Hold WC Setup BC Hold BC DRC Time     Threads Result
+========== ======= ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
+pds_agu    02b39ea 56,037  0      7,044      +715 ps  +31 ps  +1439 ps +24 ps  0   6.5 min  3       pass
+pds_ctrl   02b39ea 21,267  0      2,756      +870 ps  +49 ps  +1013 ps +38 ps  0   3.5 min  2       pass
+pds_ctx    c08d29a 5,755   0      684        +1271 ps +72 ps  +1415 ps +42 ps  0   1.4 min  3       pass
+pds_csr    c08d29a 180,500 0      24,702     +492 ps  +46 ps  +1132 ps +30 ps  0   10.5 min 3       pass
+pds_vlsu   02b39ea                                                                                  stopped
+pds_decode d032ba9 10,320  0      1,182      +463 ps  +35 ps  +572 ps  +24 ps  0   2.6 min  2       pass
+pds_scalar d032ba9 25,960  0      3,278      +348 ps  +29 ps  +853 ps  +26 ps  0   7.3 min  3       pass
+pds_dma    bdd2027 55,223  0      7,928      +632 ps  +50 ps  +960 ps  +33 ps  0   9.7 min  3       pass
+pds_jacc   bdd2027 223,998 0      29,382     +800 ps  +47 ps  +1316 ps +14 ps  0   26.5 min 4       pass
+pds_fetch  bdd2027 33,269  8      26,829     +629 ps  +90 ps  +1023 ps +18 ps  0   6.0 min  4       pass
+pds_vrf    d7a1ada 196,419 0      24,756     +510 ps  +45 ps  +789 ps  +39 ps  0   14.0 min 4       pass
+pds_valu                                                                                            not run
+pds_vfma                                                                                            not run
+========== ======= ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
 
-Every unit in the table that was laid out passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner. No timing path failed, so there are no cases for the RTL from these units, and no unit needed a second attempt.
+Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow, on the threads given, on a machine shared with other jobs.
 
-The load-store unit (``pds_vlsu``, 465,882 cells in the netlist of ``make pnr-ports``), the FMA slot (``pds_vfma``, 221,893) and the ALU slot (``pds_valu``, 205,251) have not been laid out. The smaller units took the time we had on four threads, and by the run times above we expect the largest to take an hour or more each. The load-store unit is also the one that carries the 64 vector-memory macros, so no layout with those macros exists yet. Their port tables are committed, and ``make pnr PNR_UNITS="vlsu valu vfma"`` runs them.
+Every unit that was laid out passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner. No timing path failed, so there are no cases for the RTL from these units, and no unit needed a second attempt. The context engine now has 5,755 cells where the older run had 1,771. Its context-row port is 1,024 bits wide in ``pds_top``, where alone it took the default of 128 bits. We did not split the growth between that and the RTL change since.
+
+The load-store unit (``pds_vlsu``) was stopped before it finished, so no figure is claimed for it. Synthesis gave 461,510 cells and 14,718 registers (271,869 um2 with the 64 vector-memory macros) and met the estimate, with the report at -320 ps. The flow made a die of 832 um by 832 um at 40 % utilization, and placed the 64 macros in 12.7 minutes on one thread. Global placement took 25 minutes on three threads and ended with an overflow of 0.099. Its timing-driven passes still saw a worst slack of -5.2 ns before timing repair. The run was stopped 51 minutes after it started, in the placement's timing repair (``3_4_place_resized``). Clock tree, routing and sign-off were not reached, so the macro settings have been checked only up to placement.
+
+The FMA slot (``pds_vfma``) and the ALU slot (``pds_valu``) were not laid out on the current RTL. Both miss synthesis timing in their fp32 lanes (see Remaining misses), and by the run times of the load-store unit and JACC we expect each to take 30 minutes or more on three threads. ``make pnr PNR_UNITS="vlsu valu vfma"`` runs them.
 
 Equivalence
 -----------
 
 ``make equiv`` (or ``make equiv-unit-<unit>``) proves each routed netlist of ``make pnr`` equal to the unit's RTL. The reference is written from the RTL by synthesis' own front end, with the RAM macros as black boxes in both designs, so they are compared at their pins. The check starts both designs from a one-cycle reset, takes the stages of the unit's synthesis as hints, and lets registers without a reset power up as they like in the netlist (mode ``replace``). Where the RTL leaves a value open (an x, an undriven net, a full or parallel case), an x of the reference may take any value, and the result says so. Only a proof passes. A difference or a check that ends without an answer within ``EQUIV_WALL_S`` seconds (3,600 unless set) fails. Results go to ``build/equiv/<unit>``.
 
-========== ================== ===== =======
-Unit       x of the reference Time  Result
-========== ================== ===== =======
-pds_agu    don't care         443 s differs
-pds_decode don't care         28 s  proved
-pds_ctx    don't care         5 s   proved
-pds_ctrl   don't care         52 s  proved
-pds_scalar don't care         83 s  proved
-pds_dma    don't care         131 s proved
-pds_csr    don't care         73 s  proved
-pds_jacc   don't care         251 s proved
-pds_fetch  free               38 s  proved
-pds_vlsu                            not run
-pds_vrf    don't care         63 s  proved
-pds_valu                            not run
-pds_vfma                            not run
-========== ================== ===== =======
+========== ======= ================== ===== =======
+Unit       Commit  x of the reference Time  Result
+========== ======= ================== ===== =======
+pds_agu    02b39ea don't care         104 s proved
+pds_ctrl   02b39ea don't care         41 s  proved
+pds_ctx    c08d29a don't care         3 s   proved
+pds_csr    c08d29a don't care         136 s proved
+pds_vlsu                                    not run
+pds_decode ca6f445 don't care         28 s  proved
+pds_scalar ca6f445 don't care         83 s  proved
+pds_dma    ca6f445 don't care         131 s proved
+pds_jacc   ca6f445 don't care         251 s proved
+pds_fetch  ca6f445 free               38 s  proved
+pds_vrf    ca6f445 don't care         63 s  proved
+pds_valu                                    not run
+pds_vfma                                    not run
+========== ======= ================== ===== =======
 
-All checks were made by ``make equiv-unit-<unit>`` on ``ca6f445`` or its parents (the RTL of ``bdc1cf7``), on the routed netlists of the table under Layout, one thread each (two for ``pds_vrf``). The reference of every unit but fetch names an x constant, an undriven net or a parallel case, so those jobs took an x of the reference as don't care. Fetch was proved with every x of the reference free, and its eight program-memory macros were compared at their pins.
+Every check was made by ``make equiv-unit-<unit>`` on the routed netlist of the run of the same unit under Layout, one thread each (two for ``pds_vrf`` and the new ``pds_csr``). The new checks (the first rows) were made on the commit of their layout, and compared the unit's shell. The older checks (``ca6f445`` or its parents, on the RTL of ``bdc1cf7``) compared the unit alone, with its interfaces at their default sizes. The reference of every unit but fetch names an x constant, an undriven net or a parallel case, so those jobs took an x of the reference as don't care. Fetch was proved with every x of the reference free, and its eight program-memory macros were compared at their pins.
 
-``pds_agu`` differs. The check stops at ``agu.addr[11]`` in the fourth cycle after reset, and the synthesized netlist of the same run, before layout, differs from the RTL at the same output, so layout did not cause it. Synthesis' own self-check passed this unit. The reference names an x at the stream load (``load.load[k]`` is read for every stream ``k`` in ``rtl/agu/pds_agu.sv``, line 36, while the port has one bit), which is where we would look first. The waves of the difference are written to ``build/equiv/agu/difference.vcd``.
+Before the shell, ``pds_agu`` differed from its RTL at ``agu.addr[11]``, in the netlist before layout as well as after it. The unit reads ``load.load[k]`` for each of its four streams, while alone it took a load port of one group. Inside the shell the port has four groups, and the routed netlist is proved equal. We did not trace the old difference further than that.
 
 Gate level
 ----------
@@ -314,7 +320,7 @@ Limitations
 - The clock is met at the top level by the estimate in run L (+80 ps) and missed by the report (-416 ps). The worst paths are listed above with their figures.
 - The unit runs give each port 20 % of the period, which hides the paths that cross units. The top-level run times them, and most of its misses cross units.
 - Synthesis does not time hold. Layout times and repairs it unit by unit (see Layout), and the units are not joined in one layout.
-- The equivalence check covers the routed units listed under Equivalence, not the joined design, and ``pds_agu`` differs from its RTL.
-- The load-store unit and the FMA and ALU slots have not been laid out.
+- The equivalence check covers the routed units listed under Equivalence, not the joined design.
+- The load-store unit (with the 64 vector-memory macros) and the FMA and ALU slots have no finished layout, and six of the routed units (decode, scalar, DMA, JACC, fetch, register file) were routed on an older RTL.
 - The layout port delays come from a timing with ideal wires and clock, so the wire and the clock skew between two units are not budgeted.
 - The gate-level run of ``main_path`` is two-state. Only the reset check runs the netlist with unknown values.
