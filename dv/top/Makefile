@@ -71,7 +71,8 @@ KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
 # from the CPU seconds of the coverage runs (TEST.seedN.cpu in the log folder).
 FIRST_RUNS   := preempt_spmv_loads preempt_spmv jacc_batch preempt_random random_csr random_illegal \
                 csr_restart_after_error switch_pingpong preempt_jacc page_random port_collision_hold \
-                jacc_min_blocks csr_error_prefetched_preempt random_lockstep random_dma_stop
+                jacc_min_blocks csr_error_prefetched_preempt random_lockstep random_dma_stop \
+                perf_switch_jacc perf_switch_spmv switch_busy_walk_resume
 FIRST_LISTED := $(foreach first,$(FIRST_RUNS),$(filter $(first) $(first):%,$(RUNS)))
 ORDERED_RUNS := $(FIRST_LISTED) $(filter-out $(FIRST_LISTED),$(RUNS))
 
