@@ -59,9 +59,8 @@ RUNS := main_path:1 \
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
 # The SpMV kernels miss the target of 6 nonzeros a cycle, which their runs
-# check. switch_busy_walk_resume reads CTX_STATUS bit 2 clear after a switch
-# back into an SpMV kernel whose first bundle, a CSR pop, has not yet issued.
-KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32 switch_busy_walk_resume
+# check.
+KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
