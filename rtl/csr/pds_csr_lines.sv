@@ -50,15 +50,25 @@ module pds_csr_lines
   logic [VM_BANKS-1:0][SLOT_W-1:0]       rd_slot_q;
   logic [VM_BANKS-1:0][GEN_W-1:0]        rd_gen_q;
 
-  logic [SLOT_W-1:0]                     turn_q;      // first slot in the rotation this cycle
+  logic [NSLOTS-1:0]                     ahead_q;     // slots from the first in the rotation on
   logic [NSLOTS-1:0]                     aged;
   logic [NSLOTS-1:0]                     reading;
   logic [NSLOTS-1:0]                     complete;
-  logic [VM_BANKS-1:0][SLOT_W-1:0]       pick;
+  logic [VM_BANKS-1:0][NSLOTS-1:0]       pick;        // one-hot, zero when the bank is not wanted
+  logic [VM_BANKS-1:0][SLOT_W-1:0]       pick_slot;
   logic [CLIENTS-1:0]                    deliver;
 
   function automatic logic [SLOT_W-1:0] slot_of(input int unsigned client, input logic [PTR_W-1:0] ptr);
     return SLOT_W'(client * SLOTS + ((SLOTS > 1) ? int'(ptr) : 0));
+  endfunction
+
+  function automatic logic [NSLOTS-1:0] first_set(input logic [NSLOTS-1:0] slots);
+    logic [NSLOTS-1:0] below;
+    below = '0;
+    for (int s = 1; s < NSLOTS; s++) begin
+      below[s] = below[s-1] | slots[s-1];
+    end
+    return slots & ~below;
   endfunction
 
   always_comb begin
@@ -76,47 +86,35 @@ module pds_csr_lines
 
   // BANK REQUESTS
   // Each bank serves the lines that miss it in a rotation, aged lines first,
-  // so every line is served on a bank within NSLOTS of its free cycles.
+  // so every line is served on a bank within NSLOTS of its free cycles. The
+  // first wanting slot at or after the rotation start is taken, and the first
+  // of all wanting slots when none lies after it.
   always_comb begin
     for (int b = 0; b < VM_BANKS; b++) begin
       logic [NSLOTS-1:0] wanting;
       logic [NSLOTS-1:0] wanting_aged;
-      logic              found_aged;
-      logic [SLOT_W-1:0] pick_any;
-      logic [SLOT_W-1:0] pick_aged;
+      logic [NSLOTS-1:0] pick_any;
+      logic [NSLOTS-1:0] pick_aged;
 
       for (int s = 0; s < NSLOTS; s++) begin
         wanting[s]      = valid_q[s] && missing_q[s][b];
         wanting_aged[s] = wanting[s] && aged[s];
       end
 
-      pick_any   = '0;
-      pick_aged  = '0;
-      found_aged = 1'b0;
-      // The slot at each rotation step is found by compare, so no index
-      // can pass the end of the slot arrays.
-      for (int step = NSLOTS - 1; step >= 0; step--) begin
-        for (int s = 0; s < NSLOTS; s++) begin
-          if (int'(turn_q) + step == s || int'(turn_q) + step == s + NSLOTS) begin
-            if (wanting[s]) begin
-              pick_any = SLOT_W'(s);
-            end
-            if (wanting_aged[s]) begin
-              pick_aged  = SLOT_W'(s);
-              found_aged = 1'b1;
-            end
-          end
-        end
-      end
+      pick_any  = ((wanting & ahead_q) != '0) ? first_set(wanting & ahead_q) : first_set(wanting);
+      pick_aged = ((wanting_aged & ahead_q) != '0) ? first_set(wanting_aged & ahead_q)
+                                                   : first_set(wanting_aged);
 
-      pick[b]      = found_aged ? pick_aged : pick_any;
+      pick[b]      = (wanting_aged != '0) ? pick_aged : pick_any;
       line.want[b] = wanting != '0;
-      line.aged[b] = found_aged;
+      line.aged[b] = wanting_aged != '0;
+
+      // row mux and slot number from the one-hot pick
       line.row[b]  = '0;
+      pick_slot[b] = '0;
       for (int s = 0; s < NSLOTS; s++) begin
-        if (pick[b] == SLOT_W'(s)) begin
-          line.row[b] = row_q[s];
-        end
+        line.row[b]  = line.row[b] | (row_q[s] & {WADDR_W{pick[b][s]}});
+        pick_slot[b] = pick_slot[b] | (SLOT_W'(s) & {SLOT_W{pick[b][s]}});
       end
     end
   end
@@ -162,7 +160,7 @@ module pds_csr_lines
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < NSLOTS; s++) begin
       for (int b = 0; b < VM_BANKS; b++) begin
-        if (line.grant[b] && pick[b] == SLOT_W'(s)) begin
+        if (line.grant[b] && pick[b][s]) begin
           missing_q[s][b] <= 1'b0;
         end
       end
@@ -183,7 +181,7 @@ module pds_csr_lines
   end
 
   always_ff @(posedge clk_i) begin
-    rd_slot_q <= pick;
+    rd_slot_q <= pick_slot;
     for (int b = 0; b < VM_BANKS; b++) begin
       rd_gen_q[b] <= gen_q;
     end
@@ -204,13 +202,13 @@ module pds_csr_lines
   // not depend on what ran before it.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      gen_q  <= '0;
-      turn_q <= '0;
+      gen_q   <= '0;
+      ahead_q <= '1;
     end else if (cancel_i) begin
-      gen_q  <= gen_q + GEN_W'(1);
-      turn_q <= '0;
+      gen_q   <= gen_q + GEN_W'(1);
+      ahead_q <= '1;
     end else begin
-      turn_q <= (turn_q == SLOT_W'(NSLOTS - 1)) ? '0 : turn_q + SLOT_W'(1);
+      ahead_q <= ((ahead_q << 1) == '0) ? '1 : ahead_q << 1;
     end
   end
 
@@ -246,7 +244,7 @@ module pds_csr_lines
     for (int s = 0; s < NSLOTS; s++) begin
       logic [VM_BANKS-1:0] left;
       for (int b = 0; b < VM_BANKS; b++) begin
-        left[b] = missing_q[s][b] && !(line.grant[b] && pick[b] == SLOT_W'(s));
+        left[b] = missing_q[s][b] && !(line.grant[b] && pick[b][s]);
       end
       if (valid_q[s] && left != '0 && aged[s]
           && ((wait_q[s] - WAIT_W'(AGE_LIMIT)) & WAIT_W'(AGE_RETRY - 1)) == '0) begin
