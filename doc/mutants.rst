@@ -610,6 +610,10 @@ passed and all three rows were killed, m157 and m051 by the align buffer's
 progress assertion in the fetch checker and m070 by a write-data mismatch of
 the VFMA testbench. m071, m072, m094 and m095 were not run again.
 
+The one-hot bank rotation of ``pds_csr_lines`` removed the compare loops of
+the old rotation, which no row named. The unchanged line of m148 moved from
+138 to 136 and was moved with ``draw.py --move``.
+
 Survivors
 ---------
 
