@@ -39,6 +39,7 @@ UNIT_SOURCES  = rtl/common/pds_pkg.sv rtl/common/pds_fp_pkg.sv $(sort $(wildcard
                 $(wildcard rtl/$(1)/*_pkg.sv) $(filter-out %_pkg.sv,$(sort $(wildcard rtl/$(1)/*.sv)))
 UNIT_COMMON_jacc := rtl/common/pds_fifo.sv
 UNIT_COMMON_fetch := rtl/common/pds_ram_prog.sv rtl/common/pds_loop_end.sv
+UNIT_COMMON_csr := rtl/common/pds_fifo.sv
 
 .PHONY: lint lint-verilator lint-slang test test-units elab synth synth-units perf-gather perf-spmv perf-jacc perf-switch formal clean
 

@@ -162,6 +162,7 @@ Only the floating-point change of run M alters the specification's latency table
 - FMA slot, INT16 accumulate (run M). E4 registers the accumulator that E5 adds to, taken from the values the two accumulators will hold after the current cycle, so the 40-bit add starts from a register and the accumulator index selects only after it. The accumulators and their readout are unchanged.
 - Fetch (run M, second change). Each loop buffer keeps the numbers of its lines (from the line before its base to its last line) in registers beside its base. The line lookup, and the test of whether the fall-through line is still a buffered line of a body, compare line_a with these registers, with no subtraction of the base. The issue rate is unchanged.
 - CSR line reads. The line data of ``pds_csr_lines`` (10,240 bits, written by 16 banks at once) was declared as an unpacked array, which synthesis took as a memory and refused. It is now a packed array, which synthesis builds as registers. Nothing else changed.
+- CSR line reads, bank rotation (after run M). Each bank picked its line by comparing a binary rotation counter with every slot at every step, and this pick drove the row mux, the grant bookkeeping and the issue-hole request. The rotation start is now a register of the slots at or after it, which shifts by one slot a cycle. Each bank takes the lowest wanting slot at or after the start, or the lowest wanting slot when there is none, for the aged lines and for all lines side by side, and the one-hot pick selects the row by an AND-OR mux. The client order, the rotation and the cycle of every grant and issue-hole request are unchanged. The row of a bank that no line wants is now zero instead of the row of slot 0, and the arbiter uses the row only with a grant. A lockstep simulation of the old and new modules under random requests, grants and cancels (400,000 cycles, run by hand) found no difference at the ports, with the row compared only while its bank is wanted. In unit runs of the CSR engine before and after the change (``make synth-unit-csr``, ``SYNTH_THREADS=3``) the row outputs went from +97 ps to +1,078 ps by the report and ``age_hold_q`` from +420 ps to +1,485 ps, and the unit's latest path by the estimate moved from the rotation (+1 ps) to the JACC row output of the value reader (+143 ps). The full design was not run again with this change.
 
 - Load-store unit, bank arbitration (run I). The fixed path's column map (which columns its access uses, their rows and the lane each column takes) is worked out in the register-read cycle and registered, so the access stage drives the arbiter from registers and the access itself stays in c+2. While a DMA or host request is aged, the scheduler is kept off every column, and an aged CSR read waits until no client is aged, so the scheduler's block no longer waits for the column decode of the DMA and host requests. The macro inputs select a granted client last, after the sources known early. A client's hole request to decode is registered, so decode sees it a cycle later and the grant no longer reaches the issue hold, and the client port's access registers load every request instead of only the granted one. The grants themselves stay in the request cycle, because a grant means that the access is made in that cycle: a DMA burst completes on its last grant, and ordering with the core rests on that. ``make -C dv vlsu`` passes, with the longest wait at 20 cycles against the bound of 48.
 
@@ -172,6 +173,8 @@ Only the floating-point change of run M alters the specification's latency table
 - Stream generators. The divisor of the circular-buffer set-up is shifted one place a cycle in a register, and its bits above the remainder decide the compare alone, so a step is one 32-bit subtraction (run B, -111 ps). They meet from run C.
 
 On the RTL of run M, ``make -C dv vfma``, ``fetch`` and ``csr`` pass, and so do the top-level tests ``main_path``, ``issue_rate``, ``frm_kernel``, ``csr_spmv_ops``, ``illegal_bundles``, ``loop_nesting`` (seed 1) and ``random_lockstep`` (seeds 1 and 5). Seeds 2 to 4 of ``random_lockstep`` and seed 2 of ``loop_nesting`` passed on the same RTL without the grouped leading-zero counter and the CSR declaration change. The rest of the top-level list was not run. ``issue_rate`` gives the same cycle count as before the fetch change (83,116 cycles for 7,048 bundles).
+
+With the one-hot bank rotation, ``make -C dv csr`` and ``vlsu``, the CSR line proofs (``csr_lines.sby`` tasks ``bmc`` and ``cover``), ``make lint`` and ``make elab`` pass, and so do the top-level tests ``csr_spmv_ops``, ``jacc_batch`` and ``random_csr`` (seed 1). ``spmv_kernel_16`` still fails on its figure, 5.81 nonzeros per cycle (1,791 cycles for 10,398 nonzeros), the same as before the change.
 
 ``make -C dv vfma``, ``ctrl``, ``dma``, ``agu`` and ``top`` pass on the RTL of run H. ``make -C dv vlsu``, ``valu`` and ``top`` pass on the RTL of run I, with the top level's known issues of the Jacobian accumulator and the CSR walk, which are not yet part of the top level.
 
