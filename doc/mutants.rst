@@ -612,7 +612,9 @@ the VFMA testbench. m071, m072, m094 and m095 were not run again.
 
 The one-hot bank rotation of ``pds_csr_lines`` removed the compare loops of
 the old rotation, which no row named. The unchanged line of m148 moved from
-138 to 136 and was moved with ``draw.py --move``.
+138 to 136 and was moved with ``draw.py --move``. ``python3 dv/mutants/run.py
+m148 --parallel 2 --build-jobs 1`` on a copy of commit 3f258cc passed its
+baseline and killed m148 by a row chunk mismatch of the CSR testbench.
 
 Survivors
 ---------
