@@ -56,9 +56,10 @@ J   I, reduction adder and tree (withdrawn)        1,153,716 119,626   388,275  
 K   I, CSR walk engine and JACC in the top         1,376,666 164,671   419,558    +2 ps    -473 ps -1,634,009 ps
 L   K, context engine, switch, context ports       1,436,138 173,228   428,940    +80 ps   -416 ps -424,482 ps
 M   L, CSR line reads, run M timing changes        1,609,060 206,572   452,594    -274 ps  -493 ps -713,258 ps
+N   M, one-hot CSR bank rotation                   1,574,869 206,596   449,239    +55 ps   -181 ps -7,753 ps
 === ============================================== ========= ========= ========== ======== ======= =============
 
-The clock is missed in runs A to H. Runs I to L meet it by the estimate. Run M is the state of the RTL and misses the estimate in the CSR line reads (see Run M of the full design). In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
+The clock is missed in runs A to H. Runs I to L meet it by the estimate, run M misses it in the CSR line reads (see Run M of the full design), and run N, the state of the RTL, meets it by 55 ps and misses the report by 181 ps (see Run N of the full design). In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
 
 No change touched the arbiter, yet its path moved between -305 ps and -407 ps by the estimate from run to run (about 200 ps worse from run A to run B). We have not found why. Synthesis can move a path by several percent with any change of the text, so a difference of a few tens of picoseconds between two runs does not rank them.
 
@@ -144,6 +145,22 @@ The other groups are control, integer or address paths: the CSR line rotation an
 
 Fetch is worse than in run L (-80 ps). Its worst endpoints are now ``al_pc_q`` itself (-478 ps), the align buffer count (-350 ps) and the program macros (-281 ps), all after the bundle length, while ``fetch_line_q`` is at -250 ps. The unit runs above met the estimate and missed the report by 97 ps, so most of this is the longer clock that the CSR path set.
 
+Run N of the full design
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run N was made with ``make synth`` (``SYNTH_THREADS=3``) after the one-hot bank rotation of the CSR line reads (see Changes for timing), on the RTL that also holds the reset gates of the load-store unit's bank writes and the hold of ``CTX_STATUS`` bit 2. It took 10 minutes (911 CPU seconds, 5.2 GB) on a machine shared with one top-level test run. It has 1,574,869 cells, 206,596 registers and 449,239 um2. The estimate meets the clock by 55 ps, on the INT16 accumulate of the FMA slot (``s4_stage`` to a lane's ``base_q``). By the report 133 endpoints fail, with a total negative slack of -7,753 ps:
+
+========== ======= ======= ===================================================== ==============================================
+End unit   Failing Worst   Worst path                                            Stage
+========== ======= ======= ===================================================== ==============================================
+u_vfma     71      -181 ps ``s1_b_sig`` to ``s2_pp_hi`` of an fp32 lane          E2 half multipliers
+u_valu     53      -124 ps ``use_sum_q2`` of a tree node to the next ``align_q`` segmented reduction, select and next align
+u_scalar   3       -43 ps  ``b_low_q`` to ``pp_high_low_q`` of the S0 multiplier  multiplier partial products
+u_dma      6       -11 ps  ``host_check_channel_q`` to a channel's ``desc_q``     host push check
+========== ======= ======= ===================================================== ==============================================
+
+Every other unit meets the report: fetch (+3 ps), JACC (+28 ps), the load-store unit (+34 ps), the register file (+86 ps), host control (+131 ps), the CSR walk engine (+163 ps), decode (+187 ps), the stream generators (+193 ps) and the context engine (+2,268 ps). The CSR line rotation, which set run M's clock, and fetch's bundle extraction no longer fail. Neither failing floating-point group breaks the clock rule: the FMA endpoints are in the E2 multipliers, which hold no add of the floating-point kind, and the ALU endpoints are the select of a tree node shared with the next add's align, which holds no significand add, as in run M.
+
 The trace ports of the FMA slot are not ports of ``pds_top``. The testbench monitor reads them in simulation, and synthesis removes their logic, so no endpoint of run M is a trace port. The accumulator path of the unit runs' estimate was therefore an artefact of the unit constraint. Its real part, the INT16 accumulate into the accumulators and the new base registers, meets the report in run M (``acc_q`` +64 ps, ``base_q`` +47 ps).
 
 
@@ -162,7 +179,7 @@ Only the floating-point change of run M alters the specification's latency table
 - FMA slot, INT16 accumulate (run M). E4 registers the accumulator that E5 adds to, taken from the values the two accumulators will hold after the current cycle, so the 40-bit add starts from a register and the accumulator index selects only after it. The accumulators and their readout are unchanged.
 - Fetch (run M, second change). Each loop buffer keeps the numbers of its lines (from the line before its base to its last line) in registers beside its base. The line lookup, and the test of whether the fall-through line is still a buffered line of a body, compare line_a with these registers, with no subtraction of the base. The issue rate is unchanged.
 - CSR line reads. The line data of ``pds_csr_lines`` (10,240 bits, written by 16 banks at once) was declared as an unpacked array, which synthesis took as a memory and refused. It is now a packed array, which synthesis builds as registers. Nothing else changed.
-- CSR line reads, bank rotation (after run M). Each bank picked its line by comparing a binary rotation counter with every slot at every step, and this pick drove the row mux, the grant bookkeeping and the issue-hole request. The rotation start is now a register of the slots at or after it, which shifts by one slot a cycle. Each bank takes the lowest wanting slot at or after the start, or the lowest wanting slot when there is none, for the aged lines and for all lines side by side, and the one-hot pick selects the row by an AND-OR mux. The client order, the rotation and the cycle of every grant and issue-hole request are unchanged. The row of a bank that no line wants is now zero instead of the row of slot 0, and the arbiter uses the row only with a grant. A lockstep simulation of the old and new modules under random requests, grants and cancels (400,000 cycles, run by hand) found no difference at the ports, with the row compared only while its bank is wanted. In unit runs of the CSR engine before and after the change (``make synth-unit-csr``, ``SYNTH_THREADS=3``) the row outputs went from +97 ps to +1,078 ps by the report and ``age_hold_q`` from +420 ps to +1,485 ps, and the unit's latest path by the estimate moved from the rotation (+1 ps) to the JACC row output of the value reader (+143 ps). The full design was not run again with this change.
+- CSR line reads, bank rotation (after run M). Each bank picked its line by comparing a binary rotation counter with every slot at every step, and this pick drove the row mux, the grant bookkeeping and the issue-hole request. The rotation start is now a register of the slots at or after it, which shifts by one slot a cycle. Each bank takes the lowest wanting slot at or after the start, or the lowest wanting slot when there is none, for the aged lines and for all lines side by side, and the one-hot pick selects the row by an AND-OR mux. The client order, the rotation and the cycle of every grant and issue-hole request are unchanged. The row of a bank that no line wants is now zero instead of the row of slot 0, and the arbiter uses the row only with a grant. A lockstep simulation of the old and new modules under random requests, grants and cancels (400,000 cycles, run by hand) found no difference at the ports, with the row compared only while its bank is wanted. In unit runs of the CSR engine before and after the change (``make synth-unit-csr``, ``SYNTH_THREADS=3``) the row outputs went from +97 ps to +1,078 ps by the report and ``age_hold_q`` from +420 ps to +1,485 ps, and the unit's latest path by the estimate moved from the rotation (+1 ps) to the JACC row output of the value reader (+143 ps). The full design was then run again as run N.
 
 - Load-store unit, bank arbitration (run I). The fixed path's column map (which columns its access uses, their rows and the lane each column takes) is worked out in the register-read cycle and registered, so the access stage drives the arbiter from registers and the access itself stays in c+2. While a DMA or host request is aged, the scheduler is kept off every column, and an aged CSR read waits until no client is aged, so the scheduler's block no longer waits for the column decode of the DMA and host requests. The macro inputs select a granted client last, after the sources known early. A client's hole request to decode is registered, so decode sees it a cycle later and the grant no longer reaches the issue hold, and the client port's access registers load every request instead of only the granted one. The grants themselves stay in the request cycle, because a grant means that the access is made in that cycle: a DMA burst completes on its last grant, and ordering with the core rests on that. ``make -C dv vlsu`` passes, with the longest wait at 20 cycles against the bound of 48.
 
