@@ -91,21 +91,23 @@ failed to build so far, and ``--drop`` has no form for that case yet.
 
 The counts below are eligible lines at commit 86f86f0, where the fourth draw
 was made. The rows column gives the control rows and then the datapath rows
-held in the table now.
+held in the table now (81 rows). The scalar slots were drawn apart from the
+register files later and hold two control and two datapath rows of their
+own, run by the scalar test, which the regs line does not count.
 
 ====== ============================== ====== ============= ============== ====
 Unit   RTL                            Test   Control lines Datapath lines Rows
 ====== ============================== ====== ============= ============== ====
 fifo   ``rtl/common/pds_fifo.sv``     fifo   14            6              1 0
-ctrl   ``rtl/ctrl``                   ctrl   169           288            3 1
+ctrl   ``rtl/ctrl``                   ctrl   169           288            8 4
 fetch  ``rtl/fetch``                  fetch  77            156            2 1
 valu   ``rtl/valu``                   valu   112           553            4 9
 vfma   ``rtl/vfma``                   vfma   32            287            2 4
-vlsu   ``rtl/vlsu``                   vlsu   154           256            5 1
+vlsu   ``rtl/vlsu``                   vlsu   154           256            6 2
 jacc   ``rtl/jacc``                   jacc   42            268            2 4
-dma    ``rtl/dma``                    dma    131           280            4 3
+dma    ``rtl/dma``                    dma    131           280            4 4
 agu    ``rtl/agu``                    agu    74            141            2 2
-csr    ``rtl/csr``                    csr    145           370            3 3
+csr    ``rtl/csr``                    csr    145           370            4 4
 regs   ``rtl/vrf``, ``rtl/scalar``    regs   54            265            2 2
 front  ``rtl/decode``                 front  186           468            2 2
 ====== ============================== ====== ============= ============== ====
@@ -1053,6 +1055,12 @@ baselines, and the three rows survived as listed in ``known.csv``, so the
 run passed. After the base case of m033 was added, ``make mutant-proofs``
 passed all five rows (m033, m043, m078, m090 and m146, with the base cases
 of m033 and m043) in 582 s on a machine shared with other builds.
+
+In the CI run of the merged change (``.ci/run`` on a clean clone, eight
+cores) ``make mutants`` ran all 81 rows: 73 were killed and 8 survived
+(m033, m043, m048, m078, m090, m127, m128 and m146), and ``make
+mutant-proofs`` proved each of the eight equivalent in the same run. No row
+is waived.
 
 Limits
 ------
