@@ -46,46 +46,7 @@ constexpr unsigned kOutShift = 8;
 // cases request PREEMPT.
 const std::vector<uint64_t> kSteadyOffsets = {8, 20, 40, 70, 110, 170, 250, 360};
 
-// SPMV MATRIX
-// Values and x are small positive integers, so every row sum is exact in
-// fp16 and is checked against the integer sum as well as the model.
-struct Matrix {
-  std::vector<uint32_t> pointer{0};
-  std::vector<uint16_t> column, value;
-  std::vector<uint16_t> x;
-  std::vector<int> sum;
-  uint32_t chunks = 0;
-};
-
-Matrix make_matrix(Harness& h) {
-  Matrix m;
-  std::vector<uint32_t> all(kColumns);
-  for (uint32_t c = 0; c < kColumns; ++c) all[c] = c;
-  std::vector<int> x(kColumns);
-  for (uint32_t c = 0; c < kColumns; ++c) {
-    x[c] = 1 + static_cast<int>(h.rng() % 4);
-    m.x.push_back(half_of(x[c]));
-  }
-  for (uint32_t r = 0; r < kRows; ++r) {
-    uint32_t count = (r + 2 >= kRows || h.rng() % 12 == 0) ? 0 : 16 + static_cast<uint32_t>(h.rng() % 17);
-    std::shuffle(all.begin(), all.end(), h.rng);
-    std::vector<uint32_t> picked(all.begin(), all.begin() + count);
-    std::sort(picked.begin(), picked.end());
-    int sum = 0;
-    for (uint32_t c : picked) {
-      int a = 1 + static_cast<int>(h.rng() % 4);
-      m.column.push_back(static_cast<uint16_t>(c));
-      m.value.push_back(half_of(a));
-      sum += a * x[c];
-    }
-    m.sum.push_back(sum);
-    m.pointer.push_back(static_cast<uint32_t>(m.column.size()));
-  }
-  m.chunks = static_cast<uint32_t>((m.column.size() + 31) / 32);
-  return m;
-}
-
-Image matrix_image(const Matrix& m) {
+Image matrix_image(const SpmvMatrix& m) {
   Image image;
   for (size_t r = 0; r < m.pointer.size(); ++r) image.put32(kRowPtr + 4 * static_cast<uint32_t>(r), m.pointer[r]);
   image.touch(kRowPtr, kRowPtr + 4 * static_cast<uint32_t>(m.pointer.size()));
@@ -329,7 +290,7 @@ bool report(Harness& h, const char* kernel, const Cases& cases) {
 // which keep the walk's line reads waiting on the fixed path.
 bool spmv_cases(Harness& h, bool poll) {
   h.set_base_core(false);
-  Matrix m = make_matrix(h);
+  SpmvMatrix m = make_spmv_matrix(h, kRows, kColumns);
   if (!load_image(h, matrix_image(m))) return false;
   SpmvKernel kernel;
   kernel.x = kX;

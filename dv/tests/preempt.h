@@ -481,4 +481,44 @@ inline uint16_t half_of(int n) {
   return static_cast<uint16_t>(sign | (top + 15) << 10 | mantissa);
 }
 
+// SPMV MATRIX OF SMALL INTEGERS
+// Values and x are small positive integers, so every product and every
+// partial sum is exact in fp16. A nonzero counted twice or dropped changes
+// its row's sum. The last two rows and about one in twelve others are empty.
+struct SpmvMatrix {
+  std::vector<uint32_t> pointer{0};
+  std::vector<uint16_t> column, value;
+  std::vector<uint16_t> x;
+  std::vector<int> sum;
+  uint32_t chunks = 0;
+};
+
+inline SpmvMatrix make_spmv_matrix(Harness& h, uint32_t rows, uint32_t columns) {
+  SpmvMatrix m;
+  std::vector<uint32_t> all(columns);
+  for (uint32_t c = 0; c < columns; ++c) all[c] = c;
+  std::vector<int> x(columns);
+  for (uint32_t c = 0; c < columns; ++c) {
+    x[c] = 1 + static_cast<int>(h.rng() % 4);
+    m.x.push_back(half_of(x[c]));
+  }
+  for (uint32_t r = 0; r < rows; ++r) {
+    uint32_t count = (r + 2 >= rows || h.rng() % 12 == 0) ? 0 : 16 + static_cast<uint32_t>(h.rng() % 17);
+    std::shuffle(all.begin(), all.end(), h.rng);
+    std::vector<uint32_t> picked(all.begin(), all.begin() + count);
+    std::sort(picked.begin(), picked.end());
+    int sum = 0;
+    for (uint32_t c : picked) {
+      int a = 1 + static_cast<int>(h.rng() % 4);
+      m.column.push_back(static_cast<uint16_t>(c));
+      m.value.push_back(half_of(a));
+      sum += a * x[c];
+    }
+    m.sum.push_back(sum);
+    m.pointer.push_back(static_cast<uint32_t>(m.column.size()));
+  }
+  m.chunks = static_cast<uint32_t>((m.column.size() + 31) / 32);
+  return m;
+}
+
 }  // namespace tb

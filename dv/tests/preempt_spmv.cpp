@@ -36,47 +36,7 @@ constexpr uint32_t kOtherOut = 0x32000;
 constexpr uint32_t kOtherStreams = 0x33000;
 constexpr uint32_t kOtherRows = 4;
 
-// Values and x are small positive integers, so every product and every
-// partial sum is exact in fp16. A nonzero counted twice or dropped changes
-// its row's sum.
-struct Matrix {
-  std::vector<uint32_t> pointer{0};
-  std::vector<uint16_t> column, value;
-  std::vector<uint16_t> x;
-  std::vector<int> sum;
-  uint32_t chunks = 0;
-};
-
-Matrix make_matrix(Harness& h) {
-  Matrix m;
-  std::vector<uint32_t> all(kColumns);
-  for (uint32_t c = 0; c < kColumns; ++c) all[c] = c;
-  m.x.resize(kColumns);
-  std::vector<int> x_int(kColumns);
-  for (uint32_t c = 0; c < kColumns; ++c) {
-    x_int[c] = 1 + static_cast<int>(h.rng() % 4);
-    m.x[c] = half_of(x_int[c]);
-  }
-  for (uint32_t r = 0; r < kRows; ++r) {
-    uint32_t count = (r + 2 >= kRows || h.rng() % 12 == 0) ? 0 : 16 + static_cast<uint32_t>(h.rng() % 17);
-    std::shuffle(all.begin(), all.end(), h.rng);
-    std::vector<uint32_t> picked(all.begin(), all.begin() + count);
-    std::sort(picked.begin(), picked.end());
-    int sum = 0;
-    for (uint32_t c : picked) {
-      int a = 1 + static_cast<int>(h.rng() % 4);
-      m.column.push_back(static_cast<uint16_t>(c));
-      m.value.push_back(half_of(a));
-      sum += a * x_int[c];
-    }
-    m.sum.push_back(sum);
-    m.pointer.push_back(static_cast<uint32_t>(m.column.size()));
-  }
-  m.chunks = static_cast<uint32_t>((m.column.size() + 31) / 32);
-  return m;
-}
-
-Image make_image(Harness& h, const Matrix& m) {
+Image make_image(Harness& h, const SpmvMatrix& m) {
   Image image;
   for (size_t r = 0; r < m.pointer.size(); ++r) image.put32(kRowPtr + 4 * static_cast<uint32_t>(r), m.pointer[r]);
   image.touch(kRowPtr, kRowPtr + 4 * static_cast<uint32_t>(m.pointer.size()));
@@ -112,7 +72,7 @@ Image make_image(Harness& h, const Matrix& m) {
 }
 
 // The schedule of the SpMV kernel test, with the low register rotation.
-std::vector<uint32_t> build_spmv(const Matrix& m, Schedule& schedule) {
+std::vector<uint32_t> build_spmv(const SpmvMatrix& m, Schedule& schedule) {
   SpmvKernel kernel;
   kernel.x = kX;
   kernel.y = kY;
@@ -174,7 +134,7 @@ std::vector<uint32_t> build_disturber() {
   return p.words();
 }
 
-bool compare_y(Harness& h, const Matrix& m, const std::string& what) {
+bool compare_y(Harness& h, const SpmvMatrix& m, const std::string& what) {
   for (uint32_t r = 0; r < kRows; r += 2) {
     uint32_t seen = 0;
     if (!h.read32(kVmBase + kY + 2 * r, seen)) return false;
@@ -192,7 +152,7 @@ bool compare_y(Harness& h, const Matrix& m, const std::string& what) {
 
 bool preempt_spmv(Harness& h) {
   h.set_base_core(false);
-  Matrix m = make_matrix(h);
+  SpmvMatrix m = make_spmv_matrix(h, kRows, kColumns);
   if (!load_image(h, make_image(h, m))) return false;
   Schedule schedule;
   std::vector<uint32_t> kernel = build_spmv(m, schedule);
