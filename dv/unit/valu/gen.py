@@ -304,10 +304,162 @@ class Stream:
             self.emit(self.segclr(), 0)
 
 
+# LANE SWEEPS
+# One lane raises a flag and every other lane is quiet, under a mask that
+# enables that lane alone, one that enables every lane but it, and a full one.
+# A flag taken from the wrong lane, or gated by the wrong enable bit, then
+# changes the op's flags. The upper mask bits of 16-element ops are random,
+# because they must be ignored.
+
+ONE16, TWO16, SNAN16, QNAN16 = 0x3C00, 0x4000, 0x7D00, 0x7E00
+ONE32, TWO32, SNAN32, QNAN32 = 0x3F800000, 0x40000000, 0x7FA00000, 0x7FC00000
+
+
+def sweep_specs():
+    """(code, sub, lanes, lane width, quiet a, quiet b, loud lane fn, operand, offset, raises)
+
+    loud lane fn gives the loud value for lane p, operand says which of a and b
+    carries it, offset moves it to another lane, and raises is False where the
+    loud lane is one the op does not read.
+    """
+    specs = []
+    for sub in range(5):
+        loud16 = QNAN16 if sub in (2, 3) else SNAN16
+        loud32 = QNAN32 if sub in (2, 3) else SNAN32
+        specs.append((m.A_FCMP_H, sub, 32, 16, ONE16, TWO16, lambda p, v=loud16: v, 'a', 0, True))
+        specs.append((m.A_FCMP_S, sub, 16, 32, ONE32, TWO32, lambda p, v=loud32: v, 'b', 0, True))
+    for code in (m.A_FMIN, m.A_FMAX):
+        specs.append((code, 0, 32, 16, ONE16, TWO16, lambda p: SNAN16, 'b', 0, True))
+        specs.append((code, 1, 16, 32, ONE32, TWO32, lambda p: SNAN32, 'a', 0, True))
+    specs.append((m.A_CVT, 0, 16, 16, ONE16, ONE16, lambda p: SNAN16, 'a', 0, True))
+    specs.append((m.A_CVT, 0, 16, 16, ONE16, ONE16, lambda p: SNAN16, 'a', 16, False))
+    specs.append((m.A_CVT, 1, 16, 16, ONE16, ONE16, lambda p: SNAN16, 'a', 16, True))
+    specs.append((m.A_CVT, 1, 16, 16, ONE16, ONE16, lambda p: SNAN16, 'a', 0, False))
+    specs.append((m.A_CVT, 2, 16, 32, ONE32, ONE32, lambda p: 0x49742400, 'a', 0, True))
+    specs.append((m.A_CVT, 3, 32, 16, TWO16, TWO16, lambda p: 0x3800 if p % 2 else 0x7C00, 'a', 0, True))
+    specs.append((m.A_CVT, 4, 32, 16, 3, 3, lambda p: 0x0801, 'a', 0, True))
+    specs.append((m.A_CVT, 5, 16, 32, TWO32, TWO32, lambda p: 0x3FC00000 if p % 2 else QNAN32, 'a', 0, True))
+    specs.append((m.A_CVT, 6, 16, 32, 5, 5, lambda p: 0x01000001, 'a', 0, True))
+    return specs
+
+
+def sweep_op(stream, code, sub, a, b, mask, ends=0):
+    op = stream.next_op()
+    op.update({'code': code, 'sub': sub, 'a': a, 'b': b, 'mask': mask, 'pb': ends, 'rmode': 0})
+    return op
+
+
+def lane_sweeps(stream, rng):
+    full = 0xFFFFFFFF
+    for code, sub, n, width, quiet_a, quiet_b, loud, operand, offset, raises in sweep_specs():
+        upper = 0 if n == 32 else full ^ 0xFFFF
+        for p in range(n):
+            a = [quiet_a] * (512 // width)
+            b = [quiet_b] * (512 // width)
+            (a if operand == 'a' else b)[p + offset] = loud(p)
+            only = (1 << p) | (rng.getrandbits(32) & upper)
+            others = (full ^ (1 << p)) & ~upper | (rng.getrandbits(32) & upper)
+            for mask in (only, others, full):
+                op = sweep_op(stream, code, sub, m.pack(a, width), m.pack(b, width), mask)
+                expected = m.execute(dict(op), m.Carry())['flags']
+                if mask == others or not raises:
+                    assert expected == 0, (code, sub, p, mask)
+                else:
+                    assert expected != 0, (code, sub, p, mask)
+                stream.emit(op, 0)
+
+    # segmented fp ops over one segment that ends in the last lane, so the
+    # carry stays empty; the end lane is enabled in every mask
+    stream.emit(stream.segclr(), 0)
+    for code in m.SEG_OPS:
+        for typ, n, width, one, snan in ((2, 32, 16, ONE16, SNAN16), (3, 16, 32, ONE32, SNAN32)):
+            end = 1 << (n - 1)
+            upper = 0 if n == 32 else full ^ 0xFFFF
+            for p in range(n - 1):
+                a = [one] * (512 // width)
+                a[p] = snan
+                only = (1 << p) | end | (rng.getrandbits(32) & upper)
+                others = (full ^ (1 << p)) & ~upper | (rng.getrandbits(32) & upper)
+                for mask in (only, others, full):
+                    op = sweep_op(stream, code, typ, m.pack(a, width), 0, mask, end)
+                    expected = m.execute(dict(op), m.Carry())['flags']
+                    assert (expected == 0) == (mask == others), (code, typ, p, mask)
+                    stream.emit(op, 0)
+    stream.emit(stream.segclr(), 0)
+
+
+# LANE REPLAYS
+# Random flag-raising ops whose lanes raise different flags are issued again,
+# once for each enabled lane with that lane alone enabled, so the flags of
+# every such lane are checked on their own.
+
+LANE_FLAG_OPS = (m.A_FCMP_H, m.A_FCMP_S, m.A_FMIN, m.A_FMAX, m.A_CVT)
+
+
+def lane_replays(stream, rng, ops, limit):
+    replayed = 0
+    for op in ops:
+        if replayed == limit:
+            break
+        res = m.execute(dict(op), m.Carry())
+        lane_flags = res.get('lane_flags', [])
+        enabled = [i for i in range(len(lane_flags)) if op['mask'] >> i & 1]
+        if len({lane_flags[i] for i in enabled}) < 2:
+            continue
+        upper = 0 if len(lane_flags) == 32 else 0xFFFF0000
+        for i in enabled:
+            again = stream.next_op()
+            tag = again['tag']
+            again.update(op)
+            again['tag'] = tag
+            again['mask'] = 1 << i | (rng.getrandbits(32) & upper)
+            assert m.execute(dict(again), m.Carry())['flags'] == lane_flags[i]
+            stream.emit(again, 0)
+        replayed += 1
+    return replayed
+
+
+# EDGE OPERANDS
+# Every ordered pair of the special values through the compare, minimum,
+# maximum, abs and neg ops, in both element sizes, once with every lane
+# enabled and once under a random mask.
+
+def pair_vectors(table, width):
+    n = 512 // width
+    pairs = [(x, y) for x in table for y in table]
+    out = []
+    for start in range(0, len(pairs), n):
+        chunk = [pairs[(start + i) % len(pairs)] for i in range(n)]
+        out.append((m.pack([x for x, _ in chunk], width), m.pack([y for _, y in chunk], width)))
+    return out
+
+
+def edge_pairs(stream, rng):
+    fp = {16: pair_vectors(SPECIAL16, 16), 32: pair_vectors(SPECIAL32, 32)}
+    ints = {16: pair_vectors(INT16, 16), 32: pair_vectors(INT32, 32)}
+    for mask in (0xFFFFFFFF, rng.getrandbits(32)):
+        for width in (16, 32):
+            wide = int(width == 32)
+            for a, b in fp[width]:
+                for cond in range(5):
+                    stream.emit(sweep_op(stream, m.A_FCMP_S if wide else m.A_FCMP_H, cond, a, b, mask), 0)
+                for code in (m.A_FMIN, m.A_FMAX):
+                    stream.emit(sweep_op(stream, code, wide, a, b, mask), 0)
+            for a, b in fp[width][:2]:
+                for code in (m.A_FABS, m.A_FNEG):
+                    stream.emit(sweep_op(stream, code, wide, a, b, mask), 0)
+            for a, b in ints[width]:
+                for cond in range(4):
+                    stream.emit(sweep_op(stream, m.A_ICMP_S if wide else m.A_ICMP_H, cond, a, b, mask), 0)
+                for code in (m.A_IMIN, m.A_IMAX):
+                    stream.emit(sweep_op(stream, code, wide, a, b, mask), 0)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--ops', type=int, default=3000)
     parser.add_argument('--ctx-rounds', type=int, default=24)
+    parser.add_argument('--replays', type=int, default=150)
     parser.add_argument('--seed', type=int, default=1)
     parser.add_argument('--out', default='.')
     args = parser.parse_args()
@@ -315,6 +467,7 @@ def main():
     stream = Stream(rng)
 
     burst = 0            # segmented ops still to come, chained through the carry
+    flag_ops = []
     for _ in range(args.ops):
         op = stream.next_op()
         if burst:
@@ -326,7 +479,12 @@ def main():
             burst -= 1
         elif op['code'] in m.SEG_OPS and rng.random() < 0.3:
             burst = rng.randint(2, 8)
+        if op['code'] in LANE_FLAG_OPS:
+            flag_ops.append(dict(op))
         stream.emit(op, (not burst and rng.random() < 0.3) * rng.randint(0, 3))
+    replayed = lane_replays(stream, rng, flag_ops, args.replays)
+    lane_sweeps(stream, rng)
+    edge_pairs(stream, rng)
     stream.context_rounds(args.ctx_rounds)
 
     stream.events.sort(key=lambda e: (e[0], e[1]))
@@ -340,7 +498,7 @@ def main():
         for c in stream.ctx:
             f.write(' '.join(f'{x:x}' for x in c) + '\n')
     print(f'{len(stream.stim)} ops, {len(stream.events)} expected writes, '
-          f'{len(stream.ctx)} context requests, last cycle {stream.cycle}')
+          f'{len(stream.ctx)} context requests, {replayed} ops replayed lane by lane, last cycle {stream.cycle}')
 
 
 if __name__ == '__main__':

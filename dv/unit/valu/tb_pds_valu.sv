@@ -2,8 +2,8 @@
 module tb_pds_valu;
   import pds_pkg::*;
 
-  localparam int unsigned MAX_OPS    = 8192;
-  localparam int unsigned MAX_EVENTS = 16384;
+  localparam int unsigned MAX_OPS    = 16384;
+  localparam int unsigned MAX_EVENTS = 32768;
   localparam int unsigned WATCHDOG   = 200000;
   localparam int unsigned MAX_CTX    = 1024;
   localparam int unsigned CTX_RD     = 0;

@@ -317,8 +317,21 @@ def segmented(code, typ, data, enable, ends, rmode, carry):
 
 # WHOLE OPS
 
+def reduce_flags(lane_flags, enables):
+    """The op's flags: the OR of the flags of its enabled lanes, lane i under enable bit i."""
+    out = 0
+    for i, f in enumerate(lane_flags):
+        if enables >> i & 1:
+            out |= f
+    return out
+
+
 def execute(op, carry):
-    """Expected port writes of one op: a dict with any of vrf, preg, sreg, flags."""
+    """Expected port writes of one op: a dict with any of vrf, preg, sreg, flags.
+
+    Ops that raise flags lane by lane also give lane_flags, the flags of every
+    lane whether enabled or not, and flags is reduced from them.
+    """
     code, sub = op['code'], op['sub']
     a, b, c = op['a'], op['b'], op['c']
     mask, pa, pb, scalar = op['mask'], op['pa'], op['pb'], op['scalar']
@@ -367,14 +380,13 @@ def execute(op, carry):
     elif code in (A_FCMP_H, A_FCMP_S):
         w = 32 if code == A_FCMP_S else 16
         m = LANES32 if code == A_FCMP_S else LANES16
-        v, fl = 0, 0
+        v, lane_flags = 0, []
         for i in range(m):
             r, f = fp_compare(lane(a, i, w), lane(b, i, w), w, sub)
             v |= r << i
-            if mask >> i & 1:
-                fl |= f
+            lane_flags.append(f)
         res['preg'] = (v, mask & ((1 << m) - 1))
-        res['flags'] = fl
+        res['lane_flags'] = lane_flags
     elif code in (A_ICMP_H, A_ICMP_S):
         w = 32 if code == A_ICMP_S else 16
         m = LANES32 if code == A_ICMP_S else LANES16
@@ -385,14 +397,13 @@ def execute(op, carry):
             v |= int(r) << i
         res['preg'] = (v, mask & ((1 << m) - 1))
     elif code in (A_FMIN, A_FMAX):
-        out, fl = [], 0
+        out, lane_flags = [], []
         for i in range(n):
             r, f = fp_minmax(lane(a, i, width), lane(b, i, width), width, code == A_FMAX)
             out.append(r)
-            if mask >> i & 1:
-                fl |= f
+            lane_flags.append(f)
         res['vrf'] = (pack(out, width), lanes)
-        res['flags'] = fl
+        res['lane_flags'] = lane_flags
     elif code in (A_IMIN, A_IMAX):
         def pick(x, y, i):
             below = signed(x, width) < signed(y, width)
@@ -404,34 +415,34 @@ def execute(op, carry):
         top = 1 << (width - 1)
         res['vrf'] = (each(lambda x, y, i: x & ~top if code == A_FABS else x ^ top), lanes)
     elif code == A_CVT:
-        out, fl = [], 0
+        out, lane_flags = [], []
         if sub in (0, 1):
             for j in range(LANES32):
                 r, f = f16_to_f32(lane(a, j + 16 * sub, 16))
                 out.append(r)
-                fl |= f if mask >> j & 1 else 0
+                lane_flags.append(f)
             res['vrf'] = (pack(out, 32), element_lanes(mask))
         elif sub == 2:
             for j in range(LANES32):
                 r, f = f32_to_f16(lane(a, j, 32), rmode)
                 out.append(r)
-                fl |= f if mask >> j & 1 else 0
+                lane_flags.append(f)
             res['vrf'] = (pack(out, 16), mask & 0xFFFF)
         elif sub in (3, 4):
             for i in range(LANES16):
                 x = lane(a, i, 16)
                 r, f = f_to_int(x, 16, 16, rmode) if sub == 3 else int_to_f(x, 16, 16, rmode)
                 out.append(r)
-                fl |= f if mask >> i & 1 else 0
+                lane_flags.append(f)
             res['vrf'] = (pack(out, 16), mask)
         else:
             for j in range(LANES32):
                 x = lane(a, j, 32)
                 r, f = f_to_int(x, 32, 32, rmode) if sub == 5 else int_to_f(x, 32, 32, rmode)
                 out.append(r)
-                fl |= f if mask >> j & 1 else 0
+                lane_flags.append(f)
             res['vrf'] = (pack(out, 32), element_lanes(mask))
-        res['flags'] = fl
+        res['lane_flags'] = lane_flags
     elif A_PERM <= code <= A_UNZIPO:
         va = [lane(a, i, 16) for i in range(32)]
         vbv = [lane(b, i, 16) for i in range(32)]
@@ -462,4 +473,6 @@ def execute(op, carry):
             res['flags'] = fl
     elif code == A_SEGCLR:
         carry.first = carry.second = None
+    if 'lane_flags' in res:
+        res['flags'] = reduce_flags(res['lane_flags'], mask)
     return res
