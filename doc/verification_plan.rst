@@ -73,7 +73,14 @@ Tests
      - conversions, compares, min and max against softfloatpy; segmented
        reductions and shuffles against a model of the specified order;
        segmented chains broken by a carry save, another chain and a restore,
-       chains continued from a written carry image, and a clear
+       chains continued from a written carry image, and a clear. The unit
+       reports one flag set an op, so flags are checked lane by lane where a
+       lane is issued alone: every lane of each flag-raising op and format
+       raises a flag alone under a mask of that lane, of every other lane
+       and of all lanes, and 150 random ops whose lanes raise different
+       flags are issued again once for each enabled lane. Every ordered pair
+       of the special values goes through the compare, minimum, maximum, abs
+       and neg ops in both sizes
    * - register context test
      - unit
      - rows 0 to 15, 39 and 40 of the vector, predicate and scalar registers
@@ -105,6 +112,18 @@ Tests
      - top
      - host loads a program, starts slot 0, scalar, loop, vector load, FMA,
        ALU and store ops, DMA in and out, ``done`` and the interrupt
+   * - vector edge operands
+     - top
+     - ``vector_alu_edges`` and ``vector_fma_edges``: every ALU and FMA op
+       and format of the specification on edge operands (signed and
+       unsigned extremes, both zeros, subnormals, infinities, quiet and
+       signalling NaNs, equal operands, ties, overflow and underflow),
+       rounding ops in every mode, some under masks of no lane or part of the
+       lanes, each op alone between a flag clear and a flag read, so the FP
+       status of every op is stored. Besides the lock-step check, results
+       and flags of the FP, compare, min, max, abs, neg, integer add and
+       conversion ops and the INT16 accumulator readouts are compared with
+       an exact integer computation written in the test
    * - random lock-step
      - top
      - random legal programs on fixed seeds over every release-1 op and slot
