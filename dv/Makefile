@@ -236,7 +236,7 @@ COV_DATA := $(foreach config,$(FIFO_CONFIGS),$(foreach seed,$(FIFO_SEEDS),fifo_$
             dma/seed1.dat agu/seed1.dat $(foreach run,$(JACC_RUNS),jacc/$(run).dat)
 COV_UNITS := $(addprefix cov-fifo-,$(FIFO_CONFIGS)) $(addprefix cov-,ram ctrl fetch valu vfma vlsu dma agu jacc)
 
-.PHONY: coverage coverage-units cov-top $(COV_UNITS)
+.PHONY: coverage coverage-units cov-top cov-return-probe $(COV_UNITS)
 
 # The top-level build and runs take longest, so they are started first under make -j.
 coverage: cov-top coverage-units
@@ -286,6 +286,16 @@ cov-dma:
 cov-agu:
 	@$(call cov_build,agu,tb_pds_agu,-f dv/unit/agu/files.f,$(COV_XFLAGS))
 	@cd $(ROOT) && $(call cov_run,agu,seed1,+seed=1 $(COV_RAND),^1 passed$(comma) 0 failed)
+
+# A probe of the line counts Verilator gives to case arms that return from a function, against
+# the same arms assigning a result. Each arm is taken 10 times.
+cov-return-probe:
+	@mkdir -p $(ROOT)/$(COV)/return_probe
+	@cd $(ROOT) && verilator --binary --timing --coverage-line dv/cov/return_probe.sv --top-module return_probe \
+	  --Mdir $(COV)/return_probe/obj -o tb > $(COV)/return_probe/build.log 2>&1 \
+	  || { tail -n 30 $(COV)/return_probe/build.log; exit 1; }
+	@cd $(ROOT) && $(COV)/return_probe/obj/tb +verilator+coverage+file+$(COV)/return_probe/run.dat \
+	  > $(COV)/return_probe/run.log 2>&1 && python3 dv/cov/return_probe.py dv/cov/return_probe.sv $(COV)/return_probe/run.dat
 
 cov-jacc:
 	$(MAKE) -C unit/jacc BUILD=$(abspath $(ROOT))/$(COV)/jacc vectors \
