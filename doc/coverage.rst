@@ -130,13 +130,20 @@ Two files are below 90 percent on their own:
        until the counter is full
 
 In ``pds_valu_cmp.sv`` even the ``CMP_EQ`` arm shows no count, although the
-compare ops are issued in both the unit and the top-level tests. We suspect
-that Verilator does not count the code of a function that returns early. We
-have not confirmed this, and these lines and branches stay counted as
-unreached. The saturating wait counters of the client ports and the CSR
-read port (``pds_vlsu_port.sv`` line 88, ``pds_vlsu_csrport.sv`` line 81)
-would need a request to wait for the full count, which the aging rules
-prevent in the runs made. We have not shown that it cannot happen, so the
+compare ops are issued in both the unit and the top-level tests. The ALU unit
+test now runs every ordered pair of the special values through every
+condition of both compares in both sizes, and its coverage run
+(``make -C dv cov-valu``) still counts 61 of 73 lines of that file. A probe of
+our own (``make -C dv cov-return-probe``) shows that Verilator counts no line
+of a case arm that returns from a function: each of the four arms is taken
+10 times, and the arms that return show 0 while the same arms assigning a
+result show 10. We have not checked that ``fp_cond`` and ``int_cond`` have
+this form, so these lines and branches stay counted as unreached.
+
+The saturating wait counters of the client ports and the CSR read port
+(``pds_vlsu_port.sv`` line 88, ``pds_vlsu_csrport.sv`` line 81) would need a
+request to wait for the full count, which the aging rules prevent in the runs
+made. We have not shown that it cannot happen, so the
 branches are not waived.
 
 The unreached points are listed in ``build/cov/report_missed.txt``. Beyond
