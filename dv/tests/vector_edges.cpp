@@ -344,7 +344,8 @@ bool fp_below(uint32_t a, uint32_t b, Format f) {
 
 // CASES
 enum class Kind {
-  fcmp, icmp, fmin, fmax, imin, imax, fabs, fneg, add, sub, cvt, arith, widen, model_only
+  fcmp, icmp, fmin, fmax, imin, imax, fabs, fneg, add, sub, cvt, arith, widen,
+  logic, move, broadcast, shift, extract, pred_logic, pred_from_scalar, pred_to_scalar, shuffle, segment, model_only
 };
 enum class Result { vector, predicate, scalar, none };
 
@@ -361,7 +362,9 @@ struct Case {
   unsigned latency = 2;
   bool fma_slot = false;
   bool wide = false;              // 32-bit elements
-  unsigned cond = 0;              // compare condition or conversion
+  unsigned cond = 0;              // compare condition, conversion or which op of a group
+  uint32_t amount = 0;            // shift amount, lane index or shuffle immediate
+  bool check_flags = true;
   FpOp fp_op = FpOp::fma;
   unsigned rmode = 0;
   unsigned mask = 0;              // index into kMaskPred
@@ -478,6 +481,82 @@ bool expect(const Case& c, const Lanes& a, const Lanes& b, const Lanes& d, uint3
     return true;
   }
 
+  // SCALAR AND PREDICATE RESULTS
+  // A masked scalar result keeps the register's old value, which only the model follows.
+  if (c.kind == Kind::extract || c.kind == Kind::pred_to_scalar) {
+    if (c.mask) return false;
+    out.word = c.kind == Kind::extract ? get(a, c.amount % count) : kPattern[0];
+    return true;
+  }
+  if (c.kind == Kind::pred_logic || c.kind == Kind::pred_from_scalar) {
+    uint32_t x = kPattern[0], y = kPattern[1];
+    uint32_t results[4] = {x & y, x | y, x ^ y, x & ~y};
+    uint32_t value = c.kind == Kind::pred_logic ? results[c.cond] : kBroadcastValue;
+    out.word = (kPresetValue & ~enables) | (value & enables);
+    return true;
+  }
+
+  // SHUFFLES, 16-BIT LANES
+  if (c.kind == Kind::shuffle) {
+    for (unsigned i = 0; i < 32; ++i) {
+      uint16_t r = 0;
+      switch (c.cond) {
+        case 0: r = a[b[i] % 32]; break;
+        case 1: r = a[c.amount]; break;
+        case 2: r = a[(i + c.amount) % 32]; break;
+        case 3: r = i + c.amount < 32 ? a[i + c.amount] : d[i + c.amount - 32]; break;
+        case 4:
+        case 5: r = (i % 2 ? b : a)[i / 2 + (c.cond == 5 ? 16 : 0)]; break;
+        default: {
+          unsigned odd = c.cond == 7 ? 1 : 0;
+          r = i < 16 ? a[2 * i + odd] : b[2 * (i - 16) + odd];
+          break;
+        }
+      }
+      if (on(i)) out.lanes[i] = r;
+    }
+    return true;
+  }
+
+  // SEGMENTS OF ONE VECTOR
+  // With the carry empty, an enabled end lane gets the reduction of the
+  // enabled lanes since the previous end. Integer sums and every minimum and
+  // maximum give one result in any order, so no tree is needed. A lone value
+  // passes unchanged, even a signalling NaN.
+  if (c.kind == Kind::segment) {
+    const bool fp = c.cond >= 2;
+    const Format sf = c.wide ? kSingle : kHalf;
+    const uint32_t lane_mask = c.wide ? 0xFFFFFFFFu : 0xFFFFu;
+    const uint32_t ends = kPattern[0];
+    std::optional<uint32_t> run;
+    for (unsigned i = 0; i < count; ++i) {
+      if (on(i)) {
+        uint32_t x = get(a, i);
+        if (!run) {
+          run = x;
+        } else if (c.amount == 0) {
+          run = (*run + x) & lane_mask;
+        } else if (!fp) {
+          bool below = as_signed(x, c.wide) < as_signed(*run, c.wide);
+          if (below == (c.amount == 1)) run = x;
+        } else {
+          bool nx = is_nan(x, sf), nr = is_nan(*run, sf);
+          if (nx && nr) run = sf.qnan();
+          else if (nr) run = x;
+          else if (!nx && fp_below(x, *run, sf) == (c.amount == 1)) run = x;
+        }
+      }
+      if ((ends >> i) & 1) {
+        if (on(i)) {
+          if (c.wide) set_element(out.lanes, i, *run);
+          else out.lanes[i] = uint16_t(*run);
+        }
+        run.reset();
+      }
+    }
+    return true;
+  }
+
   if (c.kind == Kind::model_only) return false;
   for (unsigned i = 0; i < count; ++i) {
     uint32_t x = get(a, i), y = get(b, i), z = get(d, i);
@@ -500,6 +579,21 @@ bool expect(const Case& c, const Lanes& a, const Lanes& b, const Lanes& d, uint3
       case Kind::fabs: r = x & ~f.sign_bit(); break;
       case Kind::fneg: r = x ^ f.sign_bit(); break;
       case Kind::add: r = (x + y) & lane_mask; break;
+      case Kind::logic: {
+        uint32_t results[4] = {x & y, x | y, x ^ y, x & ~y};
+        r = results[c.cond] & lane_mask;
+        break;
+      }
+      case Kind::move: r = x; break;
+      case Kind::broadcast: r = kBroadcastValue & lane_mask; break;
+      case Kind::shift: {
+        unsigned width = c.wide ? 32 : 16;
+        unsigned amount = c.amount % width;
+        if (c.cond == 0) r = (x << amount) & lane_mask;
+        else if (c.cond == 1) r = x >> amount;
+        else r = uint32_t(as_signed(x, c.wide) >> amount) & lane_mask;
+        break;
+      }
       case Kind::sub: r = (x - y) & lane_mask; break;
       case Kind::arith: r = fp_arith(c.fp_op, x, y, z, f, c.rmode, flags); break;
       default: return false;
@@ -704,8 +798,10 @@ bool run_cases(Harness& h, const char* name, Operands& ops, const std::vector<Ca
   if (!h.finish_kernel()) return false;
 
   // INDEPENDENT CHECK
-  // The plant edge-flags changes one expected flag word, to show that the check fails.
+  // The plants edge-flags and edge-result change one expected flag word or
+  // one expected result, to show that the check fails.
   bool plant = h.options().plant == "edge-flags";
+  bool plant_result = h.options().plant == "edge-result";
   unsigned checked = 0, differ = 0, raised = 0;
   for (size_t k = 0; k < cases.size(); ++k) {
     const Case& c = cases[k];
@@ -720,6 +816,11 @@ bool run_cases(Harness& h, const char* name, Operands& ops, const std::vector<Ca
     if (plant && want.flags) {
       want.flags ^= kNX;
       plant = false;
+    }
+    if (plant_result) {
+      want.lanes[31] ^= 0x0100;
+      want.word ^= 0x80000000u;
+      plant_result = false;
     }
     uint32_t flags = 0;
     if (!h.read32(kVmBase + kFlagWords + 4 * uint32_t(k), flags)) return false;
@@ -737,9 +838,9 @@ bool run_cases(Harness& h, const char* name, Operands& ops, const std::vector<Ca
     } else {
       uint32_t seen = 0;
       if (!h.read32(kVmBase + kResults + 64 * uint32_t(k), seen)) return false;
-      if (seen != want.word) problem = "predicate " + hex(seen) + ", expected " + hex(want.word);
+      if (seen != want.word) problem = "word " + hex(seen) + ", expected " + hex(want.word);
     }
-    if (flags != want.flags) {
+    if (c.check_flags && flags != want.flags) {
       if (!problem.empty()) problem += ", ";
       problem += "flags " + hex(flags) + ", expected " + hex(want.flags);
     }
@@ -755,7 +856,7 @@ bool run_cases(Harness& h, const char* name, Operands& ops, const std::vector<Ca
 }
 
 // ALU CASES
-std::vector<Case> alu_cases(Operands& ops, std::mt19937_64& rng) {
+std::vector<Case> alu_cases(Operands& ops, std::mt19937_64& rng, bool fp_compares) {
   std::vector<Case> cases;
   auto pairs16 = pair_vectors(ops, kEdge16, false);
   auto pairs32 = pair_vectors(ops, kEdge32, true);
@@ -779,6 +880,61 @@ std::vector<Case> alu_cases(Operands& ops, std::mt19937_64& rng) {
     return &cases.back();
   };
 
+  if (fp_compares) {
+    // FP COMPARE, MINIMUM, MAXIMUM, ABS, NEG
+    for (bool wide : {false, true}) {
+      const auto& sets = wide ? pairs32 : pairs16;
+      const std::string w = wide ? ".s" : ".h";
+      for (auto [a, b] : sets) {
+        for (unsigned cond = 0; cond < 5; ++cond) {
+          Case* c = vec("vfcmp" + w + " cond " + std::to_string(cond), Kind::fcmp, 3, wide, a, b,
+                        [wide, cond](const Regs& r) { return wide ? vfcmp_s(r.pd, r.a, r.b, cond) : vfcmp_h(r.pd, r.a, r.b, cond); });
+          c->cond = cond;
+          c->result = Result::predicate;
+          c->d = -1;
+        }
+        vec("vfmin" + w, Kind::fmin, 3, wide, a, b, [wide](const Regs& r) { return vfmin(r.d, r.a, r.b, wide); });
+        vec("vfmax" + w, Kind::fmax, 3, wide, a, b, [wide](const Regs& r) { return vfmax(r.d, r.a, r.b, wide); });
+      }
+      auto [a, b] = sets.front();
+      vec("vfabs" + w, Kind::fabs, 3, wide, b, -1, [wide](const Regs& r) { return vfabs(r.d, r.a, wide); });
+      vec("vfneg" + w, Kind::fneg, 3, wide, b, -1, [wide](const Regs& r) { return vfneg(r.d, r.a, wide); });
+    }
+
+    // MASKED LANES
+    // Edge operands under p1, p2 and p3 (no lane), so that flags of disabled
+    // lanes must not reach the status.
+    for (unsigned mask = 1; mask <= 3; ++mask) {
+      for (bool wide : {false, true}) {
+        const auto& sets = wide ? pairs32 : pairs16;
+        const std::string w = wide ? ".s" : ".h";
+        const std::string under = " under p" + std::to_string(mask);
+        for (size_t k : {size_t(0), sets.size() - 1}) {
+          auto [a, b] = sets[k];
+          for (unsigned cond : {0u, 2u}) {
+            Case* c = vec("vfcmp" + w + " cond " + std::to_string(cond) + under, Kind::fcmp, 3, wide, a, b,
+                          [wide, cond](const Regs& r) { return wide ? vfcmp_s(r.pd, r.a, r.b, cond) : vfcmp_h(r.pd, r.a, r.b, cond); });
+            c->cond = cond;
+            c->result = Result::predicate;
+            c->d = -1;
+            c->mask = mask;
+          }
+          vec("vfmin" + w + under, Kind::fmin, 3, wide, a, b, [wide](const Regs& r) { return vfmin(r.d, r.a, r.b, wide); })->mask = mask;
+          vec("vfmax" + w + under, Kind::fmax, 3, wide, a, b, [wide](const Regs& r) { return vfmax(r.d, r.a, r.b, wide); })->mask = mask;
+        }
+        auto [a, b] = (wide ? ints32 : ints16).front();
+        Case* c = vec("vicmp" + w + " cond 2" + under, Kind::icmp, 3, wide, a, b,
+                      [wide](const Regs& r) { return wide ? vicmp_s(r.pd, r.a, r.b, 2) : vicmp_h(r.pd, r.a, r.b, 2); });
+        c->cond = 2;
+        c->result = Result::predicate;
+        c->d = -1;
+        c->mask = mask;
+        vec("vimax" + w + under, Kind::imax, 3, wide, a, b, [wide](const Regs& r) { return vimax(r.d, r.a, r.b, wide); })->mask = mask;
+      }
+    }
+    return cases;
+  }
+
   // INTEGER AND LOGIC
   for (bool wide : {false, true}) {
     const auto& sets = wide ? ints32 : ints16;
@@ -797,28 +953,39 @@ std::vector<Case> alu_cases(Operands& ops, std::mt19937_64& rng) {
       }
     }
     auto [a, b] = sets.front();
-    vec("vand" + w, Kind::model_only, 2, wide, a, b, [wide](const Regs& r) { return vand(r.d, r.a, r.b, wide); });
-    vec("vor" + w, Kind::model_only, 2, wide, a, b, [wide](const Regs& r) { return vor(r.d, r.a, r.b, wide); });
-    vec("vxor" + w, Kind::model_only, 2, wide, a, b, [wide](const Regs& r) { return vxor(r.d, r.a, r.b, wide); });
-    vec("vandn" + w, Kind::model_only, 2, wide, a, b, [wide](const Regs& r) { return vandn(r.d, r.a, r.b, wide); });
-    vec("vmov" + w, Kind::model_only, 2, wide, a, -1, [wide](const Regs& r) { return vmov(r.d, r.a, wide); });
-    vec("vbcast" + w, Kind::model_only, 2, wide, -1, -1, [wide](const Regs& r) { return vbcast(r.d, kBroadcast, wide); });
+    vec("vand" + w, Kind::logic, 2, wide, a, b, [wide](const Regs& r) { return vand(r.d, r.a, r.b, wide); })->cond = 0;
+    vec("vor" + w, Kind::logic, 2, wide, a, b, [wide](const Regs& r) { return vor(r.d, r.a, r.b, wide); })->cond = 1;
+    vec("vxor" + w, Kind::logic, 2, wide, a, b, [wide](const Regs& r) { return vxor(r.d, r.a, r.b, wide); })->cond = 2;
+    vec("vandn" + w, Kind::logic, 2, wide, a, b, [wide](const Regs& r) { return vandn(r.d, r.a, r.b, wide); })->cond = 3;
+    vec("vmov" + w, Kind::move, 2, wide, a, -1, [wide](const Regs& r) { return vmov(r.d, r.a, wide); });
+    vec("vbcast" + w, Kind::broadcast, 2, wide, -1, -1, [wide](const Regs& r) { return vbcast(r.d, kBroadcast, wide); });
     for (unsigned k = 0; k < 4; ++k) {
       R amount = kShiftAmount[k];
-      vec("vsll" + w, Kind::model_only, 2, wide, a, -1, [wide, amount](const Regs& r) { return vsll(r.d, r.a, amount, wide); });
-      vec("vsrl" + w, Kind::model_only, 2, wide, a, -1, [wide, amount](const Regs& r) { return vsrl(r.d, r.a, amount, wide); });
-      vec("vsra" + w, Kind::model_only, 2, wide, a, -1, [wide, amount](const Regs& r) { return vsra(r.d, r.a, amount, wide); });
+      Case* c = vec("vsll" + w, Kind::shift, 2, wide, a, -1, [wide, amount](const Regs& r) { return vsll(r.d, r.a, amount, wide); });
+      c->amount = kShiftValue[k];
+      c = vec("vsrl" + w, Kind::shift, 2, wide, a, -1, [wide, amount](const Regs& r) { return vsrl(r.d, r.a, amount, wide); });
+      c->amount = kShiftValue[k];
+      c->cond = 1;
+      c = vec("vsra" + w, Kind::shift, 2, wide, a, -1, [wide, amount](const Regs& r) { return vsra(r.d, r.a, amount, wide); });
+      c->amount = kShiftValue[k];
+      c->cond = 2;
     }
     for (unsigned amount : {0u, 15u, 31u}) {
-      vec("vslli" + w, Kind::model_only, 2, wide, a, -1, [wide, amount](const Regs& r) { return vslli(r.d, r.a, amount, wide); });
-      vec("vsrli" + w, Kind::model_only, 2, wide, a, -1, [wide, amount](const Regs& r) { return vsrli(r.d, r.a, amount, wide); });
-      vec("vsrai" + w, Kind::model_only, 2, wide, a, -1, [wide, amount](const Regs& r) { return vsrai(r.d, r.a, amount, wide); });
+      Case* c = vec("vslli" + w, Kind::shift, 2, wide, a, -1, [wide, amount](const Regs& r) { return vslli(r.d, r.a, amount, wide); });
+      c->amount = amount;
+      c = vec("vsrli" + w, Kind::shift, 2, wide, a, -1, [wide, amount](const Regs& r) { return vsrli(r.d, r.a, amount, wide); });
+      c->amount = amount;
+      c->cond = 1;
+      c = vec("vsrai" + w, Kind::shift, 2, wide, a, -1, [wide, amount](const Regs& r) { return vsrai(r.d, r.a, amount, wide); });
+      c->amount = amount;
+      c->cond = 2;
     }
     for (unsigned index : {0u, wide ? 15u : 31u}) {
       for (unsigned mask : {0u, 1u}) {
-        Case* c = vec("vext" + w + " " + std::to_string(index), Kind::model_only, 3, wide, a, -1,
+        Case* c = vec("vext" + w + " " + std::to_string(index), Kind::extract, 3, wide, a, -1,
                       [wide, index](const Regs& r) { return vext(r.scalar, r.a, index, wide); });
         c->result = Result::scalar;
+        c->amount = index;
         c->d = -1;
         c->mask = mask;
       }
@@ -827,73 +994,25 @@ std::vector<Case> alu_cases(Operands& ops, std::mt19937_64& rng) {
 
   // PREDICATE OPS
   {
-    auto pred_case = [&](const std::string& name, std::function<Syl(const Regs&)> make, unsigned latency) {
-      Case* c = vec(name, Kind::model_only, latency, false, -1, -1, std::move(make));
+    auto pred_case = [&](const std::string& name, Kind kind, unsigned op, unsigned mask, std::function<Syl(const Regs&)> make) {
+      Case* c = vec(name, kind, 2, false, -1, -1, std::move(make));
       c->result = Result::predicate;
       c->d = -1;
+      c->cond = op;
+      c->mask = mask;
     };
-    pred_case("pand", [](const Regs& r) { return pand(r.pd, p1, p2); }, 2);
-    pred_case("por", [](const Regs& r) { return por(r.pd, p1, p2); }, 2);
-    pred_case("pxor", [](const Regs& r) { return pxor(r.pd, p1, p2); }, 2);
-    pred_case("pandn", [](const Regs& r) { return pandn(r.pd, p1, p2); }, 2);
-    pred_case("pfroms", [](const Regs& r) { return pfroms(r.pd, kBroadcast); }, 2);
+    for (unsigned mask : {0u, 2u}) {
+      pred_case("pand", Kind::pred_logic, 0, mask, [](const Regs& r) { return pand(r.pd, p1, p2); });
+      pred_case("por", Kind::pred_logic, 1, mask, [](const Regs& r) { return por(r.pd, p1, p2); });
+      pred_case("pxor", Kind::pred_logic, 2, mask, [](const Regs& r) { return pxor(r.pd, p1, p2); });
+      pred_case("pandn", Kind::pred_logic, 3, mask, [](const Regs& r) { return pandn(r.pd, p1, p2); });
+      pred_case("pfroms", Kind::pred_from_scalar, 0, mask, [](const Regs& r) { return pfroms(r.pd, kBroadcast); });
+    }
     for (unsigned mask : {0u, 1u}) {
-      Case* c = vec("ptos", Kind::model_only, 2, false, -1, -1, [](const Regs& r) { return ptos(r.scalar, p1); });
+      Case* c = vec("ptos", Kind::pred_to_scalar, 2, false, -1, -1, [](const Regs& r) { return ptos(r.scalar, p1); });
       c->result = Result::scalar;
       c->d = -1;
       c->mask = mask;
-    }
-  }
-
-  // FP COMPARE, MINIMUM, MAXIMUM, ABS, NEG
-  for (bool wide : {false, true}) {
-    const auto& sets = wide ? pairs32 : pairs16;
-    const std::string w = wide ? ".s" : ".h";
-    for (auto [a, b] : sets) {
-      for (unsigned cond = 0; cond < 5; ++cond) {
-        Case* c = vec("vfcmp" + w + " cond " + std::to_string(cond), Kind::fcmp, 3, wide, a, b,
-                      [wide, cond](const Regs& r) { return wide ? vfcmp_s(r.pd, r.a, r.b, cond) : vfcmp_h(r.pd, r.a, r.b, cond); });
-        c->cond = cond;
-        c->result = Result::predicate;
-        c->d = -1;
-      }
-      vec("vfmin" + w, Kind::fmin, 3, wide, a, b, [wide](const Regs& r) { return vfmin(r.d, r.a, r.b, wide); });
-      vec("vfmax" + w, Kind::fmax, 3, wide, a, b, [wide](const Regs& r) { return vfmax(r.d, r.a, r.b, wide); });
-    }
-    auto [a, b] = sets.front();
-    vec("vfabs" + w, Kind::fabs, 3, wide, b, -1, [wide](const Regs& r) { return vfabs(r.d, r.a, wide); });
-    vec("vfneg" + w, Kind::fneg, 3, wide, b, -1, [wide](const Regs& r) { return vfneg(r.d, r.a, wide); });
-  }
-
-  // MASKED LANES
-  // Edge operands under p1, p2 and p3 (no lane), so that flags of disabled
-  // lanes must not reach the status.
-  for (unsigned mask = 1; mask <= 3; ++mask) {
-    for (bool wide : {false, true}) {
-      const auto& sets = wide ? pairs32 : pairs16;
-      const std::string w = wide ? ".s" : ".h";
-      const std::string under = " under p" + std::to_string(mask);
-      for (size_t k : {size_t(0), sets.size() - 1}) {
-        auto [a, b] = sets[k];
-        for (unsigned cond : {0u, 2u}) {
-          Case* c = vec("vfcmp" + w + " cond " + std::to_string(cond) + under, Kind::fcmp, 3, wide, a, b,
-                        [wide, cond](const Regs& r) { return wide ? vfcmp_s(r.pd, r.a, r.b, cond) : vfcmp_h(r.pd, r.a, r.b, cond); });
-          c->cond = cond;
-          c->result = Result::predicate;
-          c->d = -1;
-          c->mask = mask;
-        }
-        vec("vfmin" + w + under, Kind::fmin, 3, wide, a, b, [wide](const Regs& r) { return vfmin(r.d, r.a, r.b, wide); })->mask = mask;
-        vec("vfmax" + w + under, Kind::fmax, 3, wide, a, b, [wide](const Regs& r) { return vfmax(r.d, r.a, r.b, wide); })->mask = mask;
-      }
-      auto [a, b] = (wide ? ints32 : ints16).front();
-      Case* c = vec("vicmp" + w + " cond 2" + under, Kind::icmp, 3, wide, a, b,
-                    [wide](const Regs& r) { return wide ? vicmp_s(r.pd, r.a, r.b, 2) : vicmp_h(r.pd, r.a, r.b, 2); });
-      c->cond = 2;
-      c->result = Result::predicate;
-      c->d = -1;
-      c->mask = mask;
-      vec("vimax" + w + under, Kind::imax, 3, wide, a, b, [wide](const Regs& r) { return vimax(r.d, r.a, r.b, wide); })->mask = mask;
     }
   }
 
@@ -935,14 +1054,25 @@ std::vector<Case> alu_cases(Operands& ops, std::mt19937_64& rng) {
 
   // SHUFFLES
   auto [pa, pb] = pairs16.front();
-  vec("vperm", Kind::model_only, 3, false, pa, ramp, [](const Regs& r) { return vperm(r.d, r.a, r.b); });
-  vec("vblane", Kind::model_only, 3, false, pa, -1, [](const Regs& r) { return vblane(r.d, r.a, 31); });
-  vec("vrot", Kind::model_only, 3, false, pa, -1, [](const Regs& r) { return vrot(r.d, r.a, 31); });
-  vec("vslide", Kind::model_only, 3, false, pa, -1, [](const Regs& r) { return vslide(r.d, r.a, 7); });
-  vec("vziplo", Kind::model_only, 3, false, pa, pb, [](const Regs& r) { return vziplo(r.d, r.a, r.b); });
-  vec("vziphi", Kind::model_only, 3, false, pa, pb, [](const Regs& r) { return vziphi(r.d, r.a, r.b); });
-  vec("vunzipe", Kind::model_only, 3, false, pa, pb, [](const Regs& r) { return vunzipe(r.d, r.a, r.b); });
-  vec("vunzipo", Kind::model_only, 3, false, pa, pb, [](const Regs& r) { return vunzipo(r.d, r.a, r.b); });
+  auto shuffle = [&](const std::string& name, unsigned op, int b, uint32_t amount, unsigned mask,
+                     std::function<Syl(const Regs&)> make) {
+    Case* c = vec(name, Kind::shuffle, 3, false, pa, b, std::move(make));
+    c->cond = op;
+    c->amount = amount;
+    c->mask = mask;
+  };
+  for (unsigned mask : {0u, 1u}) {
+    shuffle("vperm", 0, ramp, 0, mask, [](const Regs& r) { return vperm(r.d, r.a, r.b); });
+    shuffle("vperm", 0, pb, 0, mask, [](const Regs& r) { return vperm(r.d, r.a, r.b); });
+    shuffle("vblane", 1, -1, 31, mask, [](const Regs& r) { return vblane(r.d, r.a, 31); });
+    shuffle("vrot", 2, -1, 31, mask, [](const Regs& r) { return vrot(r.d, r.a, 31); });
+    shuffle("vslide", 3, -1, 7, mask, [](const Regs& r) { return vslide(r.d, r.a, 7); });
+    shuffle("vslide", 3, -1, 0, mask, [](const Regs& r) { return vslide(r.d, r.a, 0); });
+    shuffle("vziplo", 4, pb, 0, mask, [](const Regs& r) { return vziplo(r.d, r.a, r.b); });
+    shuffle("vziphi", 5, pb, 0, mask, [](const Regs& r) { return vziphi(r.d, r.a, r.b); });
+    shuffle("vunzipe", 6, pb, 0, mask, [](const Regs& r) { return vunzipe(r.d, r.a, r.b); });
+    shuffle("vunzipo", 7, pb, 0, mask, [](const Regs& r) { return vunzipo(r.d, r.a, r.b); });
+  }
 
   // SEGMENTED REDUCTIONS
   // Segment ends in p2, whose last lane is no end, so each op leaves a carry
@@ -963,6 +1093,31 @@ std::vector<Case> alu_cases(Operands& ops, std::mt19937_64& rng) {
     c->result = Result::none;
     c->d = -1;
   }
+
+  // One vector alone after a vsegclr, ends in p1, checked independently
+  // where the order of the reduction cannot matter. The flags of these are
+  // left to the model.
+  for (unsigned type = 0; type < 4; ++type) {
+    int source = type == 0 ? int16_values : type == 1 ? int32_values : type == 2 ? half_edges : single_edges;
+    for (unsigned mask : {0u, 2u}) {
+      for (unsigned op = type < 2 ? 0 : 1; op < 3; ++op) {
+        Case* clear = vec("vsegclr", Kind::model_only, 2, false, -1, -1, [](const Regs&) { return vsegclr(); });
+        clear->result = Result::none;
+        clear->d = -1;
+        Case* c = vec(std::string(op == 0 ? "vsegsum" : op == 1 ? "vsegmin" : "vsegmax") + " type " + std::to_string(type) + " alone",
+                      Kind::segment, 16, type & 1, source, -1, [op, type](const Regs& r) {
+                        return op == 0 ? vsegsum(r.d, r.a, p1, type) : op == 1 ? vsegmin(r.d, r.a, p1, type) : vsegmax(r.d, r.a, p1, type);
+                      });
+        c->cond = type;
+        c->amount = op;
+        c->mask = mask;
+        c->check_flags = false;
+      }
+    }
+  }
+  Case* c = vec("vsegclr", Kind::model_only, 2, false, -1, -1, [](const Regs&) { return vsegclr(); });
+  c->result = Result::none;
+  c->d = -1;
   return cases;
 }
 
@@ -1170,8 +1325,14 @@ bool check_accumulators(Harness& h, const Operands& ops, const Accumulators& acc
 
 bool vector_alu_edges(Harness& h) {
   Operands ops;
-  std::vector<Case> cases = alu_cases(ops, h.rng);
+  std::vector<Case> cases = alu_cases(ops, h.rng, false);
   return run_cases(h, "vector_alu_edges", ops, cases, nullptr, nullptr);
+}
+
+bool vector_fcmp_edges(Harness& h) {
+  Operands ops;
+  std::vector<Case> cases = alu_cases(ops, h.rng, true);
+  return run_cases(h, "vector_fcmp_edges", ops, cases, nullptr, nullptr);
 }
 
 bool vector_fma_edges(Harness& h) {
@@ -1185,6 +1346,7 @@ bool vector_fma_edges(Harness& h) {
 }
 
 RegisterTest register_alu("vector_alu_edges", vector_alu_edges);
+RegisterTest register_fcmp("vector_fcmp_edges", vector_fcmp_edges);
 RegisterTest register_fma("vector_fma_edges", vector_fma_edges);
 
 }  // namespace

@@ -54,7 +54,7 @@ RUNS := main_path:1 \
         random_csr:1 random_csr:2 random_csr:3 \
         preempt_spmv_loads:1 csr_restart_after_error:1 \
         csr_error_prefetched:1 csr_error_prefetched:2 csr_error_prefetched_preempt:1 \
-        vector_alu_edges:1 vector_fma_edges:1 vector_fma_edges:2
+        vector_alu_edges:1 vector_fcmp_edges:1 vector_fma_edges:1 vector_fma_edges:2
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
@@ -72,7 +72,8 @@ KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
 FIRST_RUNS   := preempt_spmv_loads preempt_spmv jacc_batch preempt_random random_csr random_illegal \
                 csr_restart_after_error switch_pingpong preempt_jacc page_random port_collision_hold \
                 jacc_min_blocks csr_error_prefetched_preempt random_lockstep random_dma_stop \
-                perf_switch_jacc perf_switch_spmv switch_busy_walk_resume vector_alu_edges vector_fma_edges
+                perf_switch_jacc perf_switch_spmv switch_busy_walk_resume vector_alu_edges vector_fcmp_edges \
+                vector_fma_edges
 FIRST_LISTED := $(foreach first,$(FIRST_RUNS),$(filter $(first) $(first):%,$(RUNS)))
 ORDERED_RUNS := $(FIRST_LISTED) $(filter-out $(FIRST_LISTED),$(RUNS))
 
