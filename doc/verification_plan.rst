@@ -114,16 +114,18 @@ Tests
        ALU and store ops, DMA in and out, ``done`` and the interrupt
    * - vector edge operands
      - top
-     - ``vector_alu_edges`` and ``vector_fma_edges``: every ALU and FMA op
-       and format of the specification on edge operands (signed and
-       unsigned extremes, both zeros, subnormals, infinities, quiet and
-       signalling NaNs, equal operands, ties, overflow and underflow),
-       rounding ops in every mode, some under masks of no lane or part of the
-       lanes, each op alone between a flag clear and a flag read, so the FP
-       status of every op is stored. Besides the lock-step check, results
-       and flags of the FP, compare, min, max, abs, neg, integer add and
-       conversion ops and the INT16 accumulator readouts are compared with
-       an exact integer computation written in the test
+     - ``vector_alu_edges``, ``vector_fcmp_edges`` and ``vector_fma_edges``:
+       every ALU and FMA op and format of the specification on edge operands
+       (signed and unsigned extremes, both zeros, subnormals, infinities,
+       quiet and signalling NaNs, equal operands, ties, overflow and
+       underflow), rounding ops in every mode, some under masks of no lane
+       or part of the lanes, each op alone between a flag clear and a flag
+       read, so the FP status of every op is stored. Besides the lock-step
+       check, the results and flags of every op except the segmented ones
+       and the masked scalar results, and the results of segmented integer
+       ops and fp minimum and maximum over one vector, are compared with an
+       exact integer computation written in the test, and so are the INT16
+       accumulator readouts
    * - random lock-step
      - top
      - random legal programs on fixed seeds over every release-1 op and slot
