@@ -365,6 +365,7 @@ struct Case {
   unsigned cond = 0;              // compare condition, conversion or which op of a group
   uint32_t amount = 0;            // shift amount, lane index or shuffle immediate
   bool check_flags = true;
+  uint32_t flags_before = 0;      // written to the FP status before the op
   FpOp fp_op = FpOp::fma;
   unsigned rmode = 0;
   unsigned mask = 0;              // index into kMaskPred
@@ -714,7 +715,7 @@ void place_cases(Schedule& s, const std::vector<Case>& cases, size_t start) {
     op = std::max(op, last_unit + 1);
     while (s.taken(S0, op - 2) || s.taken(S0, op - 1) || s.taken(unit, op)) ++op;
     s.put(S0, op - 2, cfgi(0, 0, c.rmode));
-    s.put(S0, op - 1, cfgi(0, 1, 0));
+    s.put(S0, op - 1, cfgi(0, 1, c.flags_before));
     Syl syl = c.make(regs);
     if (c.mask) syl.pred(kMaskPred[c.mask]);
     s.put(unit, op, syl);
@@ -813,6 +814,7 @@ bool run_cases(Harness& h, const char* name, Operands& ops, const std::vector<Ca
     if (!expect(c, a, b, d, enables_of(c), want)) continue;
     ++checked;
     if (want.flags) ++raised;
+    want.flags |= c.flags_before;
     if (plant && want.flags) {
       want.flags ^= kNX;
       plant = false;
@@ -1206,6 +1208,10 @@ std::vector<Case> fma_cases(Operands& ops, std::mt19937_64& rng) {
         add_case(near_a, near_b, near_c, rmode, 0, "near one");
       }
       add_case(hand_a, hand_b, hand_c, 2, 1, "hand-made set under p1");
+      add_case(near_a, near_b, near_c, 3, 3, "near one under p3, status 0x6 before");
+      cases.back().flags_before = 0x6;
+      add_case(hand_a, hand_b, hand_c, 0, 0, "hand-made set, status 0x6 before");
+      cases.back().flags_before = 0x6;
       add_case(edge_sets[0].a, edge_sets[0].b, edge_sets[0].c, 0, 3, "edge set 0 under p3");
     }
   }
