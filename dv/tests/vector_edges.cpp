@@ -366,6 +366,10 @@ struct Case {
   uint32_t amount = 0;            // shift amount, lane index or shuffle immediate
   bool check_flags = true;
   uint32_t flags_before = 0;      // written to the FP status before the op
+  // The rounding mode is written in S0 of the op's own bundle. A configuration
+  // write is seen by later bundles only, so the op rounds in the mode of the
+  // case before it.
+  bool mode_in_op_bundle = false;
   FpOp fp_op = FpOp::fma;
   unsigned rmode = 0;
   unsigned mask = 0;              // index into kMaskPred
@@ -713,8 +717,8 @@ void place_cases(Schedule& s, const std::vector<Case>& cases, size_t start) {
     // rounding mode, cleared flags, the op
     const unsigned unit = c.fma_slot ? FMA : ALU;
     op = std::max(op, last_unit + 1);
-    while (s.taken(S0, op - 2) || s.taken(S0, op - 1) || s.taken(unit, op)) ++op;
-    s.put(S0, op - 2, cfgi(0, 0, c.rmode));
+    while (s.taken(S0, op - 2) || s.taken(S0, op - 1) || s.taken(S0, op) || s.taken(unit, op)) ++op;
+    s.put(S0, c.mode_in_op_bundle ? op : op - 2, cfgi(0, 0, c.rmode));
     s.put(S0, op - 1, cfgi(0, 1, c.flags_before));
     Syl syl = c.make(regs);
     if (c.mask) syl.pred(kMaskPred[c.mask]);
@@ -811,7 +815,9 @@ bool run_cases(Harness& h, const char* name, Operands& ops, const std::vector<Ca
     const Lanes& b = c.b >= 0 ? ops.vectors[c.b] : none;
     const Lanes& d = c.d >= 0 ? ops.vectors[c.d] : none;
     Expected want;
-    if (!expect(c, a, b, d, enables_of(c), want)) continue;
+    Case rounded = c;
+    if (c.mode_in_op_bundle) rounded.rmode = k ? cases[k - 1].rmode : 0;
+    if (!expect(rounded, a, b, d, enables_of(c), want)) continue;
     ++checked;
     if (want.flags) ++raised;
     want.flags |= c.flags_before;
@@ -847,7 +853,7 @@ bool run_cases(Harness& h, const char* name, Operands& ops, const std::vector<Ca
       problem += "flags " + hex(flags) + ", expected " + hex(want.flags);
     }
     if (!problem.empty()) {
-      if (differ++ < 20) std::printf("%s: case %zu %s, rounding mode %u: %s\n", name, k, c.name.c_str(), c.rmode, problem.c_str());
+      if (differ++ < 20) std::printf("%s: case %zu %s, rounding mode %u: %s\n", name, k, c.name.c_str(), rounded.rmode, problem.c_str());
     }
   }
   std::printf("%s: %zu cases run in lock-step, %u checked independently (%u of them raise flags), %u differ\n", name,
@@ -1212,6 +1218,8 @@ std::vector<Case> fma_cases(Operands& ops, std::mt19937_64& rng) {
       cases.back().flags_before = 0x6;
       add_case(hand_a, hand_b, hand_c, 0, 0, "hand-made set, status 0x6 before");
       cases.back().flags_before = 0x6;
+      add_case(near_a, near_b, near_c, 3, 0, "near one, mode 3 written in the op's bundle after mode 0");
+      cases.back().mode_in_op_bundle = true;
       add_case(edge_sets[0].a, edge_sets[0].b, edge_sets[0].c, 0, 3, "edge set 0 under p3");
     }
   }
