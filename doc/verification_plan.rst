@@ -120,7 +120,9 @@ Tests
        quiet and signalling NaNs, equal operands, ties, overflow and
        underflow), rounding ops in every mode, some under masks of no lane
        or part of the lanes, each op alone between a flag clear and a flag
-       read, so the FP status of every op is stored. Besides the lock-step
+       read, so the FP status of every op is stored. Some ops follow a
+       written FP status, and each fp FMA op runs once with a rounding mode
+       written in its own bundle, which takes effect from the next bundle. Besides the lock-step
        check, the results and flags of every op except the segmented ones
        and the masked scalar results, and the results of segmented integer
        ops and fp minimum and maximum over one vector, are compared with an
