@@ -128,6 +128,28 @@ Tests
        reset, and every other port used right behind. DMA writes to vector
        memory are not on the trace, so for them only the contents are
        checked
+   * - host registers and DMA descriptors (``host_registers``,
+       ``host_reserved_offsets``, ``irq_clear_race``,
+       ``dma_host_descriptors``)
+     - top
+     - reset values at power-up and after a reset with every register
+       written, read-back and partial strobes of the read-write registers
+       and the program banks, a write and a read of one register raised in
+       one cycle, writes to read-only and reads of write-only registers,
+       SLVERR and ``ERR_STATUS`` bit 2 for unmapped addresses and for
+       offsets inside a register window that name no register, W1C of
+       ``IRQ_STATUS`` and ``ERR_STATUS``, ``irq_o`` against each enable,
+       refused run control and bank accesses, the halted bit held clear
+       while halted and never set by a fault, and ``NEXT`` cleared by an
+       abort. A clear of ``IRQ_STATUS`` bit 4 is swept over every cycle
+       around a descriptor's end, and no event may be lost. Host
+       descriptors with zero pitches, rows across 4 KiB, ``ROW_LEN`` 65520
+       and ``ROWS`` 65535 are checked byte by byte, with every refusal code,
+       windows that touch without overlapping, a fence behind unfinished
+       descriptors, the finished count past 255, ``QUIESCE``, a write error
+       and the burst IDs. The model has no host register map, so these
+       expected values are computed from the specification, except for the
+       ``dma.go`` results
    * - issue rate
      - top
      - each code shape run at two lengths, the cycle difference equal to

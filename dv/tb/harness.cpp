@@ -95,6 +95,7 @@ void Harness::step() {
     axi.sample(top, cycle_);
     host.sample(top, cycle_);
     check_bus_models();
+    if (cycle_observer) cycle_observer();
   }
 
   top.clk_i = 1;

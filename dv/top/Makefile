@@ -10,6 +10,7 @@ RUNS := main_path:1 \
         first_access_after_reset:1 \
         reset_mid_traffic:1 reset_core_mid_traffic:1 reset_core_mid_traffic:2 \
         dma_refusals:1 \
+        host_registers:1 host_reserved_offsets:1 irq_clear_race:1 dma_host_descriptors:1 \
         random_lockstep:1 random_lockstep:2 random_lockstep:3 random_lockstep:4 \
         random_lockstep:5 random_lockstep:6 random_lockstep:7 random_lockstep:8 \
         random_runctl:1 random_runctl:2 random_runctl:3 random_runctl:4 \
@@ -59,8 +60,9 @@ RUNS := main_path:1 \
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
 # The SpMV kernels miss the target of 6 nonzeros a cycle, which their runs
-# check.
-KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32
+# check. Reserved offsets in the DMA register windows answer SLVERR without
+# setting ERR_STATUS bit 2.
+KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32 host_reserved_offsets
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
@@ -71,7 +73,7 @@ KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
 FIRST_RUNS   := preempt_spmv_loads preempt_spmv jacc_batch preempt_random random_csr random_illegal \
                 csr_restart_after_error switch_pingpong preempt_jacc page_random port_collision_hold \
                 jacc_min_blocks csr_error_prefetched_preempt random_lockstep random_dma_stop \
-                perf_switch_jacc perf_switch_spmv switch_busy_walk_resume
+                perf_switch_jacc perf_switch_spmv switch_busy_walk_resume dma_host_descriptors
 FIRST_LISTED := $(foreach first,$(FIRST_RUNS),$(filter $(first) $(first):%,$(RUNS)))
 ORDERED_RUNS := $(FIRST_LISTED) $(filter-out $(FIRST_LISTED),$(RUNS))
 
