@@ -129,7 +129,7 @@ Tests
        memory are not on the trace, so for them only the contents are
        checked
    * - host registers and DMA descriptors (``host_registers``,
-       ``host_reserved_offsets``, ``irq_clear_race``,
+       ``host_reserved_offsets``, ``irq_clear_race``, ``push_race``,
        ``dma_host_descriptors``)
      - top
      - reset values at power-up and after a reset with every register
@@ -141,8 +141,11 @@ Tests
        ``IRQ_STATUS`` and ``ERR_STATUS``, ``irq_o`` against each enable,
        refused run control and bank accesses, the halted bit held clear
        while halted and never set by a fault, and ``NEXT`` cleared by an
-       abort. A clear of ``IRQ_STATUS`` bit 4 is swept over every cycle
-       around a descriptor's end, and no event may be lost. Host
+       abort. A clear of ``IRQ_STATUS`` is swept over every cycle around a
+       descriptor's end and a kernel's ``done``, and no event may be lost.
+       A host push is swept over the cycles around a ``dma.go`` to the same
+       channel with one queue place left, and exactly one of the two must be
+       taken. Host
        descriptors with zero pitches, rows across 4 KiB, ``ROW_LEN`` 65520
        and ``ROWS`` 65535 are checked byte by byte, with every refusal code,
        windows that touch without overlapping, a fence behind unfinished
