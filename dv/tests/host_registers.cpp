@@ -12,6 +12,7 @@ namespace {
 constexpr uint32_t kLongEntry = 0x000;
 constexpr uint32_t kShortEntry = 0x100;
 constexpr uint32_t kIllegalEntry = 0x200;
+constexpr uint32_t kMediumEntry = 0x300;
 constexpr uint32_t kSpareWord = 0x1F00;       // past every program
 constexpr uint32_t kVmProbe = 0x100;          // vector memory word an alias could reach
 
@@ -80,6 +81,18 @@ std::vector<uint32_t> long_kernel() {
   p.s0(addi(r1, r1, 1)).end();
   p.bind(outer);
   p.s0(addi(r2, r1, 0)).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+std::vector<uint32_t> medium_kernel() {
+  Program p;
+  p.set_origin(kMediumEntry);
+  Label last;
+  p.s0(loopi(0, 400, last)).end();
+  p.bind(last);
+  p.s0(addi(r1, r0, 1)).end();
   p.s0(done()).end();
   p.finish();
   return p.words();
@@ -157,7 +170,8 @@ bool host_registers(Harness& h) {
 
   // PROGRAMS
   if (!h.load_program(0, kLongEntry, long_kernel()) || !h.load_program(0, kShortEntry, short_kernel()) ||
-      !h.load_program(0, kIllegalEntry, illegal_kernel()) || !h.load_program(1, kShortEntry, short_kernel())) {
+      !h.load_program(0, kIllegalEntry, illegal_kernel()) || !h.load_program(0, kMediumEntry, medium_kernel()) ||
+      !h.load_program(1, kShortEntry, short_kernel())) {
     return false;
   }
 
@@ -310,6 +324,24 @@ bool host_registers(Harness& h) {
   h.run(20);
   c.expect_read(kRegIrqStatus, kIrqAll, kIrqDone, "IRQ_STATUS after a kernel started behind an idle halt request");
   c.expect_read(kRegStatus, kStatusRunning | kStatusHalted, 0, "STATUS after the short kernel");
+
+  // NEXT WITHDRAWN
+  // A NEXT write with bit 1 clear removes the queued start, so the core is
+  // idle after the kernel's done.
+  c.expect_write(kRegEntry1, kShortEntry, kRespOkay, "ENTRY1");
+  uint64_t dones = h.done_events;
+  if (!h.start_kernel(0, kMediumEntry)) return false;
+  c.expect_write(kRegNext, 0x2, kRespSlverr, "NEXT queuing the running slot");
+  c.expect_write(kRegNext, 0x3, kRespOkay, "NEXT queuing slot 1");
+  c.expect_write(kRegNext, 0x1, kRespOkay, "NEXT with bit 1 clear");
+  c.expect_read(kRegNext, 0x2, 0, "NEXT after the queued start was removed");
+  if (!h.run_until([&] { return h.done_events > dones; }, 5000, "the medium kernel's done")) return false;
+  uint64_t at_done = h.issues;
+  h.run(200);
+  c.expect(h.done_events == dones + 1 && h.issues == at_done, "slot 1 started after its queued start was removed");
+  c.expect_read(kRegStatus, kStatusRunning | kStatusHalted, 0, "STATUS after the medium kernel's done");
+  c.expect_write(kRegErrStatus, 0xFFFFFFFF, kRespOkay, "ERR_STATUS clear");
+  c.expect_write(kRegIrqStatus, kIrqAll & ~kIrqDone, kRespOkay, "IRQ_STATUS clear except done");
 
   // W1C AND IRQ_O
   // Sets done (already), DMA descriptor refused and DMA descriptor done.
