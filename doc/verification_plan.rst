@@ -140,14 +140,14 @@ Tests
        offsets inside a register window that name no register, W1C of
        ``IRQ_STATUS`` and ``ERR_STATUS``, ``irq_o`` against each enable,
        refused run control and bank accesses, the halted bit held clear
-       while halted and never set by a fault, and ``NEXT`` cleared by an
-       abort. A clear of ``IRQ_STATUS`` is swept over every cycle around a
-       descriptor's end and a kernel's ``done``, and no event may be lost.
-       A host push is swept over the cycles around a ``dma.go`` to the same
-       channel with one queue place left, and exactly one of the two must be
-       taken. Host
-       descriptors with zero pitches, rows across 4 KiB, ``ROW_LEN`` 65520
-       and ``ROWS`` 65535 are checked byte by byte, with every refusal code,
+       while halted and never set by a fault, and ``NEXT`` withdrawn by a
+       write and cleared by an abort. A clear of ``IRQ_STATUS`` is swept
+       over every cycle around a descriptor's end and a kernel's ``done``,
+       and no event may be lost. A host push is swept over the cycles around
+       a ``dma.go`` to the same channel with one queue place left, and
+       exactly one of the two must be taken. Host descriptors with zero
+       pitches, rows across 4 KiB, ``ROW_LEN`` 65520 and ``ROWS`` 65535 are
+       checked byte by byte, with every refusal code,
        windows that touch without overlapping, a fence behind unfinished
        descriptors, the finished count past 255, ``QUIESCE``, a write error
        and the burst IDs. The model has no host register map, so these
