@@ -62,7 +62,7 @@ RUNS := main_path:1 \
 # The SpMV kernels miss the target of 6 nonzeros a cycle, which their runs
 # check. Reserved offsets in the DMA register windows answer SLVERR without
 # setting ERR_STATUS bit 2.
-KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32 host_reserved_offsets
+KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)

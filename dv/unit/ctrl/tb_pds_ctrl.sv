@@ -945,15 +945,28 @@ module tb_pds_ctrl #(
     check(dma_last_write_addr === 10'h01C && dma_last_write_data === 32'h0000_FFFF,
           $sformatf("PUSH partial data %h", dma_last_write_data));
 
+    // offsets without a register are unmapped addresses, with or without strobes
     writes_before = dma_write_count;
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
     write_expect(A_DMA + 20'h28, 32'h1, 4'hF, SLVERR, "DMA unmapped offset write");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_UNMAPPED), OKAY, "ERR_STATUS after DMA unmapped write");
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
     read_expect(A_DMA + 20'h3C, 32'h0, SLVERR, "DMA unmapped offset read");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_UNMAPPED), OKAY, "ERR_STATUS after DMA unmapped read");
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    write_expect(A_DMA + 20'h34, 32'h1, 4'h0, SLVERR, "DMA unmapped offset write without strobes");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_UNMAPPED), OKAY, "ERR_STATUS after DMA strobeless write");
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    write_expect(A_DMA + 20'h24, 32'h1, 4'h0, OKAY, "DMA mapped offset write without strobes");
+    read_expect(A_ERR_STATUS, 32'h0, OKAY, "ERR_STATUS after DMA mapped strobeless write");
     check(dma_write_count == writes_before, "DMA refused write changed nothing");
 
     value = draw();
     write_ok(A_DMA + 20'h100, value);
     read_expect(A_DMA + 20'h100, value, OKAY, "DMA_CTRL at offset 0x100 of the block");
     read_expect(A_DMA + 20'h1FC, 32'h0, SLVERR, "DMA common unmapped");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_UNMAPPED), OKAY, "ERR_STATUS after DMA common unmapped");
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
   endtask
 
   // Expected program bank contents, kept by the test
