@@ -61,8 +61,7 @@ RUNS := main_path:1 \
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
 # The SpMV kernels miss the target of 6 nonzeros a cycle, which their runs
-# check. Reserved offsets in the DMA register windows answer SLVERR without
-# setting ERR_STATUS bit 2.
+# check.
 KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32
 
 # The same list for the second simulator's build, where it differs.
