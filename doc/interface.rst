@@ -113,7 +113,9 @@ Host address map
 
 All host accesses are 32-bit words. ``wstrb`` is honoured in the vector-memory
 window and in the program banks. Register writes with a partial strobe update
-only the enabled bytes. An unmapped address gives SLVERR and has no effect.
+only the enabled bytes. A write to ``START``, ``NEXT``, ``PREEMPT``,
+``DBG_CTRL`` or ``PAGE_CTRL`` acts only when byte 0 is enabled, and a write to
+``PUSH`` pushes when any byte is enabled.
 
 .. list-table::
    :header-rows: 1
@@ -140,6 +142,16 @@ only the enabled bytes. An unmapped address gives SLVERR and has no effect.
 The slave takes one transaction at a time. When a read and a write address
 arrive in the same cycle the write is served first. A write's response is
 sent only after its effect is complete, so a later access always sees it.
+
+A write to a read-only register, or to the read-only bits of a register, is
+answered OKAY and has no effect. A read of a write-only register is answered
+OKAY and returns 0. A write to the debug window is treated as an unmapped
+access instead.
+
+An unmapped address gives SLVERR, sets ``ERR_STATUS`` bit 2 and has no effect,
+also for a write with no strobe. Every offset of the DMA window that has no
+register in the DMA register tables is unmapped (for example 0x128 to 0x13C
+and 0x208 to 0x2FC).
 
 Control and status registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -286,53 +298,86 @@ Channel ``c`` has its registers at ``0x100 + 0x40*c``.
    * - offset
      - name
      - access
+     - reset
      - meaning
    * - 0x00
      - ``AXI_ADDR``
      - RW
+     - 0
      - AXI byte address, multiple of 16
    * - 0x04
      - ``VM_ADDR``
      - RW
-     - vector-memory byte address, multiple of 16
+     - 0
+     - vector-memory byte address, multiple of 16, below 0x40000
    * - 0x08
      - ``ROW_LEN``
      - RW
+     - 0
      - bytes per row, multiple of 16, 16 to 65520
    * - 0x0C
      - ``ROWS``
      - RW
+     - 0
      - number of rows, 1 to 65535
    * - 0x10
      - ``AXI_PITCH``
      - RW
-     - bytes between row starts on AXI, multiple of 16
+     - 0
+     - bytes between row starts on AXI, multiple of 16, 0 to 65520
    * - 0x14
      - ``VM_PITCH``
      - RW
-     - bytes between row starts in vector memory, multiple of 16
+     - 0
+     - bytes between row starts in vector memory, multiple of 16, 0 to 65520
    * - 0x18
      - ``FLAGS``
      - RW
+     - 0
      - bit 0 direction (1 = vector memory to AXI), bit 1 fence
    * - 0x1C
      - ``PUSH``
      - WO
-     - any write pushes the staged descriptor (the six registers above)
+     - 0
+     - a write pushes the staged descriptor (the seven registers above)
    * - 0x20
      - ``STATUS``
      - RO/W1C
-     - bits 1:0 queued descriptors (0 to 2), bit 2 running, bit 3 error
-       (W1C, clears the stopped state), bits 6:4 result of the last push,
-       bits 15:8 descriptors finished (wrapping count)
+     - 0
+     - bits 1:0 descriptors held, the running one included (0 to 2), bit 2
+       running, bit 3 error (W1C, clears the stopped state), bits 6:4 result
+       of the last push to the channel, from the host or from a kernel's
+       ``dma.go``, bits 15:8 descriptors finished, those that finished with
+       error included (wrapping count)
    * - 0x24
      - ``ERR_ADDR``
      - RO
+     - 0
      - AXI address of the burst that got the error response
 
-Common DMA registers at 0x200: ``DMA_CTRL`` (bit 0 QUIESCE: no channel starts
-a new burst, outstanding ones complete) and ``DMA_STATUS`` (bit 0 IDLE: no AXI
-transaction outstanding and no burst being started).
+The seven staging registers hold all 32 bits as written and are read back
+unchanged. Their ranges are checked only at a push, and a value outside its
+range makes the push fail with code 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - meaning
+   * - 0x200
+     - ``DMA_CTRL``
+     - RW
+     - 0
+     - bit 0 QUIESCE: no channel starts a new burst, outstanding ones
+       complete
+   * - 0x204
+     - ``DMA_STATUS``
+     - RO
+     - 0x00000001
+     - bit 0 IDLE: no AXI transaction outstanding and no burst being started
 
 A host push whose descriptor is refused answers SLVERR, as well as setting the
 result code and ``IRQ_STATUS`` bit 6.
@@ -342,7 +387,9 @@ Interrupts
 
 ``irq_o`` is ``|(IRQ_STATUS & IRQ_ENABLE)``, a level. Each status bit is set by
 its event and cleared by writing one. An event in the same cycle as the clear
-wins, so no event is lost.
+wins, so no event is lost. ``irq_o`` is a register loaded at the same clock
+edge as ``IRQ_STATUS`` and ``IRQ_ENABLE``, so it changes in the cycle in which
+they change, with no added latency.
 
 Bit 2 is set once per halt, when the core halts on a breakpoint, a step or a
 halt request. A clear written while the core stays halted holds until the core
@@ -1619,22 +1666,27 @@ DMA
 
 Four channels share the master. A descriptor moves ``ROWS`` rows of
 ``ROW_LEN`` bytes between AXI (row ``r`` at ``AXI_ADDR + r*AXI_PITCH``) and
-vector memory (row ``r`` at ``VM_ADDR + r*VM_PITCH``). Each channel has a
-queue of two descriptors and runs them in order. Bursts are INCR of up to 16
+vector memory (row ``r`` at ``VM_ADDR + r*VM_PITCH``). Each channel holds up to
+two descriptors, the running one included, and runs them in order. A
+descriptor is held from its acceptance until it finishes, so a channel can
+take one push while a descriptor runs. Bursts are INCR of up to 16
 beats of 16 bytes, never crossing a 4 KiB boundary, with the channel number as
 ID and full strobes. A channel has at most four reads and four writes
 outstanding.
 
 A descriptor's window is the vector-memory bytes from ``VM_ADDR`` to
-``VM_ADDR + (ROWS-1)*VM_PITCH + ROW_LEN - 1``. A push is refused, with a
-result code, when:
+``VM_ADDR + (ROWS-1)*VM_PITCH + ROW_LEN - 1``. An accepted push gets code 0.
+A push is refused when it breaks one of the rules below. The rules are checked
+in this order and the first one broken gives the code, so a window that passes
+the end of vector memory and also covers a context area gets code 3.
 
-- the channel's queue is full (code 1),
-- its window overlaps the window of a descriptor accepted on another channel
-  and not yet finished, queued or running (code 2), or a context area (2),
-- an address, length or pitch is not a multiple of 16, ``ROW_LEN`` or
-  ``ROWS`` is zero, or the window passes the end of vector memory (code 3),
-- the channel is stopped on an error that has not been cleared (code 4).
+- The channel is stopped on an error that has not been cleared (code 4).
+- An address, length or pitch is not a multiple of 16, a field is outside its
+  range in the DMA register table (``ROW_LEN`` or ``ROWS`` of zero included),
+  or the window passes the end of vector memory (code 3).
+- The channel already holds two descriptors (code 1).
+- The window overlaps the window of a descriptor accepted on another channel
+  and not yet finished, queued or running, or a context area (code 2).
 
 A descriptor owns its window from acceptance until it finishes. A descriptor
 with the fence flag starts only when every descriptor accepted before it on
@@ -1649,12 +1701,13 @@ already written by the failing descriptor stays. The channel refuses pushes
 until the host clears ``STATUS.error``.
 
 DMA runs on when the core halts or ends a kernel. A finished descriptor sets
-``IRQ_STATUS`` bit 4.
+``IRQ_STATUS`` bit 4, also one that finishes with error.
 
 The kernel stages a descriptor with ``cfg`` group 5 and pushes it with
 ``dma.go``. The host stages and pushes through the channel registers. The
 kernel's staging descriptor and the host's are separate. A kernel push and a
-host push to one channel in the same cycle are served kernel first.
+host push to one channel in the same cycle are served kernel first, so the
+result field of the channel's ``STATUS`` then holds the host push's code.
 
 Accesses that meet
 ------------------
@@ -1704,7 +1757,7 @@ Accesses that meet
        its positions
    * - DMA and the host window on one bank
      - served in arrival order, ties to DMA
-   * - two DMA descriptors on overlapping windows
+   * - two DMA descriptors of different channels on overlapping windows
      - the later push is refused (code 2)
    * - kernel and host push to one channel in one cycle
      - kernel first; the host push sees the queue after it
@@ -1804,6 +1857,8 @@ running throughout, and its descriptors keep their windows.
 A saved image stays valid until the slot resumes from it or the host starts
 that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
 ``START`` of a slot with a valid image resumes from it unless bit 1 is set.
+Reset clears both image bits, so the first start of a slot after reset is
+fresh.
 
 .. list-table::
    :header-rows: 1
@@ -1811,10 +1866,12 @@ that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
    * - offset
      - name
      - access
+     - reset
      - fields
    * - 0x018
      - ``NEXT``
      - RW
+     - 0
      - bit 0 slot, bit 1 queued. Refused (SLVERR, ``ERR_STATUS`` bit 1) when
        it queues the running slot, the slot being started or the core is
        idle. A write with bit 1
@@ -1822,6 +1879,7 @@ that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
    * - 0x01C
      - ``PREEMPT``
      - WO
+     - 0
      - bit 0 request. Refused (SLVERR, ``ERR_STATUS`` bit 1) unless a kernel
        runs and is not halted or waiting to halt. An accepted write is
        answered once the kernel has stopped issuing and its issued ops have
@@ -1833,6 +1891,7 @@ that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
    * - 0x034
      - ``CTX_STATUS``
      - RO
+     - 0
      - bit 0 slot 0 image valid, bit 1 slot 1 image valid, bit 2 switch in
        progress (from the accepted ``PREEMPT`` until the incoming kernel's
        first bundle issues, or until it halts, faults or is aborted first)
@@ -2062,8 +2121,10 @@ Errors
      - not issued, core halts, cause and PC, interrupt bit 1
    * - host write to running bank
      - refused, status bit, address latched, SLVERR, interrupt bit 3
-   * - unmapped host address
-     - SLVERR, ``ERR_STATUS`` bit 2, no effect
+   * - unmapped host address, including an offset of the DMA window without
+       a register
+     - SLVERR, ``ERR_STATUS`` bit 2, no effect, also for a write with no
+       strobe
    * - DMA error response
      - channel stops after its outstanding transactions, ``ERR_ADDR``,
        interrupt bit 5, ``dma.wait`` returns 1
