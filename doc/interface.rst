@@ -111,7 +111,8 @@ ends is handled normally, including one presented in the first cycle.
 Host address map
 ----------------
 
-All host accesses are 32-bit words. ``wstrb`` is honoured in the vector-memory
+All host accesses are 32-bit words. Address bits 1:0 are ignored, so an
+unaligned address reaches the word that holds it. ``wstrb`` is honoured in the vector-memory
 window and in the program banks. Register writes with a partial strobe update
 only the enabled bytes. A write to ``START``, ``NEXT``, ``PREEMPT``,
 ``DBG_CTRL`` or ``PAGE_CTRL`` acts only when byte 0 is enabled, and a write to
@@ -1793,7 +1794,8 @@ the reset value of its configuration field.
        arming (0 none, 1 applied, 2 withdrawn, 0 while it is pending), bits
        28:20 groups refused as live when it was applied
 
-A host write to a field marks its group as written. The host writes the
+A host write to a field with at least one byte enabled marks its group as
+written. A write with no byte enabled changes nothing. The host writes the
 fields it wants to change and then arms the page. An armed page is applied at
 that slot's next kernel start, or at a ``commit`` bundle of that slot while it
 runs. Only the written groups are copied into the active configuration,
