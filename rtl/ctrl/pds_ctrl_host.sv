@@ -198,11 +198,10 @@ module pds_ctrl_host
   logic       dma_read_write;
   logic       dma_mapped;
 
-  assign dma_offset     = 10'(addr_q - HOST_DMA_BASE);
+  assign dma_offset     = 10'(addr_q - HOST_DMA_BASE) & 10'h3FC;
   assign dma_read_write = (!dma_offset[8] && dma_offset[5:0] <= 6'h18) || (dma_offset == 10'h100);
-  assign dma_mapped     = (dma_offset[1:0] == 2'b00)
-                          && ((!dma_offset[8] && dma_offset[5:0] <= 6'h24)
-                              || dma_offset == 10'h100 || dma_offset == 10'h104);
+  assign dma_mapped     = (!dma_offset[8] && dma_offset[5:0] <= 6'h24)
+                          || dma_offset == 10'h100 || dma_offset == 10'h104;
 
   // SHADOW PAGES
   assign page_req_o = exec_first && in_shadow;

@@ -173,7 +173,7 @@ module pds_ctrl_page
   assign refused_armed = host_write_i && is_field && armed_q[host_slot];
   assign refused_live  = host_write_i && is_field && !armed_q[host_slot]
                       && core_active_i && host_slot == active_slot_i && group_live_wide[host_group[3:0]];
-  assign field_write   = host_req_i && host_mapped && is_field && host_write_i
+  assign field_write   = host_req_i && host_mapped && is_field && host_write_i && (|host_wstrb_i)
                       && !refused_armed && !refused_live;
   assign ctrl_write    = host_req_i && host_mapped && is_ctrl && host_write_i && host_wstrb_i[0];
 
