@@ -537,6 +537,28 @@ bool host_reserved_offsets(Harness& h) {
       !unmapped_sweep(h, c, common, "DMA common register offset")) {
     return false;
   }
+
+  // address bits 1:0 are ignored in every window
+  c.expect_write(kRegErrStatus, 0xFFFFFFFF, kRespOkay, "ERR_STATUS clear");
+  c.expect_write(channel_register(1, 0x04) + 2, 0x1234, kRespOkay, "DMA staging write, address bits 1:0 = 2");
+  c.expect_read(channel_register(1, 0x04), ~0u, 0x1234, "DMA staging word after an unaligned write");
+  c.expect_read(channel_register(1, 0x04) + 1, ~0u, 0x1234, "DMA staging read, address bits 1:0 = 1");
+  c.expect_write(kRegEntry0 + 3, 0x0321, kRespOkay, "ENTRY0 write, address bits 1:0 = 3");
+  c.expect_read(kRegEntry0, ~0u, 0x0321, "ENTRY0 after an unaligned write");
+  c.expect_read(kRegErrStatus, ~0u, 0, "ERR_STATUS after unaligned accesses");
+
+  // a write without strobes to an unmapped offset is still unmapped
+  c.expect_write(channel_register(2, 0x30), 0xFFFFFFFF, kRespSlverr, "DMA reserved offset, no strobe", 0x0);
+  c.expect_read(kRegErrStatus, kErrUnmapped, kErrUnmapped, "ERR_STATUS after a strobeless unmapped write");
+  c.expect_write(kRegErrStatus, 0xFFFFFFFF, kRespOkay, "ERR_STATUS clear");
+
+  // a page field write without strobes marks no group
+  const uint32_t page1 = kPageBase + 0x1000;
+  c.expect_read(page1 + 0xF04, 0x1FF, 0, "slot 1 PAGE_STATUS marks at the start");
+  c.expect_write(page1, 0xFFFFFFFF, kRespOkay, "slot 1 page field write without strobes", 0x0);
+  c.expect_read(page1 + 0xF04, 0x1FF, 0, "slot 1 PAGE_STATUS marks after a strobeless field write");
+  c.expect_write(page1, 0x5, kRespOkay, "slot 1 page field write", 0x1);
+  c.expect_read(page1 + 0xF04, 0x1FF, 0x1, "slot 1 PAGE_STATUS marks after a field write");
   return c.finish("host_reserved_offsets");
 }
 
