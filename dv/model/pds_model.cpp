@@ -961,36 +961,7 @@ StepResult Model::step() {
         }
         unsigned channel = aux;
         const DmaDescriptor& desc = staging_;
-        uint64_t end = uint64_t(desc.vm_addr) + uint64_t(desc.rows ? desc.rows - 1 : 0) * desc.vm_pitch +
-                       desc.row_len;
-        bool aligned = desc.axi_addr % 16 == 0 && desc.vm_addr % 16 == 0 && desc.row_len % 16 == 0 &&
-                       desc.axi_pitch % 16 == 0 && desc.vm_pitch % 16 == 0 && desc.row_len != 0 &&
-                       desc.rows != 0 && end <= kVmBytes;
-        uint64_t lo = desc.vm_addr, hi = end;   // window [lo, hi)
-        bool context = hi > 0x3C000 && lo < 0x40000;
-        bool full_possible = dma_jobs_[channel].size() >= 2;
-        bool overlap_possible = false;
-        for (unsigned c = 0; c < kDmaChannels; ++c) {
-          if (c == channel) continue;
-          for (const DmaJob& j : dma_jobs_[c]) {
-            if (j.resolved && !j.accepted) continue;
-            uint64_t jl = j.desc.vm_addr;
-            uint64_t jh = jl + uint64_t(j.desc.rows - 1) * j.desc.vm_pitch + j.desc.row_len;
-            if (lo < jh && jl < hi) overlap_possible = true;
-          }
-        }
-        // A descriptor still held that will meet an error response may stop
-        // the channel before this push arrives.
-        bool stop_possible = false;
-        for (const DmaJob& j : dma_jobs_[channel])
-          if (!(j.resolved && !j.accepted) && descriptor_fails(j.desc)) stop_possible = true;
-        uint8_t allowed = 0;
-        if (full_possible) allowed |= 1u << 1;
-        if (overlap_possible || context) allowed |= 1u << 2;
-        if (!aligned) allowed |= 1u << 3;
-        if (aligned && !context) allowed |= 1u << 0;
-        if (stop_possible || dma_stopped_[channel]) allowed |= 1u << 4;
-        if (dma_stopped_[channel]) allowed &= static_cast<uint8_t>(~1u);
+        uint8_t allowed = push_codes(channel, desc);
         DmaJob job{desc, bundle_, false, false, rd, allowed};
         Write w;
         w.kind = WriteKind::sreg;
@@ -1012,6 +983,7 @@ StepResult Model::step() {
           if (rd) b.commits_.push_back([this, rd, code] { sreg_[rd] = code; });
         }
         if (rd) r.writes.push_back(w);
+        if (job.resolved && !job.accepted) continue;
         b.commits_.push_back([this, channel, job] { dma_jobs_[channel].push_back(job); });
         continue;
       }
@@ -1768,19 +1740,24 @@ StepResult Model::step() {
 // ---------------------------------------------------------------------------
 // DMA
 // ---------------------------------------------------------------------------
-// dma.go is checked at issue, but whether the design finds its queue full or
-// the window taken depends on timing. Such a result is taken from the design
-// (resolve_dma), and an accepted descriptor is performed in one piece at the
-// next dma.wait on its channel, which the program must use before touching
-// the window.
+// dma.go is checked at issue, but whether the design finds its channel
+// stopped, its queue full or the window taken can depend on timing. Such a
+// result is taken from the design (resolve_dma), and an accepted descriptor
+// is performed in one piece at the next dma.wait on its channel, which the
+// program must use before touching the window.
 void Model::resolve_dma(uint64_t bundle, uint32_t code) {
-  for (auto& jobs : dma_jobs_)
+  for (auto& jobs : dma_jobs_) {
     for (DmaJob& j : jobs)
       if (j.bundle == bundle && !j.resolved) {
         j.resolved = true;
         j.accepted = code == 0;
         if (j.sreg) sreg_[j.sreg] = code;
       }
+
+    // refused pushes hold nothing
+    jobs.erase(std::remove_if(jobs.begin(), jobs.end(), [](const DmaJob& j) { return j.resolved && !j.accepted; }),
+               jobs.end());
+  }
 }
 
 bool Model::dma_unresolved() const {
@@ -1801,6 +1778,49 @@ bool Model::next_needs_dma_result() const {
         if ((s.slot == kS0 || s.slot == kS1) && (s.op == 0x38 || s.op == 0x39)) return true;
     }
   return false;
+}
+
+// Result codes a push can get. The rules are taken in the order of the
+// specification. One that depends on when earlier descriptors finish adds
+// its code and the check goes on, and the first rule certainly broken ends
+// it, so a push that breaks only rules known at issue has exactly one code.
+uint8_t Model::push_codes(unsigned channel, const DmaDescriptor& d) const {
+  const auto& own = dma_jobs_[channel];
+  uint8_t codes = 0;
+
+  // STOPPED CHANNEL
+  // A held descriptor that meets an error response may stop the channel
+  // before this push arrives.
+  if (dma_stopped_[channel]) return 1u << 4;
+  for (const DmaJob& j : own)
+    if (descriptor_fails(j.desc)) codes |= 1u << 4;
+
+  // FIELDS AND WINDOW END
+  bool aligned = d.axi_addr % 16 == 0 && d.vm_addr % 16 == 0 && d.row_len % 16 == 0 && d.axi_pitch % 16 == 0 &&
+                 d.vm_pitch % 16 == 0;
+  bool in_range = d.vm_addr < kVmBytes && d.row_len >= 16 && d.row_len <= 65520 && d.rows >= 1 && d.rows <= 65535 &&
+                  d.axi_pitch <= 65520 && d.vm_pitch <= 65520;
+  uint64_t end = in_range ? uint64_t(d.vm_addr) + uint64_t(d.rows - 1) * d.vm_pitch + d.row_len : 0;
+  if (!aligned || !in_range || end > kVmBytes) return codes | 1u << 3;
+
+  // QUEUE FULL
+  // A held descriptor may have finished before the push arrives.
+  if (own.size() >= 2) codes |= 1u << 1;
+
+  // WINDOW TAKEN
+  // Context areas are certain, the windows of other channels depend on
+  // when their descriptors finish.
+  uint64_t lo = d.vm_addr, hi = end;
+  if (hi > kContextBase) return codes | 1u << 2;
+  for (unsigned c = 0; c < kDmaChannels; ++c) {
+    if (c == channel) continue;
+    for (const DmaJob& j : dma_jobs_[c]) {
+      uint64_t jl = j.desc.vm_addr;
+      uint64_t jh = jl + uint64_t(j.desc.rows - 1) * j.desc.vm_pitch + j.desc.row_len;
+      if (lo < jh && jl < hi) codes |= 1u << 2;
+    }
+  }
+  return codes | 1u;
 }
 
 // An error response stops the channel. Bytes of the failing descriptor

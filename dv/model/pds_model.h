@@ -61,7 +61,7 @@ struct Write {
   uint32_t address = 0;        // store: byte address of data[0], wrapping
   uint64_t visible_at = 0;     // bundle index from which the write is seen
   bool interlocked = false;    // gathers and strided loads
-  bool dma_result = false;     // dma.go result, see allowed_codes
+  bool dma_result = false;     // dma.go result left to timing, see allowed_codes
   uint8_t allowed_codes = 0;   // bit k set: result code k is acceptable
   bool any_data = false;       // vreg: values the specification leaves undefined
   std::string op;              // mnemonic of the writing op
@@ -349,6 +349,7 @@ class Model {
   Decoded decode(uint32_t pc) const;
   void run_dma(unsigned channel);
   bool descriptor_fails(const DmaDescriptor& d) const;
+  uint8_t push_codes(unsigned channel, const DmaDescriptor& d) const;
   void move_dma(const DmaDescriptor& d);
   void note_error(unsigned rule, const std::string& text);
 

@@ -1,3 +1,4 @@
+#include <array>
 #include <cstdio>
 #include <functional>
 #include <string>
@@ -755,6 +756,124 @@ void dma_error_cases() {
   check(!m.dma_stopped(2), "dma error: the host clear restarts the channel");
 }
 
+
+// DMA PUSH CODES
+// Each push is staged with cfgi and pushed to its channel, or is a dma.wait
+// on the channel. Results left to timing are taken as accepted. The masks
+// have bit k set for every code k the model allows.
+struct PushStep {
+  bool wait;
+  unsigned channel;
+  std::array<uint32_t, 7> fields;
+};
+
+std::vector<uint8_t> push_masks(const std::vector<PushStep>& steps, const std::function<bool(uint32_t)>& error = nullptr) {
+  Model m;
+  m.set_axi({[](uint32_t a) { return static_cast<uint8_t>(a * 3); }, [](uint32_t, uint8_t) {}, error, nullptr});
+  Program p;
+  uint8_t result = 1;
+  for (const PushStep& step : steps) {
+    if (step.wait) {
+      nops(p, 3);
+      p.s0(dma_wait(r31, step.channel)).end();
+      continue;
+    }
+    for (unsigned f = 0; f < 7; ++f) p.s0(cfgi(5, f, step.fields[f])).end();
+    p.s0(dma_go(R{result++}, step.channel)).end();
+  }
+  p.s0(done()).end();
+  p.finish();
+  m.load_bank(0, 0, p.words());
+  m.start(0, 0);
+
+  std::vector<uint8_t> masks;
+  std::vector<uint64_t> open;
+  for (unsigned i = 0; i < 2000 && !m.stopped(); ++i) {
+    if (m.next_needs_dma_result()) {
+      for (uint64_t bundle : open) m.resolve_dma(bundle, 0);
+      open.clear();
+    }
+    StepResult r = m.step();
+    for (const Write& w : r.writes) {
+      if (w.kind != WriteKind::sreg || w.op != "dma.go") continue;
+      masks.push_back(w.dma_result ? w.allowed_codes : static_cast<uint8_t>(1u << w.value));
+      if (w.dma_result) open.push_back(r.bundle);
+    }
+  }
+  return masks;
+}
+
+void dma_push_cases() {
+  using Fields = std::array<uint32_t, 7>;
+  const Fields plain = {0x1000, 0x2000, 64, 1, 0, 0, 0};
+
+  // FIELDS OUT OF RANGE, WINDOW INSIDE MEMORY
+  const std::vector<PushStep> ranges = {
+      {false, 0, {0x1000, 0x10000, 0x10000, 1, 0, 0, 0}},
+      {false, 0, {0x1000, 0x2000, 16, 0x10000, 0, 0, 0}},
+      {false, 0, {0x1000, 0x2000, 64, 2, 0x10000, 64, 0}},
+      {false, 0, {0x1000, 0x2000, 64, 2, 64, 0x10000, 0}},
+      {false, 0, {0x1000, 0x2000, 0x10040, 1, 0, 0, 0}},
+      {false, 0, {0x1000, 0x2000, 16, 65535, 0, 0, 0}},
+      {false, 1, {0x1000, 0x4000, 65520, 2, 65520, 65520, 0}},
+  };
+  std::vector<uint8_t> masks = push_masks(ranges);
+  check_eq(masks.size(), ranges.size(), "dma push: every push of the range cases has a result");
+  const char* range_names[] = {"ROW_LEN of 65536", "ROWS of 65536", "AXI_PITCH of 65536", "VM_PITCH of 65536",
+                               "ROW_LEN of 65600"};
+  for (unsigned k = 0; k < 5 && k < masks.size(); ++k)
+    check_eq(masks[k], 1u << 3, std::string("dma push: ") + range_names[k] + " gets exactly code 3");
+  if (masks.size() == ranges.size()) {
+    check_eq(masks[5], 1u << 0, "dma push: ROWS of 65535 with a window inside memory is accepted");
+    check_eq(masks[6], 1u << 0, "dma push: ROW_LEN and pitches of 65520 are accepted");
+  }
+
+  // SEVERAL RULES BROKEN
+  // Channel 0 holds two descriptors. The stopped channel 2 fails on the
+  // error bytes at AXI 0x9000.
+  const std::vector<PushStep> order = {
+      {false, 0, plain},
+      {false, 0, {0x1100, 0x2100, 64, 1, 0, 0, 0}},
+      {false, 3, {0x1000, 0x3FF00, 0x200, 1, 0, 0, 0}},
+      {false, 3, {0x1000, 0x3C008, 64, 1, 0, 0, 0}},
+      {false, 0, {0x1000, 0x2200, 0, 1, 0, 0, 0}},
+      {false, 0, {0x1000, kContextBase, 64, 1, 0, 0, 0}},
+      {false, 1, {0x1200, 0x2020, 64, 1, 0, 0, 0}},
+      {false, 2, {0x9000, 0x8000, 64, 1, 0, 0, 0}},
+      {true, 2, {}},
+      {false, 2, {0x1008, 0x8000, 64, 1, 0, 0, 0}},
+      {false, 2, {0x1000, kContextBase, 64, 1, 0, 0, 0}},
+  };
+  masks = push_masks(order, [](uint32_t a) { return a >= 0x9000 && a < 0x9040; });
+  check_eq(masks.size(), order.size() - 1, "dma push: every push of the order cases has a result");
+  if (masks.size() == order.size() - 1) {
+    check_eq(masks[2], 1u << 3, "dma push: past the end and over a context area gets exactly code 3");
+    check_eq(masks[3], 1u << 3, "dma push: misaligned in a context area gets exactly code 3");
+    check_eq(masks[4], 1u << 3, "dma push: ROW_LEN of zero on a full channel gets exactly code 3");
+    check_eq(masks[5], 1u << 1 | 1u << 2, "dma push: a context area on a full channel gets code 1, or 2 once one finished");
+    check_eq(masks[6], 1u << 0 | 1u << 2, "dma push: overlap with another channel depends on timing");
+    check_eq(masks[8], 1u << 4, "dma push: misaligned to a stopped channel gets exactly code 4");
+    check_eq(masks[9], 1u << 4, "dma push: a context area on a stopped channel gets exactly code 4");
+  }
+
+  // REFUSED PUSHES HOLD NOTHING
+  const std::vector<PushStep> queue = {
+      {false, 1, plain},
+      {false, 1, {0x1008, 0x3000, 64, 1, 0, 0, 0}},
+      {false, 1, {0x1000, kContextBase + 0x100, 64, 1, 0, 0, 0}},
+      {false, 1, {0x1000, 0x3000, 64, 1, 0, 0, 0}},
+      {false, 1, {0x1000, 0x3100, 64, 1, 0, 0, 0}},
+  };
+  masks = push_masks(queue);
+  check_eq(masks.size(), queue.size(), "dma push: every push of the queue cases has a result");
+  if (masks.size() == queue.size()) {
+    check_eq(masks[0], 1u << 0, "dma push: a push to an empty channel is accepted");
+    check_eq(masks[1], 1u << 3, "dma push: misaligned push refused with code 3");
+    check_eq(masks[2], 1u << 2, "dma push: context area push refused with code 2");
+    check_eq(masks[3], 1u << 0, "dma push: after refused pushes a channel holding one takes another");
+    check_eq(masks[4], 1u << 0 | 1u << 1, "dma push: a channel holding two may be full");
+  }
+}
 }  // namespace
 
 int main() {
@@ -771,6 +890,7 @@ int main() {
   fault_priority_cases();
   start_cases();
   dma_error_cases();
+  dma_push_cases();
   std::printf("hand: %u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }
