@@ -10,6 +10,7 @@ constexpr uint32_t kWindows = 0x4000;      // 0x4000 to 0x44FF, filled by the ho
 constexpr uint32_t kResults = 0x5000;
 constexpr uint32_t kAxiSource = 0x81000000;
 constexpr uint32_t kAxiRefusedTarget = 0x81100000;
+constexpr uint32_t kVmOutside = 0x10000;    // windows no accepted push uses
 
 struct Push {
   DmaDescriptor descriptor;
@@ -18,7 +19,9 @@ struct Push {
 };
 
 // Channel 0 stays busy while AXI reads are held, so the queue fills and its
-// window stays owned while the later pushes are made.
+// window stays owned while the later pushes are made. Channel 1 then takes
+// one descriptor, which also stays held, so the push after its refused one
+// must be accepted.
 bool dma_refusals(Harness& h) {
   const Push pushes[] = {
       {{kAxiSource, kWindows + 0x000, 64, 1, 0, 0, 0}, 0, r1},
@@ -29,6 +32,22 @@ bool dma_refusals(Harness& h) {
       {{kAxiSource + 0x2000, 0x3C000, 64, 1, 0, 0, 0}, 2, r6},
       {{kAxiSource + 0x3000, kWindows + 0x408, 64, 1, 0, 0, 0}, 3, r7},
       {{kAxiRefusedTarget, kWindows + 0x010, 64, 1, 0, 0, 1}, 1, r10},
+
+      // fields out of range, window inside memory
+      {{kAxiSource + 0x4000, kVmOutside, 0x10040, 1, 0, 0, 0}, 3, r8},
+      {{kAxiSource + 0x4000, kVmOutside, 16, 0x10001, 0, 0, 0}, 3, r9},
+      {{kAxiSource + 0x4000, kVmOutside, 64, 2, 0x10040, 64, 0}, 3, r11},
+      {{kAxiSource + 0x4000, kVmOutside, 64, 2, 64, 0x10040, 0}, 3, r12},
+
+      // two rules broken
+      {{kAxiSource + 0x4000, 0x3FF00, 0x200, 1, 0, 0, 0}, 2, r13},
+      {{kAxiSource + 0x4000, kWindows + 0x380, 0, 1, 0, 0, 0}, 0, r14},
+      {{kAxiSource + 0x4000, 0x3C100, 64, 1, 0, 0, 0}, 0, r15},
+
+      // refused push on a channel holding one
+      {{kAxiSource + 0x5000, kWindows + 0x450, 64, 1, 0, 0, 0}, 1, r16},
+      {{kAxiSource + 0x5008, kVmOutside, 64, 1, 0, 0, 0}, 1, r17},
+      {{kAxiSource + 0x5100, kWindows + 0x490, 64, 1, 0, 0, 0}, 1, r18},
   };
   constexpr unsigned kPushes = sizeof pushes / sizeof pushes[0];
 
@@ -49,14 +68,15 @@ bool dma_refusals(Harness& h) {
 
   std::vector<uint32_t> fill(0x500 / 4);
   for (uint32_t& word : fill) word = static_cast<uint32_t>(h.rng());
-  std::vector<uint32_t> results(16, 0xDEADBEEF);
+  std::vector<uint32_t> results(32, 0xDEADBEEF);
   if (!h.write_vm(kWindows, fill) || !h.write_vm(kResults, results)) return false;
   if (!h.load_program(0, 0, p.words())) return false;
 
   // release the reads once the last push has its result
   h.axi.hold_reads(true);
-  h.sreg_observer = [&h](unsigned, unsigned index, uint32_t) {
-    if (index == 10) h.axi.hold_reads(false);
+  const unsigned last_result = pushes[kPushes - 1].result.n;
+  h.sreg_observer = [&h, last_result](unsigned, unsigned index, uint32_t) {
+    if (index == last_result) h.axi.hold_reads(false);
   };
   if (!h.write32(kRegIrqStatus, 0x7F) || !h.write32(kRegIrqEnable, kIrqDone)) return false;
   if (!h.start_kernel(0, 0)) return false;
@@ -69,8 +89,11 @@ bool dma_refusals(Harness& h) {
   for (unsigned k = 0; k < kPushes + 4; ++k)
     if (!h.read32(kVmBase + kResults + 4 * k, code[k])) return false;
   const char* names[kPushes] = {"first", "second", "third", "fourth", "overlap", "context area", "misaligned",
-                                "overlap to AXI"};
-  const uint32_t expected[kPushes] = {0, 0, 0xFF, 1, 2, 2, 3, 2};   // 0xFF: 0 or 1
+                                "overlap to AXI", "ROW_LEN of 65600", "ROWS of 65537", "AXI_PITCH of 65600",
+                                "VM_PITCH of 65600", "past the end over a context area", "zero ROW_LEN to a full channel",
+                                "context area to a full channel", "channel 1 first", "channel 1 misaligned",
+                                "channel 1 after its refused push"};
+  const uint32_t expected[kPushes] = {0, 0, 0xFF, 1, 2, 2, 3, 2, 3, 3, 3, 3, 3, 3, 1, 0, 3, 0};   // 0xFF: 0 or 1
   for (unsigned k = 0; k < kPushes; ++k) {
     bool ok = expected[k] == 0xFF ? code[k] <= 1 : code[k] == expected[k];
     if (!ok) return h.fail(std::string("dma.go ") + names[k] + " push returned " + std::to_string(code[k]));

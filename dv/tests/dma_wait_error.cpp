@@ -34,7 +34,9 @@ const Expected kResults[] = {
     {r5, 4, "dma.go to the stopped channel"},
     {r6, 1, "second dma.wait before the host clears the error"},
     {r7, 0, "dma.wait on the fenced channel"},
+    {r8, 4, "misaligned dma.go into a context area on the stopped channel"},
 };
+constexpr unsigned kResultCount = sizeof kResults / sizeof kResults[0];
 
 std::vector<uint32_t> build_failing_kernel() {
   Program p;
@@ -48,11 +50,13 @@ std::vector<uint32_t> build_failing_kernel() {
   p.s0(dma_wait(r4, kFailing)).end();
   stage_descriptor(p, {kAxiLate, kVmLate, 256, 1, 0, 0, 0});
   p.s0(dma_go(r5, kFailing)).end();
+  stage_descriptor(p, {kAxiLate + 8, pds::kContextBase, 256, 1, 0, 0, 0});
+  p.s0(dma_go(r8, kFailing)).end();
   pad(p, 3);
   p.s0(dma_wait(r6, kFailing)).end();
   p.s0(dma_wait(r7, kFenced)).end();
   p.s0(lui(r20, kVmResults)).end();
-  for (unsigned k = 0; k < 7; ++k) p.ls(sw(kResults[k].reg, r20, static_cast<int32_t>(4 * k))).end();
+  for (unsigned k = 0; k < kResultCount; ++k) p.ls(sw(kResults[k].reg, r20, static_cast<int32_t>(4 * k))).end();
   p.s0(done()).end();
   p.finish();
   return p.words();
@@ -131,7 +135,7 @@ bool dma_wait_error(Harness& h) {
   h.sreg_observer = nullptr;
   if (!h.finish_kernel()) return false;
   if (!h.model().dma_stopped(kFailing)) return h.fail("the model did not stop the failing channel");
-  for (unsigned k = 0; k < 7; ++k) {
+  for (unsigned k = 0; k < kResultCount; ++k) {
     uint32_t seen = 0;
     if (!h.read32(kVmBase + kVmResults + 4 * k, seen)) return false;
     if (seen != kResults[k].value) {
