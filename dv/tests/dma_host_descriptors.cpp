@@ -27,7 +27,7 @@ struct AxiRange {
 struct Refusal {
   const char* what;
   DmaDescriptor descriptor;
-  unsigned code;                               // 23: 2 or 3, the window overlaps a context area and passes the end
+  unsigned code;
 };
 
 class DmaTest {
@@ -185,11 +185,9 @@ void DmaTest::refused(unsigned channel, const Refusal& r) {
   c_.expect_write(kRegIrqStatus, kIrqDescriptorRefused, kRespOkay, "IRQ_STATUS clear");
   unsigned code = 0;
   unsigned resp = c_.push(channel, r.descriptor, code);
-  bool code_ok = r.code == 23 ? code == 2 || code == 3 : code == r.code;
-  c_.expect(resp == kRespSlverr && code_ok, what + ": push answered resp " + std::to_string(resp) + " with code " +
-                                                std::to_string(code) + ", expected SLVERR and " +
-                                                (r.code == 23 ? std::string("2 or 3") : std::to_string(r.code)));
-  if (r.code == 23) std::printf("dma_host_descriptors: %s refused with code %u\n", r.what, code);
+  c_.expect(resp == kRespSlverr && code == r.code, what + ": push answered resp " + std::to_string(resp) + " with code " +
+                                                       std::to_string(code) + ", expected SLVERR and " +
+                                                       std::to_string(r.code));
   c_.expect_read(kRegIrqStatus, kIrqDescriptorRefused, kIrqDescriptorRefused, what + ": IRQ_STATUS refused bit");
   uint32_t after = c_.read_value(channel_register(channel, kChannelStatus));
   c_.expect((after & 0xFF0F) == (before & 0xFF0F), what + ": channel STATUS " + hex_text(before) + " became " +
@@ -267,7 +265,7 @@ bool DmaTest::refusals() {
       {"context area of slot 1", {R + 0x600, 0x3E000, 16, 1, 0, 0, 0}, 2},
       {"window ending on the first context byte", {R + 0x700, 0x3BFF0, 32, 1, 0, 0, 0}, 2},
       {"last 16 bytes of slot 1's context area", {R + 0x800, 0x3FFF0, 16, 1, 0, 0, 0}, 2},
-      {"strided window whose second row lies past the end", {R + 0x900, 0x3BF00, 16, 2, 0, 0x4100, 0}, 23},
+      {"strided window whose second row lies past the end", {R + 0x900, 0x3BF00, 16, 2, 0, 0x4100, 0}, 3},
       {"AXI_ADDR not a multiple of 16", {R + 0xA08, 0x21000, 16, 1, 0, 0, 0}, 3},
       {"VM_ADDR not a multiple of 16", {R + 0xB00, 0x21008, 16, 1, 0, 0, 0}, 3},
       {"ROW_LEN not a multiple of 16", {R + 0xC00, 0x21000, 24, 1, 0, 0, 0}, 3},
@@ -278,10 +276,14 @@ bool DmaTest::refusals() {
       {"ROW_LEN zero, to AXI", {R + 0x1100, 0x21000, 0, 1, 0, 0, 1}, 3},
       {"VM_ADDR at the end of vector memory", {R + 0x1200, 0x40000, 16, 1, 0, 0, 0}, 3},
       {"VM_ADDR far past the end", {R + 0x1300, 0x7FFF0, 16, 1, 0, 0, 0}, 3},
-      {"window past the end from the context area", {R + 0x1400, 0x3FFF0, 32, 1, 0, 0, 0}, 23},
-      {"VM_PITCH of 256 KiB", {R + 0x1500, 0x01000, 16, 2, 0, 0x40000, 0}, 23},
-      {"window past 4 GiB", {R + 0x1600, 0x01000, 16, 2, 0, 0xFFFFF000, 0}, 23},
-      {"largest ROWS, ROW_LEN and VM_PITCH", {R + 0x1700, 0x00000, 65520, 65535, 0, 65520, 0}, 23},
+      {"window past the end from the context area", {R + 0x1400, 0x3FFF0, 32, 1, 0, 0, 0}, 3},
+      {"VM_PITCH of 256 KiB", {R + 0x1500, 0x01000, 16, 2, 0, 0x40000, 0}, 3},
+      {"window past 4 GiB", {R + 0x1600, 0x01000, 16, 2, 0, 0xFFFFF000, 0}, 3},
+      {"largest ROWS, ROW_LEN and VM_PITCH", {R + 0x1700, 0x00000, 65520, 65535, 0, 65520, 0}, 3},
+      {"ROW_LEN of 65536 inside vector memory", {R + 0x1800, 0x01000, 0x10000, 1, 0, 0, 0}, 3},
+      {"ROWS of 65536 on one vector-memory row", {R + 0x1900, 0x01000, 16, 0x10000, 0, 0, 0}, 3},
+      {"AXI_PITCH of 65536", {R + 0x1A00, 0x01000, 16, 2, 0x10000, 16, 0}, 3},
+      {"VM_PITCH of 65536 with one row", {R + 0x1B00, 0x01000, 16, 1, 0, 0x10000, 0}, 3},
   };
   for (const Refusal& r : list) refused(1, r);
 
