@@ -314,7 +314,8 @@ mutant-proofs:
 # Each entry is an .sby file under formal/ and its task, longest first. Under make -j the proofs
 # take that make's job slots, and otherwise FORMAL_JOBS run at a time. A proof that ends in
 # anything but PASS (a failure, a timeout, an unknown) fails the target.
-FORMAL_RUNS := csr/csr_engine.sby:bmc csr/csr_cursor.sby:index_progress dma/dma_own.sby:cover \
+FORMAL_RUNS := csr/csr_walk.sby:value_bmc csr/csr_walk.sby:value_mask \
+               csr/csr_engine.sby:bmc csr/csr_cursor.sby:index_progress dma/dma_own.sby:cover \
                csr/csr_cursor.sby:row_progress csr/csr_lines.sby:bmc \
                csr/csr_walk.sby:jacc_bmc csr/csr_walk.sby:index_bmc csr/csr_walk.sby:row_bmc \
                csr/csr_rowwalk.sby:spmv_bmc \
@@ -322,7 +323,8 @@ FORMAL_RUNS := csr/csr_engine.sby:bmc csr/csr_cursor.sby:index_progress dma/dma_
                csr/csr_rowwalk.sby:jacc_bmc \
                csr/csr_cursor.sby:row_content dma/dma_own.sby:own csr/csr_cursor.sby:row_cover \
                switch/switch.sby:cover csr/csr_lines.sby:cover switch/switch.sby:prove \
-               csr/csr_walk.sby:index_cover csr/csr_walk.sby:row_cover csr/csr_walk.sby:jacc_cover \
+               csr/csr_walk.sby:index_cover csr/csr_walk.sby:value_cover csr/csr_walk.sby:row_cover \
+               csr/csr_walk.sby:jacc_cover \
                csr/csr_rowwalk.sby:spmv_cover csr/csr_rowwalk.sby:jacc_cover \
                fifo/fifo.sby:depth4 fifo/fifo.sby:depth2
 

@@ -1,9 +1,11 @@
 [tasks]
 index_bmc q0 bmc
-value_bmc q1 bmc
+value_bmc q1 bmc lanes
+value_mask q1 bmc mask
 row_bmc q2 bmc
 jacc_bmc jacc bmc
 index_cover q0 cover
+value_cover q1 cover
 row_cover q2 cover
 jacc_cover jacc cover
 
@@ -11,6 +13,7 @@ jacc_cover jacc cover
 bmc: mode bmc
 index_bmc: depth 13
 value_bmc: depth 13
+value_mask: depth 13
 row_bmc: depth 8
 jacc_bmc: depth 14
 cover: mode cover
@@ -28,6 +31,8 @@ jacc: read_slang -G JACC=1 -G NZ=16 --top pds_csr_walk_fv pds_pkg.sv pds_fifo.sv
 prep -top pds_csr_walk_fv
 memory_map
 opt -fast
+lanes: chformal -remove c:*a_val_mask
+mask: chformal -remove c:*a_lane c:*a_count c:*a_once c:*a_inside c:*a_all_out c:*a_granted c:*a_error
 
 [files]
 ../../rtl/common/pds_pkg.sv

@@ -6,7 +6,7 @@ module pds_csr_walk_fv
   parameter int unsigned QUEUE = 2,     // SpMV queue: 0 index, 1 value, 2 row number
   parameter bit          JACC  = 1'b0,  // JACC walk on the value and row-number queues instead
   parameter int unsigned NZ    = 40,    // row_ptr values stay below this
-  parameter int unsigned DATA_LINES = JACC ? 4 : (QUEUE == 2) ? 1 : 2  // array lines the solver chooses
+  parameter int unsigned PICK_BYTES = JACC ? 20 : 2  // bytes of the followed nonzero
 ) (
   input  logic                          clk_i,
 
@@ -23,7 +23,8 @@ module pds_csr_walk_fv
   input  logic [2:0]                    first_c,
   input  logic [2:0]                    end_c,
   input  logic [7:0][31:0]              rp_word_c,
-  input  logic [DATA_LINES-1:0][MEM_W-1:0] data_c,    // lines from the array's first line on
+  input  logic [8*PICK_BYTES-1:0]       pick_data_c,   // the followed nonzero's element or JACC row
+  input  logic [31:0]                   fill_c,        // every other word from line 1 on
   input  logic [5:0]                    pick_c         // the followed nonzero of the walk
 );
 
@@ -38,10 +39,10 @@ module pds_csr_walk_fv
   logic go_q = 1'b0;
   logic rst_n;
   logic [7:0][7:0] rp_c;                // row_ptr[r], whose upper bits are zero
-  logic [$bits(rp_word_c)+$bits(data_c)+VM_ADDR_W+11:0] held;
+  logic [$bits(rp_word_c)+$bits(pick_data_c)+VM_ADDR_W+43:0] held;
   logic [$bits(held)-1:0] held_q;
 
-  assign held  = {data_base_c, first_c, end_c, rp_word_c, data_c, pick_c};
+  assign held  = {data_base_c, first_c, end_c, rp_word_c, pick_data_c, fill_c, pick_c};
   assign rst_n = !init_q;
 
   always_ff @(posedge clk_i) begin
@@ -232,14 +233,11 @@ module pds_csr_walk_fv
 
   // MEMORY
   // One read is accepted a cycle on any port that asks, and the answers come
-  // in accept order after any delay. Line 0 holds row_ptr in its first 32
-  // bytes, the lines from the array's first line on hold the solver's
-  // lines, and every other line reads as zero.
+  // in accept order after any delay.
   logic [MEMQ-1:0][WADDR_W-1:0] mq_addr_q;
   logic [MEMQ-1:0][1:0]         mq_port_q;
   logic [2:0]                   mq_count_q = '0;
   logic [1:0]                   accept_port;
-  logic [WADDR_W-1:0]           data_line;
   logic                         rvalid;
 
   assign accept = accept_i;
@@ -261,20 +259,7 @@ module pds_csr_walk_fv
     end
   end
 
-  // Contents of a line address
-  function automatic logic [MEM_W-1:0] line_of(logic [WADDR_W-1:0] line);
-    logic [WADDR_W-1:0] offset;
-    line_of = '0;
-    offset  = line - data_line;
-    if (line == '0) begin
-      line_of[$bits(rp_word_c)-1:0] = rp_word_c;
-    end else if (offset < WADDR_W'(DATA_LINES)) begin
-      line_of = data_c[offset[$clog2(DATA_LINES+1)-1:0]];
-    end
-  endfunction
-
   always_comb begin
-    rdata      = line_of(mq_addr_q[0]);
     resp_valid = '0;
     resp_valid[mq_port_q[0]] = rvalid;
   end
@@ -355,7 +340,6 @@ module pds_csr_walk_fv
   logic                pick_end;
   logic [15:0]         pick_row;
   logic [VM_ADDR_W:0]  pick_addr;
-  logic [2*MEM_W-1:0]  pick_lines;
   logic [15:0]         pick_elem;
   logic [JROW_W-1:0]   pick_jrow;
 
@@ -380,11 +364,36 @@ module pds_csr_walk_fv
     end else begin
       pick_addr = (VM_ADDR_W + 1)'(data_al) + (VM_ADDR_W + 1)'({pick_abs, 1'b0});
     end
-    pick_lines = {line_of(pick_addr[VM_ADDR_W-1:LINE_OFF_W] + WADDR_W'(1)),
-                  line_of(pick_addr[VM_ADDR_W-1:LINE_OFF_W])};
-    pick_elem  = pick_lines[16 * pick_addr[LINE_OFF_W-1:1] +: 16];
-    pick_jrow  = pick_lines[8 * pick_addr[LINE_OFF_W-1:0] +: JROW_W];
   end
+
+  assign pick_elem = pick_data_c[15:0];
+  assign pick_jrow = JROW_W'(pick_data_c);
+
+  // MEMORY CONTENTS
+  // Line 0 holds row_ptr in its first 32 bytes and zeros above. From line 1
+  // on, the followed nonzero holds the solver's value at its own address and
+  // every other 32-bit word holds the fill word. The cursor only moves array
+  // data, so a lane that takes a wrong element or bit, or keeps data it
+  // should clear, differs from the reference for some choice of the two.
+  function automatic logic [MEM_W-1:0] line_of(logic [WADDR_W-1:0] line);
+    logic [VM_ADDR_W:0] delta;
+    for (int e = 0; e < MEM_W / 16; e++) begin
+      delta = {1'b0, line, LINE_OFF_W'(2 * e)} - pick_addr;
+      line_of[16*e +: 16] = fill_c[16 * (e % 2) +: 16];
+      if (JACC && delta < (VM_ADDR_W + 1)'(PICK_BYTES)) begin
+        line_of[16*e +: 16] = 16'(pick_data_c >> (8 * delta[4:0]));
+      end
+      if (!JACC && {1'b0, line, LINE_OFF_W'(2 * e)} == pick_addr) begin
+        line_of[16*e +: 16] = pick_data_c[15:0];
+      end
+    end
+    if (line == '0) begin
+      line_of = '0;
+      line_of[$bits(rp_word_c)-1:0] = rp_word_c;
+    end
+  endfunction
+
+  assign rdata = line_of(mq_addr_q[0]);
 
   // SPMV CHUNKS
   // A chunk is seen on the outputs the cycle after its pop. Chunk n must hold
