@@ -314,10 +314,10 @@ mutant-proofs:
 # Each entry is an .sby file under formal/ and its task, longest first. Under make -j the proofs
 # take that make's job slots, and otherwise FORMAL_JOBS run at a time. A proof that ends in
 # anything but PASS (a failure, a timeout, an unknown) fails the target.
-FORMAL_RUNS := csr/csr_walk.sby:value_bmc csr/csr_walk.sby:value_mask \
+FORMAL_RUNS := csr/csr_walk.sby:jacc_bmc csr/csr_walk.sby:value_mask csr/csr_walk.sby:value_bmc \
                csr/csr_engine.sby:bmc csr/csr_cursor.sby:index_progress dma/dma_own.sby:cover \
                csr/csr_cursor.sby:row_progress csr/csr_lines.sby:bmc \
-               csr/csr_walk.sby:jacc_bmc csr/csr_walk.sby:index_bmc csr/csr_walk.sby:row_bmc \
+               csr/csr_walk.sby:index_bmc csr/csr_walk.sby:row_bmc \
                csr/csr_rowwalk.sby:spmv_bmc \
                csr/csr_cursor.sby:index_bmc csr/csr_cursor.sby:value_bmc csr/csr_cursor.sby:row_bmc \
                csr/csr_rowwalk.sby:jacc_bmc \
