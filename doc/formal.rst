@@ -32,7 +32,11 @@ the cursor and engine proofs were raised from 400 and 300 seconds to 900.
 After the switch proof was widened, a run with two at a time took 413
 seconds on a less loaded machine. With the DMA proof added, a run with two
 at a time took 949 seconds at a load average of about 12 and every proof
-passed, the DMA own task in 147 seconds and its cover task in 267.
+passed, the DMA own task in 147 seconds and its cover task in 267. The
+two value tasks of ``csr_walk`` and its value cover task add about 920
+seconds of proof time, so about eight minutes to a run with two at a time,
+and the JACC walk task takes about 300 seconds longer than before with the
+memory described below. The whole target has not been run with them yet.
 
 Proofs
 ------
@@ -126,10 +130,12 @@ Proofs
        once (in the row-number queue, as a row end exactly when it ends its
        row). A finished cursor reports an error exactly when a row failed,
        and the chunks stop before that row.
-     - bmc, depth 13 (index) and 8 (row number). The value task does
-       not finish and is not in the target (see below).
-     - up to four rows, ``row_ptr`` below 40 (so up to two chunks), two
-       array lines chosen by the solver, two lines buffered
+     - bmc, depth 13 (index and value) and 8 (row number). The value
+       queue's row-end bit (``a_val_mask``) is checked in a task of its
+       own, ``value_mask``, and the other value checks in ``value_bmc``.
+     - up to four rows, ``row_ptr`` below 40 (so up to two chunks), the
+       array memory of two held values described below, two lines
+       buffered
    * - ``csr_walk`` JACC task
      - The value queue sends row m of the stream as nonzero m of the walk.
        The chosen nonzero's row carries the 20 bytes the memory holds at
@@ -141,12 +147,12 @@ Proofs
        that row has been sent, and the empty result comes only after the
        last one. Both cursors report an error exactly when a row failed.
      - bmc, depth 14
-     - up to four rows, ``row_ptr`` below 16, four lines of JACC rows
-       chosen by the solver
+     - up to four rows, ``row_ptr`` below 16, the same memory with the
+       chosen JACC row as the followed value
    * - ``csr_walk`` cover tasks
      - A complete walk of two rows of one nonzero each and an empty row, in
-       the index and row-number queues and in JACC mode, and a walk cut by
-       an error. In JACC mode also rows sent in two cycles in a row.
+       the index, value and row-number queues and in JACC mode, and a walk
+       cut by an error. In JACC mode also rows sent in two cycles in a row.
      - cover, depth 14
      - as above
    * - ``csr_engine`` (whole CSR engine)
@@ -279,32 +285,69 @@ walks that the cursor with its reader finishes only some cycles later.
 Both walk harnesses start one walk in the first cycle after reset, with no
 mode write, resume or restore during it, which the ``csr_cursor`` and
 ``csr_engine`` proofs cover. ``FIRST`` and ``END`` are free with ``END`` at
-most 4. In ``csr_walk`` the lines from the first line of the array on are
-chosen by the solver and held (two lines of ``col_idx`` or values, or four
-of JACC rows), and every other line reads as zero. ``COL_BASE`` and
-``VAL_BASE`` are free above line 0, so walks that pass the end of vector
-memory are included. The memory accepts reads one a cycle in any pattern
-and answers them in order after any delay. Pops and the ready of the JACC
-row stream are free. One nonzero of the walk is chosen by the solver and
-held, so each property is checked for every nonzero without a scoreboard.
-The cursors are built with two rows in flight and two lines buffered.
+most 4. ``COL_BASE`` and ``VAL_BASE`` are free above line 0, so walks that
+pass the end of vector memory are included. The memory accepts reads one a
+cycle in any pattern and answers them in order after any delay. Pops and
+the ready of the JACC row stream are free. One nonzero of the walk is
+chosen by the solver and held, so each property is checked for every
+nonzero without a scoreboard. The cursors are built with two rows in
+flight and two lines buffered.
+
+In ``csr_walk`` line 0 holds ``row_ptr`` in its first 32 bytes and zeros
+above. From line 1 on, memory is built from two values that the solver
+chooses and holds. The followed nonzero holds the first at its own address,
+as a 16-bit element in SpMV mode or a 20-byte row in JACC mode, and every
+other 32-bit word of memory holds the second, the fill word. The cursors
+move array data into lanes and JACC rows without branching on it, so
+these two values stand for any array contents. A lane that takes a wrong
+element, a wrong bit or a constant, or keeps data that it should clear,
+differs from the reference for some choice of the two. The memory thus
+holds 48 free bits in SpMV mode and 192 in JACC mode, where the earlier
+harness held 2,048 and 4,096.
+
+The earlier harness never set the line at which its chosen lines began,
+and the elaborated model read every line above line 0 as zero. The lane
+and JACC row checks of the index and JACC runs made with it therefore
+compared with zeros, so only a lane that picked up a nonzero value, such as
+a buffer slot not yet written, could fail them.
 
 The walk proofs were run one or two at a time on the shared machine at a
 load average of about 19, so the processor times in parentheses are the
 better guide. ``csr_rowwalk`` passed in 351 seconds (125) in SpMV mode and
 151 seconds (71) in JACC mode. ``csr_walk`` passed in 386 seconds (151) for
-the index queue and 348 seconds (181) in JACC mode. The row-number task
+the index queue and 348 seconds (181) in JACC mode on the earlier harness,
+whose array lines read as zero. With the present memory, run one at a time
+at a load average of 10 to 14, the index task passed in 351 seconds (348)
+and the JACC task in 649 seconds (637), which leaves less margin to its
+limit of 900 than any other walk proof. The row-number task
 passed at depth 9 in 870 seconds (424), and at depth 8, which the target
-runs, in 139 seconds (126). The value task did not finish at depth 13. It
-was stopped after 608 seconds in step 11 with the step undecided, so the
-value queue is not proved and its task is left out of the target. The cover tasks reached a complete walk of two rows of one
-nonzero each and an empty row in step 10 of the row_ptr reader, step 7 of
-the row-number queue, step 12 of the index queue and step 13 in JACC mode,
-so each bounded proof above checks complete walks of that shape. JACC rows
-were sent in two cycles in a row from step 11. With ``a_gen`` added, the
-line-read task passed in 468 seconds (275).
+runs, in 139 seconds (126). The cover tasks reached a complete walk of two
+rows of one nonzero each and an empty row in step 10 of the row_ptr reader,
+step 7 of the row-number queue, step 12 of the index and value queues and
+step 13 in JACC mode, so each bounded proof above checks complete walks of
+that shape. JACC rows were sent in two cycles in a row from step 11. With
+``a_gen`` added, the line-read task passed in 468 seconds (275).
 
-Each walk proof failed on a copy of the design with a planted fault:
+The value task at first did not finish at depth 13. On the earlier
+harness it was stopped after 608 seconds in step 11, while the index task,
+which has the same checks apart from the row-end mask, passed. The mask was
+therefore the costly check there. The first value chunk can be handed out
+in step 11, after the start address and two line reads, and from there
+``a_val_mask`` must follow every row end of the walk into its lane. With
+the present memory, the mask checked alone took about 155 and 330 seconds
+for steps 11 and 12, and the other value checks about 65 and 290 seconds,
+as their lanes now carry data. The value task is therefore split in two at
+depth 13, ``value_bmc`` without ``a_val_mask`` and ``value_mask`` with it
+alone, so that each stays well inside its limit, and both are in the
+target. Run one at a time at a load average of 10 to 14, ``value_bmc``
+passed in 388 seconds (381) and ``value_mask`` in 509 seconds (502). The
+value cover task reached the complete walk above and a walk cut by an error
+in step 12, in 23 seconds. We also tried ``abc bmc3``, which did
+not finish step 11 within four minutes, and ``smtbmc yices``, which took
+twice as long as bitwuzla to reach step 11.
+
+Each walk proof failed on a copy of the design with a deliberately planted
+fault:
 
 .. list-table::
    :header-rows: 1
@@ -321,9 +364,16 @@ Each walk proof failed on a copy of the design with a planted fault:
    * - cursor whose index lanes take the element after their own
      - ``csr_walk`` index
      - ``a_lane``, step 11
+   * - cursor whose value lanes take the element after their own
+     - ``csr_walk`` value
+     - ``a_lane``, step 11
+   * - cursor whose value chunks leave out the row end taken in the cycle
+       that finishes them
+     - ``csr_walk`` value mask
+     - ``a_val_mask``, step 11
    * - cursor whose JACC rows step by 16 bytes
      - ``csr_walk`` JACC
-     - ``a_row_data``, step 12
+     - ``a_row_data``, step 10
    * - row-number cursor that ignores the sent block ends
      - ``csr_walk`` JACC
      - ``a_block_sent``, step 5
@@ -331,15 +381,17 @@ Each walk proof failed on a copy of the design with a planted fault:
      - ``csr_lines``
      - ``a_gen``, step 5
 
-The JACC copy passed at depth 11 and failed only in step 12, and the
-complete walk of its cover needs depth 14, so the JACC task runs to depth
-14. These runs were made by hand and are not part of the target.
+The copies with wrong index or value lanes, the value mask copy and the
+copy whose JACC rows step by 16 bytes were run on the present memory, and
+the other ``csr_walk`` copies on the earlier harness. On the earlier
+harness the 16-byte copy passed at depth 11 and failed only in step 12.
+The complete walk of the JACC cover needs depth 14, so the JACC task runs
+to depth 14. These runs were made by hand and are not part of the target.
 
-Apart from the value task of ``csr_walk``, every proof in the table
-passed. A planted fault in a copy of the FIFO (the
-read index never advanced) failed ``a_in_order`` at step 4, and a progress
-bound of 11 cycles failed for the row-number queue, which handed out its
-first chunk 12 cycles after go. A planted fault in a copy of the switch
+Every proof in the table passed. A planted fault in a copy of the FIFO
+(the read index never advanced) failed ``a_in_order`` at step 4, and a
+progress bound of 11 cycles failed for the row-number queue, which handed
+out its first chunk 12 cycles after go. A planted fault in a copy of the switch
 sequencer (every engine command named the saved slot) failed
 ``a_apply_after_load`` at step 6. A copy of the arbiter that accepted readers
 during a hold failed ``a_no_accept_hd``. Three more copies of the switch
@@ -437,9 +489,13 @@ Left out
   JACC walk. ``csr_walk`` checks the value and row-number cursors alone.
 - The rate of one JACC row a cycle as a safety property. ``csr_walk`` only
   covers rows sent in two cycles in a row.
-- The value queue in ``csr_walk``, whose task did not finish step 11 at
-  depth 13. Its lanes and mask are not proved, since the cursor harness
-  hands out no value chunk within its depth either.
+- Index and value chunks handed out after step 12 in ``csr_walk``. At
+  depth 13 the proofs check every chunk handed out by step 12, which is
+  the first chunk when the memory answers and the pops come at once, and
+  the end of walks of one chunk as in the cover tasks.
+- Array contents other than the two held values of ``csr_walk``. The
+  reduction rests on the cursor never branching on array data, which was
+  read in its source and is not itself proved.
 - Unbounded walk proofs. The walk proofs are bounded at the depths above,
   and k-induction was not tried on them.
 - Walks longer than four rows, ``row_ptr`` values of 40 or more (16 in
@@ -449,8 +505,9 @@ Left out
   cursor harnesses model the drop of answers at a flush.
 - The lane count, lanes and mask of index and value chunks on the whole
   cursor, which need a depth beyond 16. ``csr_walk`` checks the index
-  chunks with the abstract row walker, and the ``CONTENT`` parameter of the
-  cursor harness holds the same checks on the whole cursor.
+  and value chunks with the abstract row walker, and the ``CONTENT``
+  parameter of the cursor harness holds the same checks on the whole
+  cursor.
 - Unbounded proofs of the cursor and the engine. k-induction of the
   arbiter fails without invariants on its internal state, and the cursor
   and engine proofs are bounded at the depths above.
