@@ -384,7 +384,9 @@ fault:
 The copies with wrong index or value lanes, the value mask copy and the
 copy whose JACC rows step by 16 bytes were run on the present memory, and
 the other ``csr_walk`` copies on the earlier harness. On the earlier
-harness the 16-byte copy passed at depth 11 and failed only in step 12.
+harness the 16-byte copy passed at depth 11 and failed only in step 12,
+and the value lane copy failed ``a_lane`` at step 11 only because its last
+lane read the second line slot before that line had arrived.
 The complete walk of the JACC cover needs depth 14, so the JACC task runs
 to depth 14. These runs were made by hand and are not part of the target.
 
