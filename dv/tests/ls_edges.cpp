@@ -381,6 +381,12 @@ constexpr Circular kSeven{kShortBuffer, 7, 1000, 1000};
 constexpr Circular kOne{kShortBuffer + 0x100, 1, 5, 3};
 constexpr Circular kWhole{kShortBuffer + 0x200, 100, 100, 99};
 constexpr Circular kMasked{kShortBuffer + 0x300, 10, 3, 0};
+constexpr Circular kTopBuffer{0x3FF80, 100, 23, 90};
+struct Affine {
+  uint32_t base;
+  int32_t stride;
+};
+constexpr Affine kLowAffine{0x41, -0x60};
 
 void configure(Program& p, unsigned stream, const Circular& c) {
   p.s0(cfgi(1 + stream, 0, 1)).end();
@@ -489,6 +495,25 @@ std::vector<uint32_t> build_stream_edges() {
   p.ls(sw(r13, r29, 52)).end();
   p.ls(vst(v25, r30, 0x140)).end();
   p.ls(vst(v26, r30, 0x160)).end();
+
+  // CIRCULAR BUFFER AND AFFINE WALK ACROSS THE ENDS OF MEMORY
+  // The affine base is odd and its stride takes it below zero.
+  configure(p, 1, kTopBuffer);
+  p.ls(vldc(v27, 1)).end();
+  p.ls(vld_s(v28, 1)).end();
+  p.s0(cfgi(4, 0, 0)).end();
+  p.s0(cfgi(4, 1, kLowAffine.base)).end();
+  p.s0(cfgi(4, 2, 3)).end();
+  p.s0(cfgi(4, 3, static_cast<uint32_t>(kLowAffine.stride))).end();
+  p.ls(vld_s(v29, 3)).end();
+  p.ls(vld_s(v30, 3)).end();
+  p.ls(vld_s(v31, 3)).end();
+  pad(p, 3);
+  p.ls(vst(v27, r30, 0x180)).end();
+  p.ls(vst(v28, r30, 0x1A0)).end();
+  p.ls(vst(v29, r30, 0x1C0)).end();
+  p.ls(vst(v30, r30, 0x1E0)).end();
+  p.ls(vst(v31, r29, 0x60)).end();
 
   // USES UNDER AN ALL-OFF PREDICATE STILL STEP THE STREAM
   p.alu(pfroms(p3, r0)).end();
@@ -603,6 +628,14 @@ bool stream_edges(Harness& h) {
     return h.fail("circular field 10 with B written after L = 50: " + std::to_string(before) + " before two uses, " +
                   std::to_string(after) + " after, the step reduced by B = 7 gives " +
                   std::to_string((before + 2 * (50 % 7)) % 7));
+  }
+  State top = start(kTopBuffer);
+  list.push_back({"vldc over the wrap of memory", kStreamOut + 0x700, vldc_lanes(top)});
+  list.push_back({"vld.s over the wrap of memory", kStreamOut + 0x740, unit_lanes(top)});
+  for (int k = 0; k < 3; ++k) {
+    Lanes lanes{};
+    for (unsigned i = 0; i < 32; ++i) lanes[i] = m.read16(kLowAffine.base + static_cast<uint32_t>(k * kLowAffine.stride) + 2 * i);
+    list.push_back({"affine use " + std::to_string(k) + " from an odd base below zero", k < 2 ? kStreamOut + 0x780 + 64 * k : kStreamOut + 0x900, lanes});
   }
   State late_length{Circular{kShortBuffer + 0x380, 7, 50, before}, 50 % 7, before % 7};
   list.clear();
