@@ -776,9 +776,86 @@ bool ls_bundle_rules(Harness& h) {
   return h.compare_vm(0x6000, 0x2000) && h.compare_vm(0, 0x100);
 }
 
+// AFFINE STREAMS ARE NEVER BUSY
+// A use of an affine stream right after a configuration write must issue in
+// the next cycle, whatever the other streams are doing.
+
+struct HoldCase {
+  std::string name;
+  uint32_t pc;
+};
+
+std::vector<uint32_t> build_affine_holds(std::vector<HoldCase>& cases) {
+  Program p;
+  auto use = [&](const std::string& name, const Syl& syl) {
+    cases.push_back({name, p.here()});
+    p.ls(syl).end();
+  };
+
+  // NOTHING ELSE CONFIGURED
+  p.s0(cfgi(2, 0, 0)).end();
+  p.s0(cfgi(2, 1, 0x6000)).end();
+  use("vld.s after the base write", vld_s(v1, 1));
+  pad(p, 20);
+  p.s0(cfgi(2, 3, 64)).end();
+  use("vld.s after a stride write, 20 bundles on", vld_s(v2, 1));
+  p.s0(cfgi(2, 2, 4)).end();
+  use("vst.s after a count write", vst_s(v1, 1));
+  pad(p, 20);
+
+  // ANOTHER STREAM CIRCULAR
+  configure(p, 0, Circular{0x6400, 37, 5, 3});
+  use("vld.s while another stream computes its offsets", vld_s(v3, 1));
+  pad(p, 60);
+  p.ls(vldc(v4, 0)).end();
+  p.s0(cfgi(2, 1, 0x6200)).end();
+  use("vld.s after a vldc of another stream", vld_s(v5, 1));
+  pad(p, 20);
+  p.ls(vld_s(v6, 0)).end();
+  p.s0(cfgi(2, 1, 0x6300)).end();
+  use("vld.s after a vld.s of a circular stream", vld_s(v7, 1));
+  pad(p, 20);
+  p.s0(cfgi(2, 1, 0x6100)).end();
+  use("vld.s after a quiet period", vld_s(v8, 1));
+  pad(p, 3);
+
+  // RESULTS
+  p.s0(addi(r1, r0, 0x6800)).end();
+  const V results[] = {v1, v2, v3, v4, v5, v6, v7, v8};
+  for (unsigned k = 0; k < 8; ++k) p.ls(vst(results[k], r1, static_cast<int32_t>(32 * k))).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+bool affine_stream_hold(Harness& h) {
+  if (!dma_fill_vm(h, 0x6000, 0x1000)) return false;
+  std::vector<HoldCase> cases;
+  std::vector<uint32_t> words = build_affine_holds(cases);
+  if (!run_program(h, words, 20000)) return false;
+  if (!h.compare_vm(0x6000, 0x1000)) return false;
+
+  std::string held;
+  for (const HoldCase& c : cases) {
+    bool found = false;
+    for (size_t k = 1; k < h.issue_trace.size(); ++k) {
+      if (h.issue_trace[k].pc != c.pc) continue;
+      found = true;
+      uint64_t gap = h.issue_trace[k].cycle - h.issue_trace[k - 1].cycle;
+      std::printf("affine_stream_hold: %s, issued %llu cycles after the bundle before it\n", c.name.c_str(),
+                  static_cast<unsigned long long>(gap));
+      if (gap != 1) held += (held.empty() ? "" : "; ") + c.name + " (" + std::to_string(gap) + " cycles)";
+    }
+    if (!found) return h.fail(c.name + ": not in the issue trace");
+  }
+  if (!held.empty()) return h.fail("affine stream uses held after a configuration write: " + held);
+  return true;
+}
+
 RegisterTest register_ls_address_edges("ls_address_edges", ls_address_edges);
 RegisterTest register_stream_edges("stream_edges", stream_edges);
 RegisterTest register_ls_bundle_rules("ls_bundle_rules", ls_bundle_rules);
+RegisterTest register_affine_stream_hold("affine_stream_hold", affine_stream_hold);
 
 }  // namespace
 

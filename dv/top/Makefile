@@ -54,14 +54,16 @@ RUNS := main_path:1 \
         random_csr:1 random_csr:2 random_csr:3 \
         preempt_spmv_loads:1 csr_restart_after_error:1 \
         csr_error_prefetched:1 csr_error_prefetched:2 csr_error_prefetched_preempt:1 \
-        ls_address_edges:1 stream_edges:1 ls_bundle_rules:1
+        ls_address_edges:1 stream_edges:1 ls_bundle_rules:1 affine_stream_hold:1
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
 # The SpMV kernels miss the target of 6 nonzeros a cycle, which their runs
 # check.
-KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32
+# A use of an affine stream right after a configuration write to it is held
+# two cycles, though an affine stream is never busy.
+KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32 affine_stream_hold
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
