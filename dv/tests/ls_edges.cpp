@@ -852,10 +852,87 @@ bool affine_stream_hold(Harness& h) {
   return true;
 }
 
+// STREAM FIELDS ABOVE 16 BITS
+// Steps, pointers and counts are written as 32-bit values. The reductions
+// take thousands of subtractions here, so the limit is generous.
+
+constexpr Circular kWideSeven{0x6000, 7, 100000, 200000};
+constexpr Circular kWideThousand{0x6100, 1000, 1000999, 1234567};
+constexpr uint32_t kWideCount = 0x10000;
+
+std::vector<uint32_t> build_wide_fields() {
+  Program p;
+  p.s0(addi(r20, r0, 0x7000)).end();
+  configure(p, 1, kWideSeven);
+  configure(p, 2, kWideThousand);
+  p.s0(cfgi(4, 0, 0)).end();
+  p.s0(cfgi(4, 1, 0x6800)).end();
+  p.s0(cfgi(4, 2, kWideCount)).end();
+  p.s0(cfgi(4, 3, 64)).end();
+  p.s0(cfgi(4, 4, 2)).end();
+  p.s0(cfgi(4, 5, 0x100)).end();
+
+  p.s0(rdcfg(r1, 2, 10)).end();
+  p.s0(rdcfg(r2, 3, 10)).end();
+  p.ls(vldc(v1, 1)).end();
+  p.ls(vldc(v2, 2)).end();
+  p.s0(rdcfg(r3, 2, 10)).end();
+  p.s0(rdcfg(r4, 3, 10)).end();
+  p.s0(rdcfg(r5, 4, 11)).end();
+  p.ls(vld_s(v3, 3)).end();
+  p.s0(rdcfg(r6, 4, 11)).end();
+  p.ls(vld_s(v4, 3)).end();
+  pad(p, 3);
+  const V vectors[] = {v1, v2, v3, v4};
+  for (unsigned k = 0; k < 4; ++k) p.ls(vst(vectors[k], r20, static_cast<int32_t>(32 * k))).end();
+  const R scalars[] = {r1, r2, r3, r4, r5, r6};
+  for (unsigned k = 0; k < 6; ++k) p.ls(sw(scalars[k], r20, static_cast<int32_t>(4 * k - 64))).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+bool stream_wide_fields(Harness& h) {
+  if (!dma_fill_vm(h, 0x6000, 0x2000)) return false;
+  Memory m = snapshot(h);
+  if (!run_program(h, build_wide_fields(), 400000)) return false;
+  if (!h.compare_vm(0x6000, 0x2000)) return false;
+
+  auto vldc_lanes = [&](const Circular& c) {
+    Lanes lanes{};
+    for (unsigned i = 0; i < 32; ++i) {
+      uint64_t element = (uint64_t(c.pointer % c.length) + uint64_t(i) * (c.step % c.length)) % c.length;
+      lanes[i] = m.read16(c.base + 2 * static_cast<uint32_t>(element));
+    }
+    return lanes;
+  };
+  auto unit = [&](uint32_t address) {
+    Lanes lanes{};
+    for (unsigned i = 0; i < 32; ++i) lanes[i] = m.read16(address + 2 * i);
+    return lanes;
+  };
+  std::vector<Expected> list = {{"vldc B 7, L 100000, pointer 200000", 0x7000, vldc_lanes(kWideSeven)},
+                                {"vldc B 1000, L 1000999, pointer 1234567", 0x7040, vldc_lanes(kWideThousand)},
+                                {"affine first use", 0x7080, unit(0x6800)},
+                                {"affine second use with count 0x10000", 0x70C0, unit(0x6840)}};
+  const uint32_t words[6] = {kWideSeven.pointer % 7,
+                             kWideThousand.pointer % 1000,
+                             (kWideSeven.pointer + kWideSeven.step) % 7,
+                             (kWideThousand.pointer + kWideThousand.step) % 1000,
+                             0x6800,
+                             0x6840};
+  const char* names[6] = {"field 10 of B 7", "field 10 of B 1000", "field 10 of B 7 after a use",
+                          "field 10 of B 1000 after a use", "affine field 11 first", "affine field 11 second"};
+  for (unsigned k = 0; k < 6; ++k)
+    if (!check_word(h, names[k], 0x7000 - 64 + 4 * k, words[k])) return false;
+  return check_expected(h, list);
+}
+
 RegisterTest register_ls_address_edges("ls_address_edges", ls_address_edges);
 RegisterTest register_stream_edges("stream_edges", stream_edges);
 RegisterTest register_ls_bundle_rules("ls_bundle_rules", ls_bundle_rules);
 RegisterTest register_affine_stream_hold("affine_stream_hold", affine_stream_hold);
+RegisterTest register_stream_wide_fields("stream_wide_fields", stream_wide_fields);
 
 }  // namespace
 
