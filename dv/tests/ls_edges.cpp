@@ -928,11 +928,150 @@ bool stream_wide_fields(Harness& h) {
   return check_expected(h, list);
 }
 
+// COLUMN STORES BESIDE AN UNFINISHED SCATTER
+// Fixed-path stores to other columns of the bank words that a queued scatter
+// writes need no vsync. A byte store merges within its own column only.
+
+constexpr uint32_t kColumns = 0x8000;      // 32 rows of 128 bytes, all in bank 0
+constexpr uint32_t kSlow = 0xA000;
+constexpr uint32_t kColumnData = 0xB000;
+constexpr uint32_t kColumnIndices = 0xB800;
+constexpr uint32_t kColumnMasks[3] = {0xFFFFFFFE, 0xFFFFFFFD, 0xFFFFFFFB};
+
+std::vector<uint32_t> build_column_stores(uint32_t& vsync_pc) {
+  Program p;
+  p.bundle().s0(addi(r1, r0, kColumns)).s1(addi(r2, r0, kSlow)).end();
+  p.bundle().s0(addi(r3, r0, 128)).s1(addi(r4, r0, kColumnData)).end();
+  p.bundle().s0(addi(r6, r0, 0x5A)).s1(addi(r7, r0, 0x1234)).end();
+  for (unsigned i = 0; i < 8; ++i) p.s0(addi(R{static_cast<uint8_t>(8 + i)}, r1, static_cast<int32_t>(128 * i))).end();
+  for (unsigned k = 0; k < 3; ++k) {
+    p.s0(addi(R{static_cast<uint8_t>(16 + k)}, r0, static_cast<int32_t>(kColumnMasks[k]))).end();
+    p.alu(pfroms(P{static_cast<uint8_t>(1 + k)}, R{static_cast<uint8_t>(16 + k)})).end();
+  }
+  p.s0(addi(r19, r1, 128 * 9)).end();
+  p.s0(addi(r20, r1, 128 * 10)).end();
+  p.s0(addi(r21, r1, 128 * 8)).end();
+  p.ls(vld(v1, r4, 0)).end();
+  p.ls(vld(v2, r4, 32)).end();
+  p.ls(vld_ext(v20, r4, kColumnIndices - kColumnData)).end();
+  pad(p, 3);
+
+  // THREE ONE-BANK LOADS, THEN THE SCATTER BEHIND THEM
+  p.ls(vlds(v10, r2, r3)).end();
+  p.ls(vlds(v11, r2, r3)).end();
+  p.ls(vlds(v12, r2, r3)).end();
+  p.ls(vscatter(v1, r1, v20)).end();
+
+  // STORES TO THE OTHER COLUMNS OF THE SAME WORDS
+  for (unsigned i = 0; i < 8; ++i) {
+    unsigned column = i % 3;
+    R row{static_cast<uint8_t>(8 + i)};
+    p.ls(sb(r6, row, static_cast<int32_t>(2 * ((column + 1) % 4) + 1))).end();
+    p.ls(sh(r7, row, static_cast<int32_t>(2 * ((column + 2) % 4)))).end();
+  }
+  p.ls(vst(v2, r19, 0).pred(p1)).end();
+  p.ls(vst(v2, r20, 0).pred(p2)).end();
+  p.ls(vst(v2, r21, 0).pred(p3)).end();
+  vsync_pc = p.here();
+  p.ls(vsync()).end();
+
+  // BYTE STORES NEXT TO OTHER STORES AND LOADS OF THEIR COLUMN
+  p.s0(addi(r22, r1, 0x1000)).end();
+  p.ls(sb(r6, r22, 1)).end();
+  p.ls(vst(v2, r22, 0)).end();
+  p.ls(vst(v1, r22, 32)).end();
+  p.ls(sb(r6, r22, 0x41)).end();
+  p.ls(sb(r6, r22, 0x45)).end();
+  p.ls(sh(r7, r22, 0x44)).end();
+  p.ls(sh(r7, r22, 0x48)).end();
+  p.ls(sb(r6, r22, 0x48)).end();
+  p.ls(sb(r6, r22, 0x4C)).end();
+  p.ls(sb(r7, r22, 0x4D)).end();
+  p.ls(sb(r6, r22, 0x50)).end();
+  p.ls(vld(v3, r22, 0x28)).end();
+  p.ls(sb(r7, r22, 0x53)).end();
+  p.ls(lbu(r23, r22, 0x53)).end();
+  p.ls(sw(r6, r22, 0x54)).end();
+  p.ls(sb(r7, r22, 0x56)).end();
+  p.ls(lw(r24, r22, 0x54)).end();
+  pad(p, 3);
+  p.ls(vst(v3, r22, 0x80)).end();
+  p.ls(sw(r23, r22, 0x7C)).end();
+  p.ls(sw(r24, r22, 0x78)).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+bool column_stores(Harness& h) {
+  if (!dma_fill_vm(h, kColumns, 0x4000)) return false;
+  Lanes indices{};
+  for (unsigned i = 0; i < 32; ++i) indices[i] = static_cast<uint16_t>(64 * i + i % 3);
+  if (!h.write_vm(kColumnIndices, lane_words(indices))) return false;
+  Memory m = snapshot(h);
+
+  uint32_t vsync_pc = 0;
+  if (!run_program(h, build_column_stores(vsync_pc), 40000)) return false;
+  if (!h.compare_vm(kColumns, 0x4000)) return false;
+
+  // The scatter must still have been queued when the stores issued.
+  bool held = false;
+  for (size_t k = 1; k < h.issue_trace.size(); ++k)
+    if (h.issue_trace[k].pc == vsync_pc) held = h.issue_trace[k].cycle - h.issue_trace[k - 1].cycle > 1;
+  if (!held) return h.fail("vsync issued without a hold, so the scatter had finished before the stores");
+
+  // EXPECTED
+  Lanes v1{}, v2{};
+  for (unsigned i = 0; i < 32; ++i) {
+    v1[i] = m.read16(kColumnData + 2 * i);
+    v2[i] = m.read16(kColumnData + 64 + 2 * i);
+  }
+  for (unsigned i = 0; i < 32; ++i) m.write16(kColumns + 2u * indices[i], v1[i]);
+  for (unsigned i = 0; i < 8; ++i) {
+    unsigned column = i % 3;
+    m.bytes[kColumns + 128 * i + 2 * ((column + 1) % 4) + 1] = 0x5A;
+    m.write16(kColumns + 128 * i + 2 * ((column + 2) % 4), 0x1234);
+  }
+  const uint32_t rows[3] = {9, 10, 8};
+  for (unsigned k = 0; k < 3; ++k)
+    for (unsigned i = 0; i < 32; ++i)
+      if (kColumnMasks[k] >> i & 1) m.write16(kColumns + 128 * rows[k] + 2 * i, v2[i]);
+  constexpr uint32_t kMerge = kColumns + 0x1000;
+  m.bytes[kMerge + 1] = 0x5A;
+  for (unsigned i = 0; i < 32; ++i) m.write16(kMerge + 2 * i, v2[i]);
+  for (unsigned i = 0; i < 32; ++i) m.write16(kMerge + 64 + 2 * i, v1[i]);
+  m.bytes[kMerge + 0x41] = 0x5A;
+  m.bytes[kMerge + 0x45] = 0x5A;
+  m.write16(kMerge + 0x44, 0x1234);
+  m.write16(kMerge + 0x48, 0x1234);
+  m.bytes[kMerge + 0x48] = 0x5A;
+  m.bytes[kMerge + 0x4C] = 0x5A;
+  m.bytes[kMerge + 0x4D] = 0x34;
+  m.bytes[kMerge + 0x50] = 0x5A;
+  Lanes v3{};
+  for (unsigned i = 0; i < 32; ++i) v3[i] = m.read16(kMerge + 0x50 + 2 * i);
+  m.bytes[kMerge + 0x53] = 0x34;
+  const uint32_t r23 = m.bytes[kMerge + 0x53];
+  for (unsigned k = 0; k < 4; ++k) m.bytes[kMerge + 0x54 + k] = k == 0 ? 0x5A : 0;
+  m.bytes[kMerge + 0x56] = 0x34;
+  const uint32_t r24 = m.read32(kMerge + 0x54);
+  for (unsigned i = 0; i < 32; ++i) m.write16(kMerge + 0x100 + 2 * i, v3[i]);
+  m.bytes[kMerge + 0x7C] = static_cast<uint8_t>(r23);
+  for (unsigned k = 1; k < 4; ++k) m.bytes[kMerge + 0x7C + k] = 0;
+  for (unsigned k = 0; k < 4; ++k) m.bytes[kMerge + 0x78 + k] = static_cast<uint8_t>(r24 >> (8 * k));
+  for (uint32_t offset = 0x1000; offset < 0x1140; offset += 4)
+    if (!check_word(h, "word " + hex(kColumns + offset), kColumns + offset, m.read32(kColumns + offset))) return false;
+  for (uint32_t offset = 0; offset < 32 * 128; offset += 4)
+    if (!check_word(h, "word " + hex(kColumns + offset), kColumns + offset, m.read32(kColumns + offset))) return false;
+  return true;
+}
+
 RegisterTest register_ls_address_edges("ls_address_edges", ls_address_edges);
 RegisterTest register_stream_edges("stream_edges", stream_edges);
 RegisterTest register_ls_bundle_rules("ls_bundle_rules", ls_bundle_rules);
 RegisterTest register_affine_stream_hold("affine_stream_hold", affine_stream_hold);
 RegisterTest register_stream_wide_fields("stream_wide_fields", stream_wide_fields);
+RegisterTest register_column_stores("column_stores", column_stores);
 
 }  // namespace
 
