@@ -89,6 +89,21 @@ bool run_program(Harness& h, const std::vector<uint32_t>& words, uint64_t limit)
   return h.finish_kernel();
 }
 
+Syl make_scalar_access(uint8_t op, R data, R base, int32_t offset) {
+  Syl syl;
+  switch (op) {
+    case 0x10: syl = lb(data, base, 0); break;
+    case 0x11: syl = lbu(data, base, 0); break;
+    case 0x12: syl = lh(data, base, 0); break;
+    case 0x13: syl = lhu(data, base, 0); break;
+    case 0x14: syl = lw(data, base, 0); break;
+    case 0x18: syl = sb(data, base, 0); break;
+    case 0x19: syl = sh(data, base, 0); break;
+    default: syl = sw(data, base, 0); break;
+  }
+  return syl.with_ext(static_cast<uint32_t>(offset));
+}
+
 // ADDRESSING AT THE EDGES OF VECTOR MEMORY
 
 constexpr uint32_t kLow = 0x00000;         // 16 KiB, reached by wrapping accesses
@@ -1066,12 +1081,101 @@ bool column_stores(Harness& h) {
   return true;
 }
 
+// SCALAR AND VECTOR ACCESSES WITH EXTENSION-WORD OFFSETS
+
+struct ScalarAccess {
+  uint8_t op;         // 0x10 to 0x14 loads, 0x18 to 0x1A stores
+  uint32_t base;      // register value
+  int32_t offset;     // extension word, in bytes
+};
+
+// Loads first read the filled image, then each store is read back by the
+// load after it. The register bases are far from the addresses, so the
+// offsets carry them across the top of memory and back.
+const ScalarAccess kExtAccesses[] = {
+    {0x14, 0x00000, 0x12345},    {0x10, 0x3FF00, 0x1FF},      {0x11, 0x3FF00, 0x1FF},
+    {0x12, 0x10001, -0x10000},   {0x13, 0x40000, 0x3FFFF},    {0x14, 0xFFFFFFFF, 0x0400},
+    {0x10, 0x00100, -0x0181},    {0x12, 0x7FFFF000, -0x7FFEF000},
+    {0x18, 0x3FF00, 0x1FF},      {0x14, 0x3FF00, 0x1FC},      {0x19, 0x20001, 0x1FFFF},
+    {0x13, 0x3FFFF, 0x00001},    {0x1A, 0x00100, -0x0103},    {0x14, 0x00000, 0x3FFFC},
+    {0x1A, 0x12340000, 0x5679},  {0x14, 0x40000, 0x5678},
+};
+
+std::vector<uint32_t> build_ext_offsets() {
+  Program p;
+  p.bundle().s0(addi(r30, r0, 0x9000)).s1(addi(r29, r0, 0x1357ACE1)).end();
+  p.bundle().s0(addi(r28, r0, 0x3FFF3)).s1(addi(r27, r0, 0x100)).end();
+  const size_t count = sizeof kExtAccesses / sizeof kExtAccesses[0];
+  for (size_t k = 0; k < count; ++k) {
+    const ScalarAccess& a = kExtAccesses[k];
+    R base{static_cast<uint8_t>(1 + k)};
+    p.s0(addi(base, r0, static_cast<int32_t>(a.base))).end();
+    R data = a.op >= 0x18 ? r29 : R{static_cast<uint8_t>(1 + k)};
+    Syl syl = make_scalar_access(a.op, data, base, a.offset);
+    p.ls(syl).end();
+  }
+  pad(p, 3);
+  for (size_t k = 0; k < count; ++k)
+    if (kExtAccesses[k].op < 0x18) p.ls(sw(R{static_cast<uint8_t>(1 + k)}, r30, static_cast<int32_t>(4 * k))).end();
+
+  // VECTOR STORE AND LOAD, ODD OFFSETS ACROSS THE WRAP
+  p.ls(vld(v1, r27, 0)).end();
+  pad(p, 3);
+  p.ls(vst_ext(v1, r28, 0x20)).end();
+  p.ls(vld_ext(v2, r28, -0x1F)).end();
+  pad(p, 3);
+  p.ls(vst(v2, r30, 64)).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+bool ls_extension_offsets(Harness& h) {
+  if (!dma_fill_vm(h, 0x0000, 0x4000) || !dma_fill_vm(h, 0x8000, 0x2000) || !dma_fill_vm(h, 0x10000, 0x4000) ||
+      !fill_vm(h, 0x3FC00, 0x400)) {
+    return false;
+  }
+  Memory m = snapshot(h);
+  if (!run_program(h, build_ext_offsets(), 40000)) return false;
+  if (!h.compare_vm(0x0000, 0x4000) || !h.compare_vm(0x3FC00, 0x400) || !h.compare_vm(0x9000, 0x100)) return false;
+
+  // EXPECTED
+  const size_t count = sizeof kExtAccesses / sizeof kExtAccesses[0];
+  const uint32_t stored = 0x1357ACE1;
+  for (size_t k = 0; k < count; ++k) {
+    const ScalarAccess& a = kExtAccesses[k];
+    uint32_t address = (a.base + static_cast<uint32_t>(a.offset)) % kVmBytes;
+    uint32_t value = 0;
+    switch (a.op) {
+      case 0x10: value = static_cast<uint32_t>(static_cast<int8_t>(m.bytes[address])); break;
+      case 0x11: value = m.bytes[address]; break;
+      case 0x12: value = static_cast<uint32_t>(static_cast<int16_t>(m.read16(address))); break;
+      case 0x13: value = m.read16(address); break;
+      case 0x14: value = m.read32(address); break;
+      case 0x18: m.bytes[address] = static_cast<uint8_t>(stored); continue;
+      case 0x19: m.write16(address, static_cast<uint16_t>(stored)); continue;
+      default:
+        for (unsigned b = 0; b < 4; ++b) m.bytes[(address & ~3u) + b] = static_cast<uint8_t>(stored >> (8 * b));
+        continue;
+    }
+    if (!check_word(h, "scalar access " + std::to_string(k) + " at " + hex(address), 0x9000 + 4 * static_cast<uint32_t>(k), value))
+      return false;
+  }
+  Lanes v1{};
+  for (unsigned i = 0; i < 32; ++i) v1[i] = m.read16(0x100 + 2 * i);
+  for (unsigned i = 0; i < 32; ++i) m.write16(0x3FFF3 + 0x20 + 2 * i, v1[i]);
+  Lanes v2{};
+  for (unsigned i = 0; i < 32; ++i) v2[i] = m.read16(0x3FFF3 - 0x1F + 2 * i);
+  return check_expected(h, {{"vld after an odd extension offset across the wrap", 0x9080, v2}});
+}
+
 RegisterTest register_ls_address_edges("ls_address_edges", ls_address_edges);
 RegisterTest register_stream_edges("stream_edges", stream_edges);
 RegisterTest register_ls_bundle_rules("ls_bundle_rules", ls_bundle_rules);
 RegisterTest register_affine_stream_hold("affine_stream_hold", affine_stream_hold);
 RegisterTest register_stream_wide_fields("stream_wide_fields", stream_wide_fields);
 RegisterTest register_column_stores("column_stores", column_stores);
+RegisterTest register_ls_extension_offsets("ls_extension_offsets", ls_extension_offsets);
 
 }  // namespace
 
