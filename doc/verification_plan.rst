@@ -147,6 +147,20 @@ Tests
        scheduler and a fifth waits, ``vsync`` orders a strided store before
        loads of its bytes, and a halt with four ops in flight drains them
        before the debug window and memory are compared
+   * - load-store edges
+     - top
+     - fixed, strided, gather, scatter and scalar accesses that wrap at the
+       top of vector memory or start from bases and offsets above it, odd
+       and negative strides, unsigned gather indices up to 0xFFFF, repeated
+       scatter indices under a mask, byte stores merged next to other
+       accesses of their column and beside a queued scatter, circular
+       streams with B of 1 and 65535 and steps, pointers and counts above
+       16 bits, an affine walk through its wrap and a restart, and the
+       vector-read and write-conflict rules of LS syllables. Besides the
+       lock-step run, each result is compared with a value the test works
+       out from the address rules, and the issue trace is checked for the
+       cycle after ``sb`` and for uses of an affine stream right after its
+       configuration
    * - preemption
      - top
      - two generated kernels switched at random bundles in both directions,
