@@ -1169,6 +1169,62 @@ bool ls_extension_offsets(Harness& h) {
   return check_expected(h, {{"vld after an odd extension offset across the wrap", 0x9080, v2}});
 }
 
+// ODD BASES WITH ODD OFFSETS AND STRIDES
+// Bit 0 is dropped from the sum, never from the base and the offset apart,
+// so each case below lands two bytes above where a separate drop would.
+
+constexpr uint32_t kOdd = 0x6000;
+constexpr uint32_t kOddStride = 0x21;
+
+std::vector<uint32_t> build_odd_sums() {
+  Program p;
+  p.bundle().s0(addi(r1, r0, kOdd + 0x001)).s1(addi(r2, r0, kOdd + 0x201)).end();
+  p.bundle().s0(addi(r3, r0, kOddStride)).s1(addi(r4, r0, kOdd + 0x401)).end();
+  p.bundle().s0(addi(r5, r0, kOdd + 0x101)).s1(addi(r6, r0, kOdd + 0x1000)).end();
+  p.s0(cfgi(1, 0, 0)).end();
+  p.s0(cfgi(1, 1, kOdd + 0x601)).end();
+  p.s0(cfgi(1, 2, 4)).end();
+  p.s0(cfgi(1, 3, kOddStride)).end();
+  p.ls(vld_ext(v1, r1, 0x41)).end();
+  p.ls(vlds(v2, r2, r3)).end();
+  for (uint8_t v = 3; v <= 6; ++v) p.ls(vld_s(V{v}, 0)).end();
+  p.ls(vst_ext(v2, r5, 0x3)).end();
+  p.ls(vsts(v1, r4, r3)).end();
+  p.ls(vsync()).end();
+  const V results[] = {v1, v2, v3, v4, v5, v6};
+  for (unsigned k = 0; k < 6; ++k) p.ls(vst(results[k], r6, static_cast<int32_t>(32 * k))).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+bool odd_address_sums(Harness& h) {
+  if (!dma_fill_vm(h, kOdd, 0x1200)) return false;
+  Memory m = snapshot(h);
+  if (!run_program(h, build_odd_sums(), 20000)) return false;
+  if (!h.compare_vm(kOdd, 0x1200)) return false;
+
+  auto strided = [&](uint32_t base, uint32_t stride) {
+    Lanes lanes{};
+    for (unsigned i = 0; i < 32; ++i) lanes[i] = m.read16(base + i * stride);
+    return lanes;
+  };
+  std::vector<Expected> list;
+  const Lanes v1 = strided(kOdd + 0x001 + 0x41, 2), v2 = strided(kOdd + 0x201, kOddStride);
+  list.push_back({"vld at an odd base plus an odd extension offset", kOdd + 0x1000, v1});
+  list.push_back({"vlds at an odd base with an odd stride", kOdd + 0x1040, v2});
+  for (unsigned use = 0; use < 4; ++use) {
+    list.push_back({"vld.s use " + std::to_string(use) + " of an odd affine walk", kOdd + 0x1080 + 64 * use,
+                    strided(kOdd + 0x601 + use * kOddStride, 2)});
+  }
+  for (unsigned i = 0; i < 32; ++i) m.write16(kOdd + 0x101 + 0x3 + 2 * i, v2[i]);
+  for (unsigned i = 0; i < 32; ++i) m.write16(kOdd + 0x401 + i * kOddStride, v1[i]);
+  if (!check_expected(h, list)) return false;
+  for (uint32_t offset = 0x100; offset < 0x800; offset += 4)
+    if (!check_word(h, "word " + hex(kOdd + offset), kOdd + offset, m.read32(kOdd + offset))) return false;
+  return true;
+}
+
 RegisterTest register_ls_address_edges("ls_address_edges", ls_address_edges);
 RegisterTest register_stream_edges("stream_edges", stream_edges);
 RegisterTest register_ls_bundle_rules("ls_bundle_rules", ls_bundle_rules);
@@ -1176,6 +1232,7 @@ RegisterTest register_affine_stream_hold("affine_stream_hold", affine_stream_hol
 RegisterTest register_stream_wide_fields("stream_wide_fields", stream_wide_fields);
 RegisterTest register_column_stores("column_stores", column_stores);
 RegisterTest register_ls_extension_offsets("ls_extension_offsets", ls_extension_offsets);
+RegisterTest register_odd_address_sums("odd_address_sums", odd_address_sums);
 
 }  // namespace
 
