@@ -874,6 +874,10 @@ bool affine_stream_hold(Harness& h) {
 constexpr Circular kWideSeven{0x6000, 7, 100000, 200000};
 constexpr Circular kWideThousand{0x6100, 1000, 1000999, 1234567};
 constexpr uint32_t kWideCount = 0x10000;
+constexpr uint32_t kWalkBase = 0x6A00;
+constexpr uint32_t kWalkCounts[3] = {2, 3, 2};
+constexpr int32_t kWalkStrides[3] = {2, -0x40, 0x100};
+constexpr unsigned kWalkUses = 14;
 
 std::vector<uint32_t> build_wide_fields() {
   Program p;
@@ -902,6 +906,20 @@ std::vector<uint32_t> build_wide_fields() {
   for (unsigned k = 0; k < 4; ++k) p.ls(vst(vectors[k], r20, static_cast<int32_t>(32 * k))).end();
   const R scalars[] = {r1, r2, r3, r4, r5, r6};
   for (unsigned k = 0; k < 6; ++k) p.ls(sw(scalars[k], r20, static_cast<int32_t>(4 * k - 64))).end();
+
+  // THREE DIMENSIONS THROUGH THEIR WRAP
+  p.s0(cfgi(1, 0, 0)).end();
+  p.s0(cfgi(1, 1, kWalkBase)).end();
+  for (unsigned d = 0; d < 3; ++d) {
+    p.s0(cfgi(1, 2 + 2 * d, kWalkCounts[d])).end();
+    p.s0(cfgi(1, 3 + 2 * d, static_cast<uint32_t>(kWalkStrides[d]))).end();
+  }
+  p.s0(addi(r21, r20, 0x200)).end();
+  for (unsigned use = 0; use < kWalkUses; ++use) {
+    p.s0(rdcfg(r7, 1, 11)).end();
+    p.ls(sw(r7, r21, static_cast<int32_t>(4 * use))).end();
+    p.ls(vld_s(v5, 0)).end();
+  }
   p.s0(done()).end();
   p.finish();
   return p.words();
@@ -940,6 +958,16 @@ bool stream_wide_fields(Harness& h) {
                           "field 10 of B 1000 after a use", "affine field 11 first", "affine field 11 second"};
   for (unsigned k = 0; k < 6; ++k)
     if (!check_word(h, names[k], 0x7000 - 64 + 4 * k, words[k])) return false;
+  for (unsigned use = 0; use < kWalkUses; ++use) {
+    unsigned element = use % (kWalkCounts[0] * kWalkCounts[1] * kWalkCounts[2]);
+    unsigned i0 = element % kWalkCounts[0], i1 = element / kWalkCounts[0] % kWalkCounts[1];
+    unsigned i2 = element / (kWalkCounts[0] * kWalkCounts[1]);
+    uint32_t address = kWalkBase + static_cast<uint32_t>(static_cast<int32_t>(i0) * kWalkStrides[0] +
+                                                         static_cast<int32_t>(i1) * kWalkStrides[1] +
+                                                         static_cast<int32_t>(i2) * kWalkStrides[2]);
+    if (!check_word(h, "field 11 of a three-dimensional walk before use " + std::to_string(use), 0x7200 + 4 * use, address))
+      return false;
+  }
   return check_expected(h, list);
 }
 
