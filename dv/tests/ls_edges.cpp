@@ -349,7 +349,7 @@ bool ls_address_edges(Harness& h) {
   for (unsigned i = 0; i < 32; ++i) m.write16(kStoreLoad + 2 * i, v6[i]);
   list.push_back({"vgather after vst in the previous bundle", kOut + 0x540, gathered(kStoreLoad, reversed)});
 
-  // byte, half and word stores
+  // BYTE, HALF AND WORD STORES
   const uint32_t mask = kMaskA;
   const uint8_t stored[4] = {static_cast<uint8_t>(mask), 65, static_cast<uint8_t>(-34), 0x20};
   for (unsigned k = 0; k < 4; ++k) m.bytes[kBytes + k] = stored[k];
@@ -456,7 +456,7 @@ std::vector<uint32_t> build_stream_edges() {
   for (unsigned k = 0; k < 10; ++k) p.ls(sw(pointers[k], r29, static_cast<int32_t>(4 * k))).end();
 
   // AFFINE STREAM THROUGH ITS LAST ELEMENT AND BACK
-  // Use 2 stores, and use 8 loads the same address after the wrap.
+  // The second use stores, and the eighth loads its bytes after the wrap.
   p.bundle().s0(addi(r29, r29, 64)).s1(addi(r30, r30, 0x400)).end();
   p.s0(cfgi(2, 0, 0)).end();
   p.s0(cfgi(2, 1, kAffineBase)).end();
@@ -599,7 +599,7 @@ bool stream_edges(Harness& h) {
     }
   }
 
-  // affine walk
+  // AFFINE WALK
   std::vector<uint32_t> addresses;
   for (unsigned use = 0; use < kAffineUses; ++use) {
     unsigned element = use % (kAffineCount0 * kAffineCount1);
@@ -868,8 +868,9 @@ bool affine_stream_hold(Harness& h) {
 }
 
 // STREAM FIELDS ABOVE 16 BITS
-// Steps, pointers and counts are written as 32-bit values. The reductions
-// take thousands of subtractions here, so the limit is generous.
+// Steps, pointers and counts are written as 32-bit values. Reduced one
+// subtraction at a time they would take thousands of cycles, so the limit is
+// generous.
 
 constexpr Circular kWideSeven{0x6000, 7, 100000, 200000};
 constexpr Circular kWideThousand{0x6100, 1000, 1000999, 1234567};
@@ -1198,8 +1199,8 @@ bool ls_extension_offsets(Harness& h) {
 }
 
 // ODD BASES WITH ODD OFFSETS AND STRIDES
-// Bit 0 is dropped from the sum, never from the base and the offset apart,
-// so each case below lands two bytes above where a separate drop would.
+// Bit 0 is dropped from the sum, never from the base and the offset apart.
+// A separate drop would move every lane, or every other lane, by two bytes.
 
 constexpr uint32_t kOdd = 0x6000;
 constexpr uint32_t kOddStride = 0x21;
