@@ -153,7 +153,8 @@ Tests
        top of vector memory or start from bases and offsets above it, odd
        and negative strides, unsigned gather indices up to 0xFFFF, repeated
        scatter indices under a mask, byte stores merged next to other
-       accesses of their column and beside a queued scatter, circular
+       accesses of their column, beside a queued scatter and beside
+       host-window byte writes to the same columns in the same cycles, circular
        streams with B of 1 and 65535 and steps, pointers and counts above
        16 bits, an affine walk through its wrap and a restart, and the
        vector-read and write-conflict rules of LS syllables. Besides the

@@ -1,5 +1,6 @@
 #include <array>
 #include <cstdio>
+#include <cstdlib>
 
 #include "directed.h"
 
@@ -1254,6 +1255,103 @@ bool odd_address_sums(Harness& h) {
   return true;
 }
 
+// BYTE STORES BESIDE HOST-WINDOW BYTE WRITES
+// The kernel writes the odd byte of each column once with sb, and the host
+// writes the even byte of the same column once with a one-byte strobe, timed
+// from a first run to land from four cycles before the sb to four after.
+// Both are read-merge-writes of one column, and neither may lose the other's
+// byte. The two have no order, so the model is not used and every byte is
+// known.
+
+constexpr uint32_t kMergeArea = 0x9000;
+constexpr unsigned kMergeColumns = 72;
+constexpr unsigned kMergeSpacing = 12;      // bundles a column
+
+std::vector<uint32_t> build_merge_kernel(uint32_t& store_pc) {
+  Program p;
+  Label last;
+  p.bundle().s0(addi(r1, r0, kMergeArea)).s1(addi(r2, r0, 1)).end();
+  p.s0(loopi(0, kMergeColumns, last)).end();
+  store_pc = p.here();
+  p.bundle().s0(addi(r1, r1, 2)).s1(addi(r2, r2, 1)).ls(sb(r2, r1, 1)).end();
+  pad(p, kMergeSpacing - 2);
+  p.bind(last);
+  p.s0(nop()).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+// Runs the kernel from a cleared area and returns the issue cycle of each
+// sb, counted from the end of the START write. The host writes are queued
+// at their cycles once START has been written.
+bool run_merge(Harness& h, const std::vector<uint32_t>& words, uint32_t store_pc, const std::vector<int64_t>& host_cycles,
+               std::vector<int64_t>& store_cycles, std::vector<std::shared_ptr<HostAccess>>& writes, uint64_t& origin) {
+  for (uint32_t offset = 0; offset < 2 * kMergeColumns; offset += 4)
+    if (!h.write32(kVmBase + kMergeArea + offset, 0)) return false;
+  if (!h.load_program(0, 0, words)) return false;
+  if (!h.write32(kRegIrqStatus, 0x1FF) || !h.write32(kRegIrqEnable, kIrqDone | kIrqFault)) return false;
+  h.issue_trace.clear();
+  h.trace_issues = true;
+  uint64_t dones = h.done_events;
+  if (!h.start_kernel(0, 0)) return false;
+  origin = h.cycle();
+  for (unsigned column = 0; column < host_cycles.size(); ++column) {
+    uint32_t lane = column % 2;
+    auto write = h.host.write_at(kVmBase + kMergeArea + 4 * (column / 2), uint32_t(0x80 | column) << (16 * lane),
+                                 static_cast<uint64_t>(static_cast<int64_t>(origin) + host_cycles[column]));
+    write->strobe = static_cast<uint8_t>(lane ? 0x4 : 0x1);
+    writes.push_back(write);
+  }
+  if (!h.run_until([&]() { return h.done_events > dones && h.host.idle(); }, 100000, "the kernel's done")) return false;
+  h.trace_issues = false;
+  store_cycles.clear();
+  for (const IssueEvent& issue : h.issue_trace)
+    if (issue.pc == store_pc) store_cycles.push_back(static_cast<int64_t>(issue.cycle - origin));
+  if (store_cycles.size() != kMergeColumns) return h.fail("found " + std::to_string(store_cycles.size()) + " sb issues");
+  uint32_t irq = 0;
+  if (!h.read32(kRegIrqStatus, irq)) return false;
+  if (irq & kIrqFault) return h.fail("merge kernel faulted");
+  return true;
+}
+
+bool window_byte_merge(Harness& h) {
+  h.lockstep_enabled = false;
+  uint32_t store_pc = 0;
+  const std::vector<uint32_t> words = build_merge_kernel(store_pc);
+
+  // CALIBRATION RUN, KERNEL ALONE
+  std::vector<int64_t> alone, store_cycles;
+  std::vector<std::shared_ptr<HostAccess>> writes;
+  uint64_t origin = 0;
+  if (!run_merge(h, words, store_pc, {}, alone, writes, origin)) return false;
+
+  // RUN WITH THE HOST WRITES
+  std::vector<int64_t> host_cycles(kMergeColumns);
+  for (unsigned column = 0; column < kMergeColumns; ++column)
+    host_cycles[column] = alone[column] + static_cast<int64_t>(column % 9) - 4;
+  if (!run_merge(h, words, store_pc, host_cycles, store_cycles, writes, origin)) return false;
+  unsigned near = 0;
+  for (unsigned column = 0; column < kMergeColumns; ++column) {
+    if (writes[column]->resp != kRespOkay) return h.fail("host byte write " + std::to_string(column) + " refused");
+    int64_t taken = static_cast<int64_t>(writes[column]->accepted_at - origin);
+    if (std::llabs(taken - store_cycles[column]) <= 1) ++near;
+  }
+  std::printf("window_byte_merge: %u of %u host writes taken within one cycle of their column's sb issue\n", near,
+              kMergeColumns);
+  if (near == 0) return h.fail("no host write was taken within one cycle of its column's sb issue");
+
+  // EVERY COLUMN HOLDS BOTH BYTES
+  for (unsigned column = 0; column < kMergeColumns; column += 2) {
+    uint32_t expected = 0;
+    for (unsigned lane = 0; lane < 2; ++lane)
+      expected |= (uint32_t(0x80 | (column + lane)) | uint32_t(column + lane + 1) << 8) << (16 * lane);
+    if (!check_word(h, "columns " + std::to_string(column) + " and " + std::to_string(column + 1), kMergeArea + 2 * column, expected))
+      return false;
+  }
+  return true;
+}
+
 RegisterTest register_ls_address_edges("ls_address_edges", ls_address_edges);
 RegisterTest register_stream_edges("stream_edges", stream_edges);
 RegisterTest register_ls_bundle_rules("ls_bundle_rules", ls_bundle_rules);
@@ -1262,6 +1360,7 @@ RegisterTest register_stream_wide_fields("stream_wide_fields", stream_wide_field
 RegisterTest register_column_stores("column_stores", column_stores);
 RegisterTest register_ls_extension_offsets("ls_extension_offsets", ls_extension_offsets);
 RegisterTest register_odd_address_sums("odd_address_sums", odd_address_sums);
+RegisterTest register_window_byte_merge("window_byte_merge", window_byte_merge);
 
 }  // namespace
 

@@ -55,7 +55,8 @@ RUNS := main_path:1 \
         preempt_spmv_loads:1 csr_restart_after_error:1 \
         csr_error_prefetched:1 csr_error_prefetched:2 csr_error_prefetched_preempt:1 \
         ls_address_edges:1 stream_edges:1 ls_bundle_rules:1 affine_stream_hold:1 \
-        stream_wide_fields:1 column_stores:1 ls_extension_offsets:1 odd_address_sums:1
+        stream_wide_fields:1 column_stores:1 ls_extension_offsets:1 odd_address_sums:1 \
+        window_byte_merge:1
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
