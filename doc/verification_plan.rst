@@ -154,14 +154,14 @@ Tests
        and negative strides, unsigned gather indices up to 0xFFFF, repeated
        scatter indices under a mask, byte stores merged next to other
        accesses of their column, beside a queued scatter and beside
-       host-window byte writes to the same columns in the same cycles, circular
-       streams with B of 1 and 65535 and steps, pointers and counts above
-       16 bits, an affine walk through its wrap and a restart, and the
-       vector-read and write-conflict rules of LS syllables. Besides the
-       lock-step run, each result is compared with a value the test works
-       out from the address rules, and the issue trace is checked for the
-       cycle after ``sb`` and for uses of an affine stream right after its
-       configuration
+       host-window byte writes to the same columns in the same cycles,
+       circular streams with B of 1 and 65535 and steps, pointers and counts
+       above 16 bits, an affine walk through its wrap and a restart, and the
+       vector-read and write-conflict rules of LS syllables. Each result is
+       compared with a value the test works out from the address rules, and
+       all but the host-window case, whose order is open, also run in
+       lock-step. The issue trace is checked for the cycle after ``sb`` and
+       for uses of an affine stream right after its configuration
    * - preemption
      - top
      - two generated kernels switched at random bundles in both directions,
