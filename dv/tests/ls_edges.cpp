@@ -1205,6 +1205,7 @@ bool ls_extension_offsets(Harness& h) {
 
 constexpr uint32_t kOdd = 0x6000;
 constexpr uint32_t kOddStride = 0x21;
+constexpr Circular kOddBuffer{kOdd + 0x800, 40, 3, 5};
 
 std::vector<uint32_t> build_odd_sums() {
   Program p;
@@ -1221,8 +1222,15 @@ std::vector<uint32_t> build_odd_sums() {
   p.ls(vst_ext(v2, r5, 0x3)).end();
   p.ls(vsts(v1, r4, r3)).end();
   p.ls(vsync()).end();
-  const V results[] = {v1, v2, v3, v4, v5, v6};
-  for (unsigned k = 0; k < 6; ++k) p.ls(vst(results[k], r6, static_cast<int32_t>(32 * k))).end();
+
+  // VLDC RIGHT AFTER A FIXED STORE TO ITS BUFFER
+  configure(p, 1, kOddBuffer);
+  pad(p, 40);
+  p.s0(addi(r7, r0, kOddBuffer.base)).end();
+  p.ls(vst(v3, r7, 0)).end();
+  p.ls(vldc(v7, 1)).end();
+  const V results[] = {v1, v2, v3, v4, v5, v6, v7};
+  for (unsigned k = 0; k < 7; ++k) p.ls(vst(results[k], r6, static_cast<int32_t>(32 * k))).end();
   p.s0(done()).end();
   p.finish();
   return p.words();
@@ -1247,8 +1255,13 @@ bool odd_address_sums(Harness& h) {
     list.push_back({"vld.s use " + std::to_string(use) + " of an odd affine walk", kOdd + 0x1080 + 64 * use,
                     strided(kOdd + 0x601 + use * kOddStride, 2)});
   }
+  const Lanes v3 = strided(kOdd + 0x601, 2);
   for (unsigned i = 0; i < 32; ++i) m.write16(kOdd + 0x101 + 0x3 + 2 * i, v2[i]);
   for (unsigned i = 0; i < 32; ++i) m.write16(kOdd + 0x401 + i * kOddStride, v1[i]);
+  for (unsigned i = 0; i < 32; ++i) m.write16(kOddBuffer.base + 2 * i, v3[i]);
+  Lanes v7{};
+  for (unsigned i = 0; i < 32; ++i) v7[i] = m.read16(kOddBuffer.base + 2 * ((kOddBuffer.pointer + i * kOddBuffer.step) % kOddBuffer.length));
+  list.push_back({"vldc right after a vst to its buffer", kOdd + 0x1180, v7});
   if (!check_expected(h, list)) return false;
   for (uint32_t offset = 0x100; offset < 0x800; offset += 4)
     if (!check_word(h, "word " + hex(kOdd + offset), kOdd + offset, m.read32(kOdd + offset))) return false;
