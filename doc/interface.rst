@@ -570,7 +570,9 @@ Only three things interlock.
 
 Decode also holds issue, with no effect on results, for: ``dma.wait`` until
 the channel has no queued or running descriptor, ``vsync`` until the
-scheduler is empty, an aged memory client's request for one hole, a stream
+scheduler is empty, an aged memory client's request for one hole, a use or
+``rdcfg`` of a stream in the two cycles after a configuration write to that
+stream issues (the write reaches the stream generator only then), a stream
 whose per-lane offsets are still being computed after a configuration write,
 a write-port collision after a stall, and halt requests. No op that has
 issued is ever frozen.
@@ -845,7 +847,9 @@ Streams
 An affine stream returns the address ``base + i0*s0 + i1*s1 + i2*s2`` and then
 steps ``i0``. When ``i0`` reaches ``count0`` it returns to 0 and ``i1`` steps,
 and so on. After the last element the stream wraps to its first address.
-An affine stream is never busy, and its pointer field reads back as written.
+An affine stream is never busy, so apart from the two cycles after a
+configuration write (see "Interlocks and holds") a use never waits on it. Its
+pointer field reads back as written.
 
 A circular stream keeps a pointer ``p`` in a buffer of ``B`` elements at
 ``base``. A use returns ``base + 2p`` and then sets ``p = p + L`` wrapped by

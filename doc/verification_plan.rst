@@ -195,6 +195,21 @@ Tests
        scheduler and a fifth waits, ``vsync`` orders a strided store before
        loads of its bytes, and a halt with four ops in flight drains them
        before the debug window and memory are compared
+   * - load-store edges
+     - top
+     - fixed, strided, gather, scatter and scalar accesses that wrap at the
+       top of vector memory or start from bases and offsets above it, odd
+       and negative strides, unsigned gather indices up to 0xFFFF, repeated
+       scatter indices under a mask, byte stores merged next to other
+       accesses of their column, beside a queued scatter and beside
+       host-window byte writes to the same columns in the same cycles,
+       circular streams with B of 1 and 65535 and steps, pointers and counts
+       above 16 bits, an affine walk through its wrap and a restart, and the
+       vector-read and write-conflict rules of LS syllables. Each result is
+       compared with a value the test works out from the address rules, and
+       all but the host-window case, whose order is open, also run in
+       lock-step. The issue trace is checked for the cycle after ``sb`` and
+       for uses of an affine stream right after its configuration
    * - preemption
      - top
      - two generated kernels switched at random bundles in both directions,
