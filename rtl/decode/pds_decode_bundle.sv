@@ -261,7 +261,8 @@ module pds_decode_bundle
     end
 
     s1_control  = present[SLOT_S1] && sinfo[1].s0_only;
-    ext_missing = present[SLOT_S0] && sinfo[0].needs_ext && !has_ext[SLOT_S0];
+    ext_missing = (present[SLOT_S0] && sinfo[0].needs_ext && !has_ext[SLOT_S0])
+               || (present[SLOT_S1] && sinfo[1].needs_ext && !has_ext[SLOT_S1]);
 
     // Destinations of different slots in one class; r0 is exempt.
     dup_dest = 1'b0;
