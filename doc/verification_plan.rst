@@ -141,6 +141,42 @@ Tests
        and one, counts from registers, shared ends, branches inside, out of
        and in the last bundle of a body, one-bundle bodies and set-ups that
        replace an enclosing level
+   * - scalar edges
+     - top
+     - every S0 and S1 op on all ordered pairs of sixteen corner operands in
+       both slots at once, immediates as imm7 and as extension words over
+       ignored imm7 bits; same-bundle reads, bypass at distance one between
+       the slots, multiply results at three and scalar loads at four, into
+       the scalar slots, the vector slots, branches and loop counts; every
+       guard form; r0 written by both slots. Results are compared with
+       values worked out in the test from the op tables as well as with the
+       model
+   * - branch and loop edges
+     - top
+     - each conditional branch on all pairs of eight signed and unsigned
+       corners, forward and backward, short and with an extension word;
+       ``jal`` links, ``jr`` with the upper bits set, false guards, and a
+       seven-word bundle with a taken branch to a bundle across a line.
+       Loops with counts of 0 over a seven-word last bundle, 1, 31, 1000 and
+       an extension word of 0, counts of 0x80000000 and 0xFFFFFFFF left by
+       a branch, a branch out of a body and back in, a taken and a false
+       branch in the last bundle, shared ends in both level orders and on
+       three levels, the farthest last bundle, and a kernel started at an
+       old last bundle. Iteration counts are worked out from the loop rules
+   * - configuration edges
+     - top
+     - ``rdcfg`` of every field after reset, writes seen by the next
+       bundle, false guards on ``cfg`` and ``rdcfg``, an affine stream with
+       a count of 0 restarted by a write, a circular stream whose step and
+       pointer exceed B, CSR mode 3, the active slot from slot 1, and every
+       rounding mode on fp32 adds that set them apart (codes 5 to 7 acting
+       as ties to even)
+   * - scalar illegal bundles
+     - top
+     - every S0-only op in S1, a false guard on one, destinations shared
+       by S0 or S1 with ``rdcfg``, a multiply, a scalar load, ``vext``,
+       ``ptos``, ``dma.go`` and ``csr.pop``, every undefined S0 and S1
+       opcode, and a ``cfgi`` without its extension word in S1 (cause 8)
    * - scheduler credits
      - top
      - four strided loads issue on consecutive cycles into an empty

@@ -54,8 +54,37 @@ std::vector<FaultCase> fault_cases() {
 constexpr uint32_t kCaseSpacing = 0x40;
 constexpr uint32_t kCleanEntry = 0x1000;
 
-bool illegal_bundles(Harness& h) {
-  std::vector<FaultCase> cases = fault_cases();
+// Scalar-slot cases: every S0-only op in S1, destinations shared with
+// another slot at any latency, and every undefined S0 and S1 opcode.
+std::vector<FaultCase> scalar_fault_cases() {
+  std::vector<FaultCase> cases = {
+      {"jal in S1", 5, [](Program& p) { p.s0(nop()).put(raw(S1, 0x2E, 0x04004)).end(); }},
+      {"jr in S1", 5, [](Program& p) { p.s0(nop()).s1(jr(r1)).end(); }},
+      {"loop in S1", 5, [](Program& p) { p.s0(nop()).put(raw(S1, 0x30, 0x00805)).end(); }},
+      {"loopi in S1", 5, [](Program& p) { p.s0(nop()).put(raw(S1, 0x31, 0x00C05)).end(); }},
+      {"cfgi with its extension in S1", 5, [](Program& p) { p.s0(nop()).s1(cfgi(0, 1, 5)).end(); }},
+      {"rdcfg in S1", 5, [](Program& p) { p.s0(nop()).s1(rdcfg(r3, 0, 1)).end(); }},
+      {"dma.go in S1", 5, [](Program& p) { p.s0(nop()).s1(dma_go(r3, 0)).end(); }},
+      {"done in S1 under a false guard", 5, [](Program& p) { p.s1(done().unless(p0)).end(); }},
+      {"rdcfg and S1 write r5", 7, [](Program& p) { p.s0(rdcfg(r5, 0, 1)).s1(addi(r5, r0, 1)).end(); }},
+      {"mul and S1 write r5", 7, [](Program& p) { p.s0(mul(r5, r1, r1)).s1(addi(r5, r0, 1)).end(); }},
+      {"S0 and scalar load write r5", 7, [](Program& p) { p.s0(addi(r5, r0, 1)).ls(lw(r5, r0, 0)).end(); }},
+      {"S1 and vext write r6", 7, [](Program& p) { p.s1(addi(r6, r0, 1)).alu(vext(r6, v1, 0)).end(); }},
+      {"jal and ptos write r7", 7, [](Program& p) { p.s0(jal(r7, 1)).alu(ptos(r7, p1)).end(); }},
+      {"dma.go and S1 write r8", 7, [](Program& p) { p.s0(dma_go(r8, 0)).s1(add(r8, r1, r1)).end(); }},
+      {"csr.pop and S1 write r9", 7, [](Program& p) { p.s0(csr_pop(r9)).s1(add(r9, r1, r1)).end(); }},
+  };
+  for (uint8_t op : {0x10, 0x12, 0x1C, 0x1D, 0x1E, 0x1F, 0x24, 0x25, 0x26, 0x27, 0x32, 0x33, 0x37, 0x3A, 0x3B}) {
+    cases.push_back({"undefined S0 opcode", 3, [op](Program& p) { p.bundle().put(raw(S0, op, 0)).end(); }});
+    cases.push_back({"undefined S1 opcode", 3, [op](Program& p) { p.s0(nop()).put(raw(S1, op, 0)).end(); }});
+  }
+  // Cause 8 must win over cause 5 here. Kept last, because the first
+  // failing case ends the run.
+  cases.push_back({"cfgi without extension in S1", 8, [](Program& p) { p.s0(nop()).put(raw(S1, 0x35, 0x1004)).end(); }});
+  return cases;
+}
+
+bool run_fault_cases(Harness& h, const std::vector<FaultCase>& cases) {
 
   // PROGRAMS
   // Each case is a legal bundle, the illegal one, then done. The legal
@@ -131,7 +160,11 @@ bool illegal_bundles(Harness& h) {
   return h.finish_kernel();
 }
 
+bool illegal_bundles(Harness& h) { return run_fault_cases(h, fault_cases()); }
+bool illegal_scalar(Harness& h) { return run_fault_cases(h, scalar_fault_cases()); }
+
 RegisterTest register_illegal_bundles("illegal_bundles", illegal_bundles);
+RegisterTest register_illegal_scalar("illegal_scalar", illegal_scalar);
 
 }  // namespace
 

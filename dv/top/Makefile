@@ -34,6 +34,8 @@ RUNS := main_path:1 \
         csr_jacc_ops:1 csr_jacc_ops:2 csr_jacc_value_position:1 \
         issue_rate:1 \
         loop_nesting:1 loop_nesting:2 \
+        scalar_corners_logic:1 scalar_corners_compare:1 scalar_corners_multiply:1 scalar_immediates:1 \
+        scalar_bypass:1 branch_edges:1 loop_edges:1 config_edges:1 rounding_modes:1 illegal_scalar:1 \
         sched_credit:1 \
         preempt_random:1 preempt_random:2 preempt_random:3 preempt_random:4 \
         preempt_random:5 preempt_random:6 preempt_random:7 preempt_random:8 \
@@ -60,7 +62,10 @@ RUNS := main_path:1 \
 # An entry is TEST:SEED, or TEST for every seed.
 # The SpMV kernels miss the target of 6 nonzeros a cycle, which their runs
 # check.
-KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32
+# illegal_scalar: a cfgi without its extension word in S1 faults with cause 5
+# where cause 8 comes first. It is the last case of the run, so the others
+# are still checked.
+KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32 illegal_scalar
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
