@@ -350,6 +350,27 @@ bool scalar_bypass(Harness& h) {
   w.expect(r21, 5);
   w.expect(r20, 3);
 
+  // store data and shift amounts at distance one, shifts past the lane width
+  p.s1(lui(r17, 0x600DCAFE)).end();
+  p.ls(sw(r17, r10, 12)).end();
+  p.ls(lw(r26, r10, 12)).end();
+  p.s0(addi(r16, r0, 19)).end();
+  p.alu(vsll(v20, v2, r16)).end();
+  p.s1(addi(r16, r0, 35)).end();
+  p.alu(vsll(v21, v1, r16, true)).end();
+  pad(p, 1);
+  p.alu(vext(r24, v20, 30)).end();
+  p.alu(vext(r25, v21, 2, true)).end();
+  pad(p, 3);
+  w.expect(r26, 0x600DCAFE);
+  w.expect(r24, 9u << 3);
+  w.expect(r25, low << 3);
+
+  // a done under a false guard does not end the kernel
+  p.s0(done().unless(p0)).end();
+  p.s1(addi(r27, r0, 44)).end();
+  w.expect(r27, 44);
+
   p.s0(done()).end();
   return run_watched(h, p, w, "scalar_bypass");
 }
@@ -677,6 +698,21 @@ bool loop_edges(Harness& h) {
     p.bind(y);
     p.s1(addi(r21, r21, 1)).end();
     counter(r21, 1000, 5);
+  }
+
+  // count and branch operands written by S1 in the same bundle take the old value
+  {
+    Label& x = label();
+    Label& skip = label();
+    p.s0(addi(r9, r0, 2)).end();
+    p.bundle().s0(loop(0, r9, x)).s1(addi(r9, r0, 5)).end();
+    p.bind(x);
+    p.s1(addi(r27, r27, 1)).end();
+    p.bundle().s0(beq(r9, r0, skip)).s1(addi(r9, r0, 0)).end();
+    p.s1(addi(r27, r27, 10)).end();
+    p.bind(skip);
+    counter(r27, 0, 2);
+    w.expect(r27, 12);
   }
 
   // the farthest last bundle, 1023 words after the set-up
