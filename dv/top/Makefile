@@ -64,10 +64,7 @@ RUNS := main_path:1 \
 # An entry is TEST:SEED, or TEST for every seed.
 # The SpMV kernels miss the target of 6 nonzeros a cycle, which their runs
 # check.
-# illegal_scalar: a cfgi without its extension word in S1 faults with cause 5
-# where cause 8 comes first. It is the last case of the run, so the others
-# are still checked.
-KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32 illegal_scalar
+KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
