@@ -18,7 +18,8 @@ row_bmc: depth 8
 jacc_bmc: depth 14
 cover: mode cover
 cover: depth 14
-timeout 900
+# The JACC and value tasks take up to about 650 s of one core with real array data.
+timeout 1500
 
 [engines]
 smtbmc bitwuzla
