@@ -39,3 +39,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # SIGN-OFF REPORTS
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
+
+# LOAD-STORE UNIT
+ifeq ($(UNIT),vlsu)
+# At 40 % the macros fill a third of the core and the logic spreads thin between them.
+export CORE_UTILIZATION = 50
+endif
