@@ -44,6 +44,4 @@ export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
 ifeq ($(UNIT),vlsu)
 # At 40 % the macros fill a third of the core and the logic spreads thin between them.
 export CORE_UTILIZATION = 50
-# The macro placer spread the four columns of a bank across the die, too far for the CSR line row.
-export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/vlsu_macros.tcl
 endif
