@@ -57,9 +57,10 @@ K   I, CSR walk engine and JACC in the top         1,376,666 164,671   419,558  
 L   K, context engine, switch, context ports       1,436,138 173,228   428,940    +80 ps   -416 ps -424,482 ps
 M   L, CSR line reads, run M timing changes        1,609,060 206,572   452,594    -274 ps  -493 ps -713,258 ps
 N   M, one-hot CSR bank rotation                   1,574,869 206,596   449,239    +55 ps   -181 ps -7,753 ps
+O   N, host window decode, shadow-page strobes     1,567,494 206,588   448,727    +23 ps   -239 ps -28,073 ps
 === ============================================== ========= ========= ========== ======== ======= =============
 
-The clock is missed in runs A to H. Runs I to L meet it by the estimate, run M misses it in the CSR line reads (see Run M of the full design), and run N, the state of the RTL, meets it by 55 ps and misses the report by 181 ps (see Run N of the full design). In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
+The clock is missed in runs A to H. Runs I to L meet it by the estimate, run M misses it in the CSR line reads (see Run M of the full design), run N meets it by 55 ps and misses the report by 181 ps (see Run N of the full design), and run O meets it by 23 ps and misses the report by 239 ps (see Run O of the full design). In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
 
 No change touched the arbiter, yet its path moved between -305 ps and -407 ps by the estimate from run to run (about 200 ps worse from run A to run B). We have not found why. Synthesis can move a path by several percent with any change of the text, so a difference of a few tens of picoseconds between two runs does not rank them.
 
@@ -163,6 +164,23 @@ Every other unit meets the report: fetch (+3 ps), JACC (+28 ps), the load-store 
 
 The trace ports of the FMA slot are not ports of ``pds_top``. The testbench monitor reads them in simulation, and synthesis removes their logic, so no endpoint of run M is a trace port. The accumulator path of the unit runs' estimate was therefore an artefact of the unit constraint. Its real part, the INT16 accumulate into the accumulators and the new base registers, meets the report in run M (``acc_q`` +64 ps, ``base_q`` +47 ps).
 
+
+Run O of the full design
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run O was made with ``make synth`` (``SYNTH_THREADS=2``) after two changes of host control: the DMA window's offsets without a register are now decoded as unmapped, and a shadow-page field write without strobes marks no group. The decode fix of a ``cfgi`` without its extension word in S1 came after this run and is not in it. It took 16 minutes (626 CPU seconds, 4.6 GB) on a machine loaded with layout runs. It has 1,567,494 cells, 206,588 registers and 448,727 um2. The estimate meets the clock by 23 ps, on the INT16 accumulate of the FMA slot (``s4_stage`` to a lane's ``base_q``). By the report 385 endpoints fail, with a total negative slack of -28,073 ps:
+
+========== ======= ======= ===================================================== ==============================================
+End unit   Failing Worst   Worst path                                            Stage
+========== ======= ======= ===================================================== ==============================================
+u_valu     45      -239 ps ``both_q2`` of a tree node to the next ``align_q``    segmented reduction, select and next align
+u_dma      294     -160 ps ``host_check_channel_q`` to a channel's ``desc_q``     host push check
+u_fetch    10      -104 ps ``u_decode.s0_q`` to ``fetch_line_q``                 bundle extraction
+u_vlsu     13      -53 ps  ``lane_half_q`` to ``req_wdata_q``                    scheduler pick
+u_vfma     23      -51 ps  ``s1_b_sig`` to ``s2_pp_hi`` of an fp32 lane          E2 half multipliers
+========== ======= ======= ===================================================== ==============================================
+
+The scalar slots (+22 ps), host control (+33 ps), JACC (+52 ps), the register file (+125 ps), decode (+145 ps), the CSR walk engine (+147 ps), the stream generators (+305 ps) and the context engine (+2,101 ps) meet the report. None of the RTL on these paths changed between runs N and O, so their moves (the ALU tree from -124 to -239 ps, the DMA from -11 to -160 ps) show again how far the report moves from run to run while the estimate is met. No failing endpoint breaks the clock rule, for the same reasons as in run N.
 
 Changes for timing
 ------------------
