@@ -394,21 +394,23 @@ Before the shell, ``pds_agu`` differed from its RTL at ``agu.addr[11]``, in the 
 Gate level
 ----------
 
-``make gate`` runs two checks on the synthesized ``pds_top``, by default the netlist of ``make pnr-ports`` (1,447,867 cells, the units kept in place). ``GATE_NETLIST=build/synth/pds_top.v`` takes the flat netlist of ``make synth`` instead. The cells are simulated from models without delays that synthesis writes from the ASAP7 libraries, and the RAM macros from their own models.
+``make gate`` runs two checks on the synthesized ``pds_top``, by default the netlist of ``make pnr-ports`` (the units kept in place). ``GATE_NETLIST=build/synth/pds_top.v`` takes the flat netlist of ``make synth`` instead. The cells are simulated from models without delays that synthesis writes from the ASAP7 libraries, and the RAM macros from their own models.
 
 - ``make gate-reset`` takes the netlist from an unknown state through ten cycles of reset in the four-state simulator, with the handshake inputs low and every data input unknown. In the last reset cycle every valid and ready output must be known and low, and for 16 idle cycles after reset every valid and ready output and ``irq_o`` must be known.
 - ``make gate-main-path`` builds the top-level testbench around ``dv/gate/pds_gate_top.sv``, which runs the netlist and the RTL side by side on the same inputs. The netlist drives the bus models, and the RTL carries the monitor of the lock-step harness. The top-level test ``main_path`` then runs as in ``make -C dv top``, and every handshake output and ``irq_o`` is compared in every cycle after reset, and each payload while its valid is high. This build is two-state, so it checks the netlist's function only. The unknown states are the subject of ``gate-reset``.
 
 We measured the build on one unit first. The address generator (``pds_agu``, 33,555 cells) took under a second to compile and run in the four-state simulator and 9 s to build two-state, so both checks were run on the whole netlist.
 
-Both checks were run on the RTL of ``bdc1cf7`` with the gate-level files of ``7fff474`` and the netlist of ``make pnr-ports`` (1,447,867 cells, 174,208 registers).
+We ran both checks on two netlists. The first is that of ``make pnr-ports`` on the RTL of ``6106aa5`` (1,599,181 cells, 207,654 registers, the units kept in place). The second is the flat netlist of run O (``GATE_NETLIST=build/synth/pds_top.v``), on the RTL with the host control changes but before the decode fix of a ``cfgi`` without its extension word in S1. Both times are on a machine loaded with layout runs.
 
-======================= ============================================ ==============================
-Target                  Result                                       Time
-======================= ============================================ ==============================
-``make gate-reset``     pass, every control output known after reset 27 s to build and run
-``make gate-main-path`` pass, 4,175 cycles, 96 bundles and 70 writes 11 min (10 to build, 1 to run)
-======================= ============================================ ==============================
+============ ======================= ============================================ ==============================
+Netlist      Target                  Result                                       Time
+============ ======================= ============================================ ==============================
+pnr-ports    ``make gate-reset``     pass, every control output known after reset 17 s to build and run
+pnr-ports    ``make gate-main-path`` pass, 4,175 cycles, 96 bundles and 70 writes 5.6 min to build and run
+run O        ``make gate-reset``     pass, every control output known after reset not timed on its own
+run O        ``make gate-main-path`` pass, 4,175 cycles, 96 bundles and 70 writes 7.2 min to build and run
+============ ======================= ============================================ ==============================
 
 A copy of the reset testbench that never asserts ``rst_ni`` failed, with the handshake outputs unknown, so the check can fail. No planted difference between the netlist and the RTL was run through ``gate-main-path``. The netlist drives the bus models there, so a netlist that moves wrong data also fails the test's own compares of the memories and of the AXI writes.
 
