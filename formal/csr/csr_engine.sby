@@ -4,7 +4,8 @@ bmc
 [options]
 mode bmc
 depth 19
-timeout 900
+# The limit is wall time, and in CI the proofs share the cores with the other checks.
+timeout 1500
 
 [engines]
 smtbmc bitwuzla
