@@ -417,11 +417,11 @@ A copy of the reset testbench that never asserts ``rst_ni`` failed, with the han
 Limitations
 -----------
 
-- The clock is missed at the top level in run M, by the estimate (-274 ps, in the CSR line reads) and by the report (-493 ps). Run L met the estimate (+80 ps). The worst paths are listed above with their figures.
+- The clock is met at the top level by the estimate in run O (+23 ps) and missed by the report (-239 ps). The worst paths are listed above with their figures.
 - The unit runs of the FMA slot and fetch still miss the report, by 6 ps (INT16 accumulate) and 97 ps (bundle extraction to ``fetch_line_q``). Their best figures are -6 ps and -64 ps, the latter from the first fetch change.
 - The unit runs give each port 20 % of the period, which hides the paths that cross units. The top-level run times them, and most of its misses cross units.
 - Synthesis does not time hold. Layout times and repairs it unit by unit (see Layout), and the units are not joined in one layout.
 - The equivalence check covers the routed units listed under Equivalence, not the joined design.
-- The load-store unit (with the 64 vector-memory macros) and the FMA and ALU slots have no finished layout, and six of the routed units (decode, scalar, DMA, JACC, fetch, register file) were routed on an older RTL.
-- The layout port delays come from a timing with ideal wires and clock, so the wire and the clock skew between two units are not budgeted.
+- The load-store unit (with the 64 vector-memory macros) has no finished layout after two attempts. Its best figure is -517 ps setup at the slow corner, before routing.
+- The layout port delays come from a timing with ideal wires and clock, so the wire, the clock insertion delay and the clock skew between two units are not budgeted. In the load-store unit the launch latency of an output path (926 ps) was larger than that path's miss.
 - The gate-level run of ``main_path`` is two-state. Only the reset check runs the netlist with unknown values.
