@@ -336,58 +336,66 @@ The bits of a port share its worst figure. A port that the whole design leaves u
 Results
 ~~~~~~~
 
-The table holds two sets of runs. The new runs (the first rows) were made inside the shell, on the RTL of ``fce8347`` and with the port tables of that commit. The older runs were made on the RTL of ``bdc1cf7`` with the port tables of that commit, before the shell existed, so each unit took its interfaces at their default sizes. That changed no size for the units of the older rows, but the RTL of every one of them has changed since. The CSR walk engine now has 180,500 cells where the older run had 53,235. Its RTL now holds 10,240 bits of line slots in registers.
+Every unit not marked * was laid out with the port tables above, on the RTL of the commit given. Between those commits only host control (``0d0cffd``) and decode (``e5f95ea``) changed, and each of them was laid out on the commit that holds its change, so every row is on the unit's present RTL.
 
-========== ======= ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
-Unit       Commit  Cells   Macros Area (um2) Setup WC Hold WC Setup BC Hold BC DRC Time     Threads Result
-========== ======= ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
-pds_agu    02b39ea 56,037  0      7,044      +715 ps  +31 ps  +1439 ps +24 ps  0   6.5 min  3       pass
-pds_ctrl   02b39ea 21,267  0      2,756      +870 ps  +49 ps  +1013 ps +38 ps  0   3.5 min  2       pass
-pds_ctx    c08d29a 5,755   0      684        +1271 ps +72 ps  +1415 ps +42 ps  0   1.4 min  3       pass
-pds_csr    c08d29a 180,500 0      24,702     +492 ps  +46 ps  +1132 ps +30 ps  0   10.5 min 3       pass
-pds_vlsu   02b39ea                                                                                  stopped
-pds_decode d032ba9 10,320  0      1,182      +463 ps  +35 ps  +572 ps  +24 ps  0   2.6 min  2       pass
-pds_scalar d032ba9 25,960  0      3,278      +348 ps  +29 ps  +853 ps  +26 ps  0   7.3 min  3       pass
-pds_dma    bdd2027 55,223  0      7,928      +632 ps  +50 ps  +960 ps  +33 ps  0   9.7 min  3       pass
-pds_jacc   bdd2027 223,998 0      29,382     +800 ps  +47 ps  +1316 ps +14 ps  0   26.5 min 4       pass
-pds_fetch  bdd2027 33,269  8      26,829     +629 ps  +90 ps  +1023 ps +18 ps  0   6.0 min  4       pass
-pds_vrf    d7a1ada 196,419 0      24,756     +510 ps  +45 ps  +789 ps  +39 ps  0   14.0 min 4       pass
-pds_valu                                                                                            not run
-pds_vfma                                                                                            not run
-========== ======= ======= ====== ========== ======== ======= ======== ======= === ======== ======= =======
+========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
+Unit       Commit    Cells   Macros Area (um2) Setup WC  Hold WC Setup BC  Hold BC DRC Time     Threads Result
+========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
+pds_agu    9b98571   55,360  0      6,996      +705 ps   +21 ps  +1,438 ps +33 ps  0   6.8 min  2       pass
+pds_decode e5f95ea   10,301  0      1,197      +336 ps   +38 ps  +446 ps   +22 ps  0   9.0 min  2       pass
+pds_ctx    9b98571   5,764   0      685        +1,263 ps +54 ps  +1,399 ps +42 ps  0   0.9 min  2       pass
+pds_ctrl   0d0cffd   21,270  0      2,751      +798 ps   +53 ps  +944 ps   +35 ps  0   4.7 min  2       pass
+pds_scalar 9b98571   26,323  0      3,306      +263 ps   +29 ps  +694 ps   +24 ps  0   2.5 min  2       pass
+pds_dma    9b98571   56,419  0      7,952      +509 ps   +56 ps  +978 ps   +33 ps  0   6.7 min  2       pass
+pds_csr    0d0cffd   173,909 0      23,981     +760 ps   +55 ps  +1,068 ps +27 ps  0   15.8 min 2       pass
+pds_jacc   6106aa5 * 225,925 0      29,037     +774 ps   +48 ps  +1,338 ps +21 ps  0   18.1 min 2       pass
+pds_fetch  9b98571   32,978  8      26,944     +663 ps   +83 ps  +974 ps   +37 ps  0   6.5 min  2       pass
+pds_vlsu   6106aa5           64                -517 ps                                          4       failed
+pds_vrf    9b98571   209,529 0      25,975     +398 ps   +50 ps  +742 ps   +40 ps  0   30.8 min 2       pass
+pds_valu   6106aa5 * 271,330 0      34,563     +478 ps   +38 ps  +1,585 ps +12 ps  0   28.1 min 2       pass
+pds_vfma   e5f95ea   298,886 0      38,517     +290 ps   +44 ps  +1,622 ps +10 ps  0   44.9 min 2       pass
+========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
 
-Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow, on the threads given, on a machine shared with other jobs.
+The rows marked * were laid out on the same RTL of these units with the port tables made before the present ones, on an older RTL of the other units. Their runs with the present tables were started late and did not finish before these notes were written.
 
-Every unit that was laid out passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner. No timing path failed, so there are no cases for the RTL from these units, and no unit needed a second attempt. The context engine now has 5,755 cells where the older run had 1,771. Its context-row port is 1,024 bits wide in ``pds_top``, where alone it took the default of 128 bits. We did not split the growth between that and the RTL change since.
+Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow on two threads, on a machine loaded with other layout runs and simulations, so the times are long against a quiet machine.
 
-The load-store unit (``pds_vlsu``) was stopped before it finished, so no figure is claimed for it. Synthesis gave 461,510 cells and 14,718 registers (271,869 um2 with the 64 vector-memory macros) and met the estimate, with the report at -320 ps. The flow made a die of 832 um by 832 um at 40 % utilization, and placed the 64 macros in 12.7 minutes on one thread. Global placement took 25 minutes on three threads and ended with an overflow of 0.099. Its timing-driven passes still saw a worst slack of -5.2 ns before timing repair. The run was stopped 51 minutes after it started, in the placement's timing repair (``3_4_place_resized``). Clock tree, routing and sign-off were not reached, so the macro settings have been checked only up to placement.
+Every unit but the load-store unit passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner, with no port or endpoint left unconstrained. Hold and timing repair grew the FMA slot by a fifth, from 252,334 cells after synthesis to 298,886. Their hold at the fast corner is the smallest margin of the table (+10 ps in the FMA slot). The latest setup endpoint of the FMA slot is its accumulator trace port, which the port table gives no delay because ``pds_top`` has no such port.
 
-The FMA slot (``pds_vfma``) and the ALU slot (``pds_valu``) were not laid out on the current RTL. Both miss synthesis timing in their fp32 lanes (see Remaining misses), and by the run times of the load-store unit and JACC we expect each to take 30 minutes or more on three threads. ``make pnr PNR_UNITS="vlsu valu vfma"`` runs them.
+The load-store unit (``pds_vlsu``) failed after two attempts, and it is listed as a known issue with its best figure. Both attempts were made on this RTL, at 50 % utilization, on four threads, and with the port tables made before the present ones, which move some of its port delays by up to 1.3 ns. The first left the 64 vector-memory macros to the flow's macro placer (11 minutes on one thread) and was stopped by us after the clock tree's timing repair, at -517 ps setup at the slow corner (-282 ns total, 1,566 failing endpoints), because we expected a hand placement to do better. The second placed the macros by a script in two flanks, one bank to four adjacent columns, and reached -615 ps after the clock tree. Its global routing then failed on congestion: 28,996 nets had to cross the strip between the flanks, which holds 23,708 tracks, and half the die was over capacity. So -517 ps, before routing, is the best figure, and no figure after routing exists. An earlier attempt, at 40 % utilization on an older RTL, was stopped after global placement.
+
+The misses are real paths, not unbuffered nets:
+
+- The CSR line row input (``csr_line.row``, whose port delay is 2,420 ps of the 3,000 ps period) runs through the bank arbiter to the address pins of its bank's macros. The macro placer spread one bank's four macros up to 580 um apart, and the last gate then drives a long wire into a macro pin. Before repair this path was at -2.0 ns.
+- The scheduler's pick (``lane_half_q`` to ``req_wdata_q``, about 37 logic levels) misses by 53 ps already in run O, and by 1.3 to 3.4 ns once placed.
+- After the clock tree the worst path ran from the scheduler's ``head_q`` to the ``status.age_hold`` output. Its launch clock latency (926 ps) is larger than the miss, because the port delays are taken against an ideal clock (see Port delays).
+
+The configuration keeps 50 % utilization for the unit. No routed netlist exists, so ``make equiv-unit-vlsu`` was not run.
 
 Equivalence
 -----------
 
 ``make equiv`` (or ``make equiv-unit-<unit>``) proves each routed netlist of ``make pnr`` equal to the unit's RTL. The reference is written from the RTL by synthesis' own front end, with the RAM macros as black boxes in both designs, so they are compared at their pins. The check starts both designs from a one-cycle reset, takes the stages of the unit's synthesis as hints, and lets registers without a reset power up as they like in the netlist (mode ``replace``). Where the RTL leaves a value open (an x, an undriven net, a full or parallel case), an x of the reference may take any value, and the result says so. Only a proof passes. A difference or a check that ends without an answer within ``EQUIV_WALL_S`` seconds (3,600 unless set) fails. Results go to ``build/equiv/<unit>``.
 
-========== ======= ================== ===== =======
-Unit       Commit  x of the reference Time  Result
-========== ======= ================== ===== =======
-pds_agu    02b39ea don't care         104 s proved
-pds_ctrl   02b39ea don't care         41 s  proved
-pds_ctx    c08d29a don't care         3 s   proved
-pds_csr    c08d29a don't care         136 s proved
-pds_vlsu                                    not run
-pds_decode ca6f445 don't care         28 s  proved
-pds_scalar ca6f445 don't care         83 s  proved
-pds_dma    ca6f445 don't care         131 s proved
-pds_jacc   ca6f445 don't care         251 s proved
-pds_fetch  ca6f445 free               38 s  proved
-pds_vrf    ca6f445 don't care         63 s  proved
-pds_valu                                    not run
-pds_vfma                                    not run
-========== ======= ================== ===== =======
+========== ========= ================== ===== ============
+Unit       Commit    x of the reference Time  Result
+========== ========= ================== ===== ============
+pds_agu    9b98571   don't care         26 s  proved
+pds_decode e5f95ea   don't care         45 s  proved
+pds_ctx    9b98571   don't care         2 s   proved
+pds_ctrl   0d0cffd   don't care         43 s  proved
+pds_scalar 9b98571   free               37 s  proved
+pds_dma    9b98571   don't care         108 s proved
+pds_csr    0d0cffd   don't care         105 s proved
+pds_jacc   6106aa5 * don't care         220 s proved
+pds_fetch  9b98571   free               41 s  proved
+pds_vlsu                                      not run
+pds_vrf    9b98571   don't care         56 s  proved
+pds_valu   6106aa5 * don't care         241 s proved
+pds_vfma                                      not finished
+========== ========= ================== ===== ============
 
-Every check was made by ``make equiv-unit-<unit>`` on the routed netlist of the run of the same unit under Layout, one thread each (two for ``pds_vrf`` and the new ``pds_csr``). The new checks (the first rows) were made on the commit of their layout, and compared the unit's shell. The older checks (``ca6f445`` or its parents, on the RTL of ``bdc1cf7``) compared the unit alone, with its interfaces at their default sizes. The reference of every unit but fetch names an x constant, an undriven net or a parallel case, so those jobs took an x of the reference as don't care. Fetch was proved with every x of the reference free, and its eight program-memory macros were compared at their pins.
+Every check was made by ``make equiv-unit-<unit>`` on the routed netlist of the run of the same unit under Layout, on one or two threads, and compared the unit's shell. The references of the scalar slots and fetch name no open value, so their x values were left free. Every other reference names an x constant, an x index or a parallel case, so those jobs took an x of the reference as don't care. For the ALU and FMA slots the only such finding is a guarded read of a register-file port above the last one. Layouts of both made with the earlier port tables were also proved by hand with every x free (not a make target), and those of the table were not. Fetch's eight program-memory macros were compared at their pins. The rows marked * are the checks of the layouts marked * under Layout. The check of the FMA slot's present layout ran at the lowest priority beside a CI run and was stopped unfinished. Its layout with the earlier port tables, on the same RTL, was proved in 305 s with x as don't care.
 
 Before the shell, ``pds_agu`` differed from its RTL at ``agu.addr[11]``, in the netlist before layout as well as after it. The unit reads ``load.load[k]`` for each of its four streams, while alone it took a load port of one group. Inside the shell the port has four groups, and the routed netlist is proved equal. We did not trace the old difference further than that.
 
