@@ -331,7 +331,7 @@ output, max      period less the earliest setup required time at the loads outsi
 output, min      the latest hold required time at those loads, negated
 ================ ===============================================================================
 
-The bits of a port share its worst figure. A port that the whole design leaves untimed (tied off, or read by nothing that is timed) gets 0 for both delays. The layout SDC has no timing exceptions. The tables were made on the RTL of commit ``6106aa5`` (20 minutes on two threads, 9 for synthesis and 11 for the timing). Against the tables before them, made on older RTL, a port's delay moved by up to 360 ps (up to 1.3 ns on some load-store ports), so every unit was laid out again with them. They leave out the wire between two units and the clock skew between them, so a joined layout still needs a timing of the whole.
+The bits of a port share its worst figure. A port that the whole design leaves untimed (tied off, or read by nothing that is timed) gets 0 for both delays. The layout SDC has no timing exceptions. The tables were made on the RTL of commit ``6106aa5`` (20 minutes on two threads, 9 for synthesis and 11 for the timing). Against the tables before them, made on older RTL, a port's delay moved by up to 360 ps (up to 1.3 ns on some load-store ports), so the units were laid out again with them (Results names the three that were not). They leave out the wire between two units and the clock skew between them, so a joined layout still needs a timing of the whole.
 
 Results
 ~~~~~~~
