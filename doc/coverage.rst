@@ -84,10 +84,10 @@ Results
 -------
 
 The figures below are from ``make coverage`` in one full CI run on a clean
-clone, on an eight-core machine. The 98 top-level runs of the coverage
-build all passed, as they did under the second simulator. An earlier CI run
-on a loaded machine, with 84 runs, gave the same line figure and 98.3
-percent of branches.
+clone, on an eight-core machine. Of the 162 top-level runs of the coverage
+build 160 passed, and the other two are the listed SpMV figures. Earlier CI
+runs with 98 and 84 top-level runs gave 99.4 percent of lines and 98.4 and
+98.3 percent of branches.
 
 .. list-table::
    :header-rows: 1
@@ -97,12 +97,12 @@ percent of branches.
      - percent
      - target
    * - lines
-     - 4625 of 4652
-     - 99.4
+     - 4889 of 4913
+     - 99.5
      - 90
    * - branches
-     - 1423 of 1446
-     - 98.4
+     - 1490 of 1504
+     - 99.1
      - 90
    * - cover points of the plan
      - 29 of 30 items (408 of 410 covers), the other one a known issue
@@ -137,8 +137,10 @@ condition of both compares in both sizes, and its coverage run
 our own (``make -C dv cov-return-probe``) shows that Verilator counts no line
 of a case arm that returns from a function: each of the four arms is taken
 10 times, and the arms that return show 0 while the same arms assigning a
-result show 10. We have not checked that ``fp_cond`` and ``int_cond`` have
-this form, so these lines and branches stay counted as unreached.
+result show 10. ``fp_cond`` and ``int_cond`` return from every case arm and
+``fp_cond_invalid`` from an ``if``, as a reading of the file shows, but we did
+not map each missed line to one of them, so these lines and branches stay
+counted as unreached.
 
 The saturating wait counters of the client ports and the CSR read port
 (``pds_vlsu_port.sv`` line 88, ``pds_vlsu_csrport.sv`` line 81) would need a
