@@ -16,6 +16,13 @@ std::string hex(uint32_t value) {
 
 }  // namespace
 
+void eager_host(Harness& h) {
+  HostConfig eager;
+  eager.max_valid_delay = 0;
+  eager.ready_percent = 100;
+  h.host.configure(eager);
+}
+
 void stage_descriptor(Program& p, const DmaDescriptor& d) {
   const uint32_t fields[7] = {d.axi_addr, d.vm_addr, d.row_len, d.rows, d.axi_pitch, d.vm_pitch, d.flags};
   for (unsigned field = 0; field < 7; ++field) p.s0(cfgi(5, field, fields[field])).end();

@@ -31,6 +31,9 @@ constexpr uint32_t kDbgAbort = 1u << 3;
 inline uint32_t status_pc(uint32_t status) { return status >> 16; }
 inline uint32_t channel_register(unsigned channel, uint32_t offset) { return kDmaChannelBase + 0x40 * channel + offset; }
 
+// Host master with no valid delay and ready always high.
+void eager_host(Harness& harness);
+
 // Stages a descriptor for the kernel, one cfgi bundle a field.
 void stage_descriptor(pds::assembler::Program& program, const DmaDescriptor& descriptor);
 

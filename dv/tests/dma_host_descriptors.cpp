@@ -516,10 +516,7 @@ bool DmaTest::kernel_pushes() {
 }
 
 bool DmaTest::run() {
-  HostConfig eager;
-  eager.max_valid_delay = 0;
-  eager.ready_percent = 100;
-  h_.host.configure(eager);
+  eager_host(h_);
   axi_speed(true);
   h_.cycle_observer = [this] { watch(); };
 

@@ -218,10 +218,7 @@ bool host_registers(Harness& h) {
 
   // WRITE AND READ IN ONE CYCLE
   // The write is served first, so the read returns the new value.
-  HostConfig eager;
-  eager.max_valid_delay = 0;
-  eager.ready_percent = 100;
-  h.host.configure(eager);
+  eager_host(h);
   const RegisterValue together[] = {
       {kRegEntry1, 0x1FFF, 0x0777, "ENTRY1"},
       {kRegIrqEnable, kIrqAll, 0x155, "IRQ_ENABLE"},

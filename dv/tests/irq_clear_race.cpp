@@ -114,10 +114,7 @@ bool irq_clear_race(Harness& h) {
   quick.read_latency_min = quick.read_latency_max = 4;
   quick.write_latency_min = quick.write_latency_max = 2;
   h.axi.configure(quick);
-  HostConfig eager;
-  eager.max_valid_delay = 0;
-  eager.ready_percent = 100;
-  h.host.configure(eager);
+  eager_host(h);
 
   // DESCRIPTOR DONE
   const uint32_t fields[7] = {kAxiSource, kVmTarget, 16, 1, 0, 0, 0};

@@ -91,10 +91,7 @@ bool push_race(Harness& h) {
   quick.r_valid_percent = quick.b_valid_percent = 100;
   quick.read_latency_min = quick.read_latency_max = 3;
   h.axi.configure(quick);
-  HostConfig eager;
-  eager.max_valid_delay = 0;
-  eager.ready_percent = 100;
-  h.host.configure(eager);
+  eager_host(h);
   for (uint32_t k = 0; k < 0x300; ++k) {
     uint8_t value = static_cast<uint8_t>(h.rng());
     h.axi_image.write(kAxiSource + k, value);

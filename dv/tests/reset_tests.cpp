@@ -66,10 +66,7 @@ bool reset_mid_traffic(Harness& h) {
 
 // AXI4-Lite accesses presented in the first cycle after rst_ni rises.
 bool first_access_after_reset(Harness& h) {
-  HostConfig eager;
-  eager.max_valid_delay = 0;
-  eager.ready_percent = 100;
-  h.host.configure(eager);
+  eager_host(h);
 
   for (unsigned round = 0; round < 2; ++round) {
     h.set_reset(true);
@@ -252,10 +249,7 @@ bool reset_core_mid_traffic(Harness& h) {
   }
 
   // FIRST CYCLE AFTER RESET
-  HostConfig eager;
-  eager.max_valid_delay = 0;
-  eager.ready_percent = 100;
-  h.host.configure(eager);
+  eager_host(h);
   AxiMemoryConfig quick;
   quick.ar_ready_percent = quick.aw_ready_percent = quick.w_ready_percent = 100;
   quick.r_valid_percent = quick.b_valid_percent = 100;
