@@ -396,6 +396,17 @@ bool expect(const Case& c, const Lanes& a, const Lanes& b, const Lanes& d, uint3
   const unsigned count = c.wide ? 16 : 32;
   auto get = [&](const Lanes& v, unsigned i) { return c.wide ? element(v, i) : uint32_t(v[i]); };
   auto on = [&](unsigned i) { return (enables >> i) & 1; };
+  // fp16 half `half` of the source widened into the 16 fp32 lanes
+  auto widen_lanes = [&](unsigned half) {
+    for (unsigned j = 0; j < 16; ++j) {
+      unsigned flags = 0;
+      uint32_t r = widen(a[j + 16 * half], flags);
+      if (on(j)) {
+        set_element(out.lanes, j, r);
+        out.flags |= flags;
+      }
+    }
+  };
   out.lanes = d;
   out.flags = 0;
 
@@ -433,14 +444,7 @@ bool expect(const Case& c, const Lanes& a, const Lanes& b, const Lanes& d, uint3
 
   if (c.kind == Kind::cvt) {
     if (c.cond <= 1) {
-      for (unsigned j = 0; j < 16; ++j) {
-        unsigned flags = 0;
-        uint32_t r = widen(a[j + 16 * c.cond], flags);
-        if (on(j)) {
-          set_element(out.lanes, j, r);
-          out.flags |= flags;
-        }
-      }
+      widen_lanes(c.cond);
     } else if (c.cond == 2) {
       for (unsigned j = 0; j < 16; ++j) {
         unsigned flags = 0;
@@ -475,14 +479,7 @@ bool expect(const Case& c, const Lanes& a, const Lanes& b, const Lanes& d, uint3
   }
 
   if (c.kind == Kind::widen) {
-    for (unsigned j = 0; j < 16; ++j) {
-      unsigned flags = 0;
-      uint32_t r = widen(a[j + 16 * c.cond], flags);
-      if (on(j)) {
-        set_element(out.lanes, j, r);
-        out.flags |= flags;
-      }
-    }
+    widen_lanes(c.cond);
     return true;
   }
 
