@@ -33,6 +33,11 @@ module pds_dma_chk
   input vmaddr_t                        vm_addr,
 
   input logic                           regs_req,
+  input logic                           regs_we,
+  input logic [9:0]                     regs_addr,
+  input logic                           regs_ack,
+  input logic                           regs_err,
+  input logic                           regs_mapped,
   input logic [2*DMA_CHANNELS-1:0]      slot_valid,
   input vmaddr_t [2*DMA_CHANNELS-1:0]   slot_lo,
   input logic [2*DMA_CHANNELS-1:0][VM_ADDR_W:0] slot_end,
@@ -345,6 +350,28 @@ module pds_dma_chk
     regs_req |=> !regs_req
   ) else $error("register requests in back-to-back cycles");
 
+  // Host control reads the kind of an error from the decode of the address
+  // it still holds at the ack, so an error at a mapped offset must be a push.
+  a_regbus_addr_held: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    regs_req |=> $stable(regs_addr)
+  ) else $error("register address changed before the ack");
+
+  a_regbus_mapped_error: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    regs_ack && regs_err && regs_mapped |-> $past(regs_we && regs_addr[9:8] == 2'b00 && regs_addr[5:0] == 6'h1C)
+  ) else $error("error at a mapped offset %h that is not a push", regs_addr);
+
+  c_regbus_refused_push: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    regs_ack && regs_err && regs_mapped
+  );
+
+  c_regbus_unmapped: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    regs_ack && regs_err && !regs_mapped
+  );
+
   // COVER POINTS
   // Push results from dma.go and from the host count alike.
   // Coverage in Verilator merges the cover points of a generate loop into one, so
@@ -403,6 +430,11 @@ bind pds_dma pds_dma_chk u_pds_dma_chk (
   .vm_we      (vm.we),
   .vm_addr    (vm.addr),
   .regs_req   (regs.req),
+  .regs_we    (regs.we),
+  .regs_addr  (regs.addr),
+  .regs_ack   (regs.ack),
+  .regs_err   (regs.err),
+  .regs_mapped (regs.mapped),
   .slot_valid (slot_valid),
   .slot_lo    (slot_lo),
   .slot_end   (slot_end),

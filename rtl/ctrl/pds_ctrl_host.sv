@@ -189,19 +189,12 @@ module pds_ctrl_host
   end
 
   // DMA WINDOW
-  // Channel registers 0x00 to 0x18 and DMA_CTRL are read-write, so a partial
-  // strobe on them is served as read, merge and write. Everywhere else the
-  // disabled bytes are written as zero, which leaves W1C bits alone.
-  // The DMA answers a refused push and an offset without a register with the
-  // same error, so the offsets it maps are decoded here as well to tell them apart.
+  // The DMA decodes its own map on the register bus. A partial strobe on a
+  // read-write register is served as read, merge and write. Everywhere else
+  // the disabled bytes are written as zero, which leaves W1C bits alone.
   logic [9:0] dma_offset;
-  logic       dma_read_write;
-  logic       dma_mapped;
 
-  assign dma_offset     = 10'(addr_q - HOST_DMA_BASE) & 10'h3FC;
-  assign dma_read_write = (!dma_offset[8] && dma_offset[5:0] <= 6'h18) || (dma_offset == 10'h100);
-  assign dma_mapped     = (!dma_offset[8] && dma_offset[5:0] <= 6'h24)
-                          || dma_offset == 10'h100 || dma_offset == 10'h104;
+  assign dma_offset = 10'(addr_q - HOST_DMA_BASE) & 10'h3FC;
 
   // SHADOW PAGES
   assign page_req_o = exec_first && in_shadow;
@@ -285,10 +278,10 @@ module pds_ctrl_host
             if (!is_write_q) begin
               step_next = STEP_REG_READ;
             end else if (wstrb_q == '0) begin
-              unmapped_o   = !dma_mapped;
+              unmapped_o   = !dma_regs.mapped;
               finish       = 1'b1;
-              finish_error = !dma_mapped;
-            end else if (wstrb_q != '1 && dma_read_write) begin
+              finish_error = !dma_regs.mapped;
+            end else if (wstrb_q != '1 && dma_regs.read_write) begin
               set_merge = 1'b1;
               step_next = STEP_REG_READ;
             end else begin
@@ -362,7 +355,7 @@ module pds_ctrl_host
               load_bus_wdata_en = 1'b1;
               step_next         = STEP_REG_WRITE;
             end else begin
-              unmapped_o   = dma_regs.err && !dma_mapped;
+              unmapped_o   = dma_regs.err && !dma_regs.mapped;
               finish       = 1'b1;
               finish_error = dma_regs.err;
               finish_data  = merge_q ? '0 : dma_regs.rdata;
@@ -375,7 +368,7 @@ module pds_ctrl_host
         end
 
         STEP_REG_WRITE_WAIT: begin
-          unmapped_o   = dma_regs.ack && dma_regs.err && !dma_mapped;
+          unmapped_o   = dma_regs.ack && dma_regs.err && !dma_regs.mapped;
           finish       = dma_regs.ack;
           finish_error = dma_regs.err;
         end

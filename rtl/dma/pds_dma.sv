@@ -117,6 +117,7 @@ module pds_dma
   logic [2:0]  reg_field;
   logic        reg_in_channel;
   logic        reg_mapped;
+  logic        reg_read_write;
   logic        reg_write;
   logic        stage_write;
   logic        push_write;
@@ -128,6 +129,7 @@ module pds_dma
   assign reg_mapped     = (regs.addr[1:0] == 2'b00)
                           && ((reg_in_channel && reg_offset <= REG_ERR_ADDR)
                               || regs.addr == REG_DMA_CTRL || regs.addr == REG_DMA_STATUS);
+  assign reg_read_write = reg_mapped && ((reg_in_channel && reg_offset <= REG_FLAGS) || regs.addr == REG_DMA_CTRL);
   assign reg_write      = regs.req && regs.we && reg_mapped;
   assign stage_write    = reg_write && reg_in_channel && reg_offset <= REG_FLAGS;
   assign push_write     = reg_write && reg_in_channel && reg_offset == REG_PUSH;
@@ -669,9 +671,11 @@ module pds_dma
     end
   end
 
-  assign regs.ack   = ack_q;
-  assign regs.err   = ack_q && (unmapped_q || (host_check_q && host_result != DMA_OK));
-  assign regs.rdata = rdata_q;
+  assign regs.ack        = ack_q;
+  assign regs.err        = ack_q && (unmapped_q || (host_check_q && host_result != DMA_OK));
+  assign regs.rdata      = rdata_q;
+  assign regs.mapped     = reg_mapped;
+  assign regs.read_write = reg_read_write;
 
   logic unused;
   assign unused = ^{cfg.wr_tag, cfg.wr_field[4:3], cfg.rd_field[4:3], host_end[VM_ADDR_W]};

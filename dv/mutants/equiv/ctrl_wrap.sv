@@ -76,6 +76,8 @@ module ctrl_wrap
   input  logic                            dma_ack_i,
   input  logic                            dma_err_i,
   input  word_t                           dma_rdata_i,
+  input  logic                            dma_mapped_i,
+  input  logic                            dma_read_write_i,
 
   // DEBUG READS AND DMA INTERRUPTS
   output logic                            sreg_req_o,
@@ -177,9 +179,11 @@ module ctrl_wrap
   assign vm.gnt       = vm_gnt_i;
   assign vm.rvalid    = vm_rvalid_i;
   assign vm.rdata     = vm_rdata_i;
-  assign dma_regs.ack   = dma_ack_i;
-  assign dma_regs.err   = dma_err_i;
-  assign dma_regs.rdata = dma_rdata_i;
+  assign dma_regs.ack        = dma_ack_i;
+  assign dma_regs.err        = dma_err_i;
+  assign dma_regs.rdata      = dma_rdata_i;
+  assign dma_regs.mapped     = dma_mapped_i;
+  assign dma_regs.read_write = dma_read_write_i;
 
   assign dbg.sreg_data = sreg_data_i;
   assign dbg.vreg_data = vreg_data_i;

@@ -475,15 +475,29 @@ module tb_pds_ctrl #(
   end
 
   // DMA REGISTER STAND-IN
-  // Offsets above 0x24 of a channel and above 0x104 of the common block answer err.
+  // Offsets above 0x24 of a channel and above 0x104 of the common block are
+  // unmapped and answer err. Offsets 0x00 to 0x18 of a channel and 0x100 are
+  // read-write. While dma_refuse_push is set, a PUSH answers err as well.
   logic [31:0] dma_mem [logic [9:0]];
   logic [9:0]  dma_last_write_addr;
   logic [31:0] dma_last_write_data;
   int unsigned dma_write_count;
+  logic        dma_refuse_push;
 
   function automatic logic dma_offset_error(input logic [9:0] offset);
     return offset[8] ? (offset > 10'h104) : (offset[5:0] > 6'h24);
   endfunction
+
+  function automatic logic dma_offset_read_write(input logic [9:0] offset);
+    return offset[8] ? (offset == 10'h100) : (offset[5:0] <= 6'h18);
+  endfunction
+
+  function automatic logic dma_push_refused(input logic [9:0] offset, input logic write);
+    return dma_refuse_push && write && !offset[8] && offset[5:0] == 6'h1C;
+  endfunction
+
+  assign dma_regs.mapped     = !dma_offset_error(dma_regs.addr);
+  assign dma_regs.read_write = dma_offset_read_write(dma_regs.addr);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -492,7 +506,8 @@ module tb_pds_ctrl #(
       dma_write_count <= 0;
     end else begin
       dma_regs.ack <= dma_regs.req;
-      dma_regs.err <= dma_regs.req && dma_offset_error(dma_regs.addr);
+      dma_regs.err <= dma_regs.req && (dma_offset_error(dma_regs.addr)
+                                       || dma_push_refused(dma_regs.addr, dma_regs.we));
       if (dma_regs.req) begin
         dma_regs.rdata <= dma_mem.exists(dma_regs.addr) ? dma_mem[dma_regs.addr] : {22'h0, dma_regs.addr};
         if (dma_regs.we && !dma_offset_error(dma_regs.addr)) begin
@@ -623,6 +638,7 @@ module tb_pds_ctrl #(
     dma_irq.done    = '0;
     dma_irq.error   = '0;
     dma_irq.refused = '0;
+    dma_refuse_push = 1'b0;
   end
 
   // AXI4-LITE MASTER
@@ -960,6 +976,18 @@ module tb_pds_ctrl #(
     write_expect(A_DMA + 20'h24, 32'h1, 4'h0, OKAY, "DMA mapped offset write without strobes");
     read_expect(A_ERR_STATUS, 32'h0, OKAY, "ERR_STATUS after DMA mapped strobeless write");
     check(dma_write_count == writes_before, "DMA refused write changed nothing");
+
+    // a refused push is an error at a mapped offset, so no unmapped bit
+    dma_refuse_push = 1'b1;
+    write_expect(A_DMA + 20'h5C, 32'h1, 4'hF, SLVERR, "refused PUSH");
+    read_expect(A_ERR_STATUS, 32'h0, OKAY, "ERR_STATUS after a refused PUSH");
+    write_expect(A_DMA + 20'hDC, 32'hFFFF_FFFF, 4'h2, SLVERR, "refused PUSH with a partial strobe");
+    read_expect(A_ERR_STATUS, 32'h0, OKAY, "ERR_STATUS after a refused partial PUSH");
+    write_expect(A_DMA + 20'h5C, 32'h1, 4'h0, OKAY, "PUSH without strobes while pushes are refused");
+    write_expect(A_DMA + 20'h68, 32'h1, 4'hF, SLVERR, "DMA unmapped offset write while pushes are refused");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_UNMAPPED), OKAY, "ERR_STATUS after an unmapped write beside a refusal");
+    dma_refuse_push = 1'b0;
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
 
     value = draw();
     write_ok(A_DMA + 20'h100, value);

@@ -705,6 +705,10 @@ module tb_pds_dma;
       errors++;
       $error("host push on channel %0d: ack %b err %b, model result %0d", channel, regs.ack, err, expected);
     end
+    if (regs.mapped !== 1'b1) begin
+      errors++;
+      $error("host push on channel %0d: err answered as an unmapped offset", channel);
+    end
     if (expected == DMA_OK) begin
       void'(accept(channel, 1'b0, field, inject));
     end
@@ -1486,6 +1490,35 @@ module tb_pds_dma;
   endtask
 
   // UNMAPPED OFFSETS
+  // The register map of the specification: channel offsets 0x00 to 0x24 with
+  // the seven staging registers read-write, DMA_CTRL read-write and DMA_STATUS.
+  function automatic bit spec_mapped(logic [9:0] offset);
+    if (offset[1:0] != 2'b00) return 1'b0;
+    if (offset[9:8] == 2'b00) return offset[5:0] <= 6'h24;
+    return offset == 10'h100 || offset == 10'h104;
+  endfunction
+
+  function automatic bit spec_read_write(logic [9:0] offset);
+    if (offset[1:0] != 2'b00) return 1'b0;
+    if (offset[9:8] == 2'b00) return offset[5:0] <= 6'h18;
+    return offset == 10'h100;
+  endfunction
+
+  // The decode is read with no request, as host control reads it.
+  task automatic case_decode();
+    for (int offset = 0; offset < 1024; offset++) begin
+      regs.addr = 10'(offset);
+      #1;
+      if (regs.mapped !== spec_mapped(10'(offset)) || regs.read_write !== spec_read_write(10'(offset))) begin
+        errors++;
+        $error("offset %h decoded mapped %b read-write %b", offset, regs.mapped, regs.read_write);
+      end
+    end
+    regs.addr = '0;
+    @(posedge clk);
+    #1;
+  endtask
+
   task automatic case_unmapped();
     logic [31:0] value;
     bit          err;
@@ -1545,6 +1578,7 @@ module tb_pds_dma;
     rst_n = 1'b1;
     mem_rst_n = 1'b1;
 
+    case_decode();
     case_unmapped();
     basic_transfers();
     refusals();
