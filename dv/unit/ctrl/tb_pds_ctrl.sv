@@ -395,6 +395,7 @@ module tb_pds_ctrl #(
   logic [31:0] prog_mem [logic [13:0]];
   int unsigned prog_access [2];
   int          prog_wait;
+  int          prog_fixed_wait;    // cycles before the ack, or -1 for a random wait
 
   function automatic logic [31:0] prog_default(input logic [13:0] index);
     return {2'b10, index, ~index[7:0], 8'h5A};
@@ -408,7 +409,7 @@ module tb_pds_ctrl #(
       progwr.ack <= 1'b0;
       if (progwr.req && !progwr.ack) begin
         if (prog_wait < 0) begin
-          prog_wait <= pick(4);
+          prog_wait <= (prog_fixed_wait >= 0) ? prog_fixed_wait : pick(4);
         end else if (prog_wait > 0) begin
           prog_wait <= prog_wait - 1;
         end else begin
@@ -639,6 +640,7 @@ module tb_pds_ctrl #(
     dma_irq.error   = '0;
     dma_irq.refused = '0;
     dma_refuse_push = 1'b0;
+    prog_fixed_wait = -1;
   end
 
   // AXI4-LITE MASTER
@@ -1983,6 +1985,10 @@ module tb_pds_ctrl #(
     PH_COUNT
   } phase_e;
 
+  localparam int DIRECTED_DRAIN_QUIET = 12;
+  localparam int DIRECTED_DRAIN_JACC  = 4;
+  localparam int DIRECTED_PROG_WAIT   = 1;
+
   phase_e      phase;
   logic        load_open;
   logic        save_open;
@@ -2125,7 +2131,8 @@ module tb_pds_ctrl #(
     check(run.running && !run.halted, "set-up: kernel running");
   endtask
 
-  task automatic halt_in_switch(input bit resume, input int offset, input int ending, output bit late);
+  task automatic halt_in_switch(input bit resume, input bit directed, input int offset, input int ending,
+                                output bit late);
     logic [1:0]  resp;
     phase_e      landed;
     logic        from;
@@ -2147,8 +2154,8 @@ module tb_pds_ctrl #(
     irq_model     = '0;
     err_model     = '0;
     refused_address = '0;
-    drain_quiet   = 8 + pick(8);
-    drain_jacc    = pick(16);
+    drain_quiet   = directed ? DIRECTED_DRAIN_QUIET : 8 + pick(8);
+    drain_jacc    = directed ? DIRECTED_DRAIN_JACC : pick(16);
     starts        = start_count;
     what          = $sformatf("%s switch from slot %0d, halt %0d cycles after the PREEMPT response",
                               resume ? "resume" : "fresh", from, offset);
@@ -2227,9 +2234,37 @@ module tb_pds_ctrl #(
     end
   endtask
 
+  // Offsets run until the halt lands after the first bundle.
+  task automatic sweep_switch_halts(input bit directed);
+    int    last_offset [2];
+    bit    late;
+    string name;
+    name = directed ? "directed" : "random";
+    for (int p = 0; p < PH_COUNT; p++) begin
+      halt_phase_hits[p] = 0;
+      bank_phase_hits[p] = 0;
+    end
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int offset = 0; offset < 200; offset++) begin
+        halt_in_switch(kind[0], directed, offset, offset % 3, late);
+        last_offset[kind] = offset;
+        if (late) break;
+      end
+    end
+    $display("  %s halts during a switch: offsets 0 to %0d (fresh) and 0 to %0d (resume)", name, last_offset[0],
+             last_offset[1]);
+    for (int p = int'(PH_DRAIN); p <= int'(PH_STARTED); p++) begin
+      phase_e named;
+      named = phase_e'(p);
+      $display("  %s phase %s: %0d halts, %0d bank writes", name, named.name(), halt_phase_hits[p], bank_phase_hits[p]);
+      if (directed) begin
+        check(halt_phase_hits[p] > 0 && bank_phase_hits[p] > 0,
+              $sformatf("no halt or bank write of the directed sweep landed in phase %s", named.name()));
+      end
+    end
+  endtask
+
   task automatic test_switch_halt_bank();
-    int last_offset [2];
-    bit late;
     // from reset, so that no slot has an image and no page is armed
     apply_reset(3);
     page_model_reset();
@@ -2238,27 +2273,14 @@ module tb_pds_ctrl #(
     pc_advance   = 1'b1;
     write_ok(A_ENTRY0, 32'h0000_0300);
     write_ok(A_ENTRY1, 32'h0000_0400);
-    for (int p = 0; p < PH_COUNT; p++) begin
-      halt_phase_hits[p] = 0;
-      bank_phase_hits[p] = 0;
-    end
 
-    // Offsets run until the halt lands after the first bundle.
-    for (int kind = 0; kind < 2; kind++) begin
-      for (int offset = 0; offset < 200; offset++) begin
-        halt_in_switch(kind[0], offset, offset % 3, late);
-        last_offset[kind] = offset;
-        if (late) break;
-      end
-    end
-    $display("  halt during a switch: offsets 0 to %0d (fresh) and 0 to %0d (resume)", last_offset[0], last_offset[1]);
-    for (int p = int'(PH_DRAIN); p <= int'(PH_STARTED); p++) begin
-      phase_e named;
-      named = phase_e'(p);
-      $display("  phase %s: %0d halts, %0d bank writes", named.name(), halt_phase_hits[p], bank_phase_hits[p]);
-      check(halt_phase_hits[p] > 0 && bank_phase_hits[p] > 0,
-            $sformatf("no halt or bank write landed in phase %s", named.name()));
-    end
+    // The directed sweep fixes every delay after the PREEMPT, so its halts and
+    // bank writes land in each phase whatever the random stream holds. The
+    // random sweep only adds cases.
+    prog_fixed_wait = DIRECTED_PROG_WAIT;
+    sweep_switch_halts(1'b1);
+    prog_fixed_wait = -1;
+    sweep_switch_halts(1'b0);
 
     if (run.halted) write_ok(A_DBG_CTRL, 32'h8);
     if (run.running) core_done();
