@@ -15,6 +15,7 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 test: build
 	cd $(BUILD) && ./obj/Vtb_pds_dma +seed=$(SEED) +verilator+rand+reset+2 +verilator+error+limit+100 | tee run.log
 	grep -q '^1 passed, 0 failed' $(BUILD)/run.log
+	! grep -q '%Error' $(BUILD)/run.log
 
 build: $(BUILD)/obj/Vtb_pds_dma
 
