@@ -1062,6 +1062,54 @@ cores) ``make mutants`` ran all 81 rows: 73 were killed and 8 survived
 mutant-proofs`` proved each of the eight equivalent in the same run. No row
 is waived.
 
+DMA register decode
+-------------------
+
+Host control no longer decodes the DMA window. The DMA gives the decode of
+the held offset on the register bus (``mapped`` and ``read_write``), and host
+control takes from it the answer to a write with no strobes, the choice of a
+merge, and whether an error is an unmapped offset or a refused push. Eight
+rows moved with their lines, and we moved them with ``draw.py --move``, each
+with its own fault:
+
+==== ===================== ======== ========
+Id   File                  Old line New line
+==== ===================== ======== ========
+m043 ``pds_dma.sv``        668      670
+m077 ``pds_dma.sv``        569      571
+m098 ``pds_dma.sv``        206      208
+m099 ``pds_dma.sv``        696      700
+m048 ``pds_ctrl_host.sv``  487      480
+m127 ``pds_ctrl_host.sv``  417      410
+m131 ``pds_ctrl_host.sv``  310      303
+m132 ``pds_ctrl_host.sv``  435      428
+==== ===================== ======== ========
+
+The lines that the change removed or rewrote held no row, so no row left the
+table.
+
+m043 is proved on the reading that host control is the only reader of the
+DMA's register bus. The change keeps that reading. ``pds_top`` joins the bus
+only between ``pds_ctrl`` and ``pds_dma`` (read, not proved), and the two new
+wires carry the decode of the offset, not read data, while the row's fault
+changes only the read data register. ``m043_wrap.sv`` joins the two modules by
+the interface, so ``m043.ys`` matches the new wires like any other.
+``python3 dv/mutants/equiv/prove.py m043`` proved all 29,103 matched bits in
+137 s and passed the base case in 37 s. ``ctrl_wrap.sv`` takes the two wires
+as free inputs, and ``prove.py`` proved m048, m127 and m128 again in 54, 55 and
+73 s.
+
+``python3 dv/mutants/run.py m077 m098 m099 m043 m131 m132 m048 m127
+--parallel 1 --build-jobs 1`` passed the DMA and host control baselines,
+killed m077, m098, m099, m131 and m132, and m043, m048 and m127 survived as
+listed in ``known.csv``.
+
+The DMA test target used to pass while a bound checker reported a failed
+assertion. The run goes on to 100 errors, and the verdict came from the
+testbench's own count. The target now also fails on any error message. A copy
+with ``mapped`` tied high, run with the new decode sweep left out, failed the
+target on ``a_regbus_mapped_error``, and it passed the target before this fix.
+
 Limits
 ------
 
