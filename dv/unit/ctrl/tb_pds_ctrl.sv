@@ -395,6 +395,7 @@ module tb_pds_ctrl #(
   logic [31:0] prog_mem [logic [13:0]];
   int unsigned prog_access [2];
   int          prog_wait;
+  int          prog_fixed_wait;    // cycles before the ack, or -1 for a random wait
 
   function automatic logic [31:0] prog_default(input logic [13:0] index);
     return {2'b10, index, ~index[7:0], 8'h5A};
@@ -408,7 +409,7 @@ module tb_pds_ctrl #(
       progwr.ack <= 1'b0;
       if (progwr.req && !progwr.ack) begin
         if (prog_wait < 0) begin
-          prog_wait <= pick(4);
+          prog_wait <= (prog_fixed_wait >= 0) ? prog_fixed_wait : pick(4);
         end else if (prog_wait > 0) begin
           prog_wait <= prog_wait - 1;
         end else begin
@@ -475,15 +476,29 @@ module tb_pds_ctrl #(
   end
 
   // DMA REGISTER STAND-IN
-  // Offsets above 0x24 of a channel and above 0x104 of the common block answer err.
+  // Offsets above 0x24 of a channel and above 0x104 of the common block are
+  // unmapped and answer err. Offsets 0x00 to 0x18 of a channel and 0x100 are
+  // read-write. While dma_refuse_push is set, a PUSH answers err as well.
   logic [31:0] dma_mem [logic [9:0]];
   logic [9:0]  dma_last_write_addr;
   logic [31:0] dma_last_write_data;
   int unsigned dma_write_count;
+  logic        dma_refuse_push;
 
   function automatic logic dma_offset_error(input logic [9:0] offset);
     return offset[8] ? (offset > 10'h104) : (offset[5:0] > 6'h24);
   endfunction
+
+  function automatic logic dma_offset_read_write(input logic [9:0] offset);
+    return offset[8] ? (offset == 10'h100) : (offset[5:0] <= 6'h18);
+  endfunction
+
+  function automatic logic dma_push_refused(input logic [9:0] offset, input logic write);
+    return dma_refuse_push && write && !offset[8] && offset[5:0] == 6'h1C;
+  endfunction
+
+  assign dma_regs.mapped     = !dma_offset_error(dma_regs.addr);
+  assign dma_regs.read_write = dma_offset_read_write(dma_regs.addr);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -492,7 +507,8 @@ module tb_pds_ctrl #(
       dma_write_count <= 0;
     end else begin
       dma_regs.ack <= dma_regs.req;
-      dma_regs.err <= dma_regs.req && dma_offset_error(dma_regs.addr);
+      dma_regs.err <= dma_regs.req && (dma_offset_error(dma_regs.addr)
+                                       || dma_push_refused(dma_regs.addr, dma_regs.we));
       if (dma_regs.req) begin
         dma_regs.rdata <= dma_mem.exists(dma_regs.addr) ? dma_mem[dma_regs.addr] : {22'h0, dma_regs.addr};
         if (dma_regs.we && !dma_offset_error(dma_regs.addr)) begin
@@ -623,6 +639,8 @@ module tb_pds_ctrl #(
     dma_irq.done    = '0;
     dma_irq.error   = '0;
     dma_irq.refused = '0;
+    dma_refuse_push = 1'b0;
+    prog_fixed_wait = -1;
   end
 
   // AXI4-LITE MASTER
@@ -960,6 +978,18 @@ module tb_pds_ctrl #(
     write_expect(A_DMA + 20'h24, 32'h1, 4'h0, OKAY, "DMA mapped offset write without strobes");
     read_expect(A_ERR_STATUS, 32'h0, OKAY, "ERR_STATUS after DMA mapped strobeless write");
     check(dma_write_count == writes_before, "DMA refused write changed nothing");
+
+    // a refused push is an error at a mapped offset, so no unmapped bit
+    dma_refuse_push = 1'b1;
+    write_expect(A_DMA + 20'h5C, 32'h1, 4'hF, SLVERR, "refused PUSH");
+    read_expect(A_ERR_STATUS, 32'h0, OKAY, "ERR_STATUS after a refused PUSH");
+    write_expect(A_DMA + 20'hDC, 32'hFFFF_FFFF, 4'h2, SLVERR, "refused PUSH with a partial strobe");
+    read_expect(A_ERR_STATUS, 32'h0, OKAY, "ERR_STATUS after a refused partial PUSH");
+    write_expect(A_DMA + 20'h5C, 32'h1, 4'h0, OKAY, "PUSH without strobes while pushes are refused");
+    write_expect(A_DMA + 20'h68, 32'h1, 4'hF, SLVERR, "DMA unmapped offset write while pushes are refused");
+    read_expect(A_ERR_STATUS, 32'(1 << ERR_UNMAPPED), OKAY, "ERR_STATUS after an unmapped write beside a refusal");
+    dma_refuse_push = 1'b0;
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
 
     value = draw();
     write_ok(A_DMA + 20'h100, value);
@@ -1955,6 +1985,10 @@ module tb_pds_ctrl #(
     PH_COUNT
   } phase_e;
 
+  localparam int DIRECTED_DRAIN_QUIET = 12;
+  localparam int DIRECTED_DRAIN_JACC  = 4;
+  localparam int DIRECTED_PROG_WAIT   = 1;
+
   phase_e      phase;
   logic        load_open;
   logic        save_open;
@@ -2097,7 +2131,8 @@ module tb_pds_ctrl #(
     check(run.running && !run.halted, "set-up: kernel running");
   endtask
 
-  task automatic halt_in_switch(input bit resume, input int offset, input int ending, output bit late);
+  task automatic halt_in_switch(input bit resume, input bit directed, input int offset, input int ending,
+                                output bit late);
     logic [1:0]  resp;
     phase_e      landed;
     logic        from;
@@ -2119,8 +2154,8 @@ module tb_pds_ctrl #(
     irq_model     = '0;
     err_model     = '0;
     refused_address = '0;
-    drain_quiet   = 8 + pick(8);
-    drain_jacc    = pick(16);
+    drain_quiet   = directed ? DIRECTED_DRAIN_QUIET : 8 + pick(8);
+    drain_jacc    = directed ? DIRECTED_DRAIN_JACC : pick(16);
     starts        = start_count;
     what          = $sformatf("%s switch from slot %0d, halt %0d cycles after the PREEMPT response",
                               resume ? "resume" : "fresh", from, offset);
@@ -2199,9 +2234,37 @@ module tb_pds_ctrl #(
     end
   endtask
 
+  // Offsets run until the halt lands after the first bundle.
+  task automatic sweep_switch_halts(input bit directed);
+    int    last_offset [2];
+    bit    late;
+    string name;
+    name = directed ? "directed" : "random";
+    for (int p = 0; p < PH_COUNT; p++) begin
+      halt_phase_hits[p] = 0;
+      bank_phase_hits[p] = 0;
+    end
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int offset = 0; offset < 200; offset++) begin
+        halt_in_switch(kind[0], directed, offset, offset % 3, late);
+        last_offset[kind] = offset;
+        if (late) break;
+      end
+    end
+    $display("  %s halts during a switch: offsets 0 to %0d (fresh) and 0 to %0d (resume)", name, last_offset[0],
+             last_offset[1]);
+    for (int p = int'(PH_DRAIN); p <= int'(PH_STARTED); p++) begin
+      phase_e named;
+      named = phase_e'(p);
+      $display("  %s phase %s: %0d halts, %0d bank writes", name, named.name(), halt_phase_hits[p], bank_phase_hits[p]);
+      if (directed) begin
+        check(halt_phase_hits[p] > 0 && bank_phase_hits[p] > 0,
+              $sformatf("no halt or bank write of the directed sweep landed in phase %s", named.name()));
+      end
+    end
+  endtask
+
   task automatic test_switch_halt_bank();
-    int last_offset [2];
-    bit late;
     // from reset, so that no slot has an image and no page is armed
     apply_reset(3);
     page_model_reset();
@@ -2210,27 +2273,14 @@ module tb_pds_ctrl #(
     pc_advance   = 1'b1;
     write_ok(A_ENTRY0, 32'h0000_0300);
     write_ok(A_ENTRY1, 32'h0000_0400);
-    for (int p = 0; p < PH_COUNT; p++) begin
-      halt_phase_hits[p] = 0;
-      bank_phase_hits[p] = 0;
-    end
 
-    // Offsets run until the halt lands after the first bundle.
-    for (int kind = 0; kind < 2; kind++) begin
-      for (int offset = 0; offset < 200; offset++) begin
-        halt_in_switch(kind[0], offset, offset % 3, late);
-        last_offset[kind] = offset;
-        if (late) break;
-      end
-    end
-    $display("  halt during a switch: offsets 0 to %0d (fresh) and 0 to %0d (resume)", last_offset[0], last_offset[1]);
-    for (int p = int'(PH_DRAIN); p <= int'(PH_STARTED); p++) begin
-      phase_e named;
-      named = phase_e'(p);
-      $display("  phase %s: %0d halts, %0d bank writes", named.name(), halt_phase_hits[p], bank_phase_hits[p]);
-      check(halt_phase_hits[p] > 0 && bank_phase_hits[p] > 0,
-            $sformatf("no halt or bank write landed in phase %s", named.name()));
-    end
+    // The directed sweep fixes every delay after the PREEMPT, so its halts and
+    // bank writes land in each phase whatever the random stream holds. The
+    // random sweep only adds cases.
+    prog_fixed_wait = DIRECTED_PROG_WAIT;
+    sweep_switch_halts(1'b1);
+    prog_fixed_wait = -1;
+    sweep_switch_halts(1'b0);
 
     if (run.halted) write_ok(A_DBG_CTRL, 32'h8);
     if (run.running) core_done();
