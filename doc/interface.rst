@@ -92,7 +92,8 @@ program banks, are held low while ``rst_ni`` is low, so a beat or write that
 had not been granted before the reset cycle is never written. A vector-memory
 write that was granted or issued earlier but falls due in the reset cycle is
 not written either. This covers a store in its access stage, a scheduler
-store, the second cycle of a partial-column write and a context row. Reset
+store, a write granted in the cycle before and standing in the bank request
+registers, the write-back of a byte write and a context row. Reset
 returns every register, queue and state machine to idle: both kernel slots
 idle, no DMA descriptor queued or running, interrupt status and enables
 cleared, rounding mode ties-to-even, FP flags clear, loop state inactive. The
@@ -277,7 +278,9 @@ Vector-memory window
 Host offset ``0x40000 + a`` reaches vector-memory byte address ``a``
 (bits 17:2 used). Accesses go through the memory arbiter at the lowest
 priority, beside the DMA, and are served at any time. The order between a
-host access and kernel or DMA accesses to the same bytes is free.
+host access and kernel or DMA accesses to the same bytes is free, except
+that a byte write is ordered after a kernel store that meets its merge (see
+"Vector memory").
 
 Debug window
 ~~~~~~~~~~~~
@@ -513,6 +516,36 @@ reads. Decode holds a bundle for a cycle when a write port it needs is
 already reserved in the landing cycle because of an earlier stall; this is
 never a fault.
 
+Every vector-memory latency counts the cycle of the bank request register.
+The arbiter serves the columns in one cycle and loads its result into a
+register of each column, and the column is accessed in the next cycle from
+that register alone. The memory latencies are:
+
+.. list-table:: Vector-memory latencies
+   :header-rows: 1
+
+   * - access
+     - latency
+   * - fixed-path scalar and vector loads
+     - 5 bundles
+   * - fixed-path store
+     - seen by the next bundle
+   * - DMA or host-window read
+     - data with ``rvalid`` 2 cycles after the grant
+   * - DMA or host-window write of whole columns
+     - written 1 cycle after the grant
+   * - host-window byte write
+     - read 1 cycle after the grant, write-back asked for 3 cycles after
+       the grant and written 1 cycle after its own grant
+   * - CSR line and JACC row, each bank word
+     - 2 cycles from its grant to the engine
+   * - context row, restore
+     - data with ``rvalid`` 3 cycles after the request
+   * - context row, save
+     - written 2 cycles after the request
+   * - gather or strided load, each element
+     - 2 cycles from its grant to the scheduler, the op interlocked
+
 .. list-table:: Latencies
    :header-rows: 1
 
@@ -523,7 +556,7 @@ never a fault.
    * - scalar multiply
      - 3
    * - scalar and vector loads (fixed path)
-     - 4
+     - 5
    * - ``dma.go`` result
      - 4
    * - VFMA, every op
@@ -937,9 +970,10 @@ LS ops
      - illegal (cause 4)
 
 Addresses wrap modulo 256 KiB. An element access ignores the address bits
-below its size. The core has no memory faults. A byte store (``sb``) is the
-one read-merge-write in the core, because the memory columns are 16 bits wide
-with no write mask. Decode issues nothing in the cycle after a bundle holding
+below its size. The core has no memory faults. A byte store (``sb``) is
+a read-merge-write of its element, because the memory columns are 16 bits
+wide with no write mask. Its write-back uses the banks three cycles after
+its read, so decode issues nothing in the three cycles after a bundle holding
 ``sb``.
 
 FMA ops
@@ -1467,7 +1501,7 @@ words of an older generation are dropped, so no line of one walk reaches the
 queues of another. From a preemption request on, the engine asks for no new
 line. When issue has stopped, it drops every line and prefetched entry,
 since the restart refetches them from the positions, so the drain waits
-only for bank words already read (at most two cycles). A request that the
+only for bank words already read (at most three cycles). A request that the
 kernel ends or halts ahead of drops nothing.
 
 A ``row_ptr`` error found by a reader ahead of the pops is held as an end
@@ -1618,8 +1652,7 @@ Each 16-bit column has its own address, and the arbiter serves the clients
 column by column in this order:
 
 1. the context engine, which takes every column of one bank row;
-2. the fixed path, and the second cycle of a partial-column DMA or
-   host-window write;
+2. the fixed path;
 3. aged clients, on the columns they need and no others, among themselves
    in order of waiting time with ties to the DMA;
 4. CSR lines, bank by bank (all four columns of a bank);
@@ -1652,13 +1685,36 @@ same way.
    * - scheduler
      - no bound of its own
 
-A DMA or host-window write whose strobes cover whole 16-bit columns writes
-them in its grant cycle. The client can be granted its next access in the
-following cycle, and a read of the same bytes then returns the new data. A
-write that covers part of any column reads its columns in the grant cycle and
-writes all of them, merged, in the next cycle, which is the second cycle of
-item 2 above. Its client is granted nothing in that cycle, so its next access
-is granted two cycles after the write at the earliest.
+A DMA or host-window write whose strobes cover whole 16-bit columns reaches
+them in the cycle after its grant. The client can be granted its next
+access in the following cycle, and a read of the same bytes granted then
+returns the new data.
+
+A host-window write that covers part of any column (a byte write) reads,
+merges and writes back its element, which is the columns it touches at its
+row. The read reaches the columns in the cycle after the grant. Its data is
+merged under the write's bytes into a held copy, and the write-back is asked
+for in the next cycle with the read's waiting time, so it is aged when the
+read was. The write-back is then served like any request of the host window.
+A byte write therefore takes two grants.
+
+From the read's grant until the write-back has reached the columns, the
+element is held:
+
+- a DMA or scheduler write to the element waits;
+- a fixed-path or context-engine write to the element, which is never
+  refused, is written and also merged into the held copy under the host's
+  bytes, so the element ends as the kernel's store followed by the host's;
+- a read of the element returns the memory as it is, without the host's
+  bytes;
+- other rows of the same columns stay free for every client.
+
+The host window holds one element at a time. Its byte write is answered
+with ``gnt`` at the write-back's grant, so its next access is granted in the
+cycle after that at the earliest, when the write-back reaches the columns.
+A fixed-path ``sb`` holds its element in the same way from its read until
+its write-back is granted, and a DMA, scheduler or host write-back to that
+element waits.
 
 The 48-cycle bounds leave out the cycles in which the context engine holds
 the banks or takes them in the next cycle. The scheduler waits on a column
@@ -1762,6 +1818,13 @@ Accesses that meet
        its positions
    * - DMA and the host window on one bank
      - served in arrival order, ties to DMA
+   * - host byte write and a fixed-path store or a context row on the same
+       element, from the byte write's grant until its write-back is written
+     - both are written; the element ends with the kernel's or the
+       context row's data under the host's bytes
+   * - host byte write and a DMA write or scheduler store on the same
+       element while the element is held
+     - the DMA write or scheduler store waits for the write-back
    * - two DMA descriptors of different channels on overlapping windows
      - the later push is refused (code 2)
    * - kernel and host push to one channel in one cycle
@@ -1857,8 +1920,13 @@ carry and the loop state. In either case the slot's armed page is then applied
 and its first bundle is fetched. Scalar, vector and predicate registers are
 undefined at a fresh start, as after reset. A switch to the slot queued in
 ``NEXT`` clears ``NEXT``. The switch takes at most 256 cycles from the
-``PREEMPT`` write to the other kernel's first bundle issuing. DMA keeps
-running throughout, and its descriptors keep their windows.
+``PREEMPT`` write to the other kernel's first bundle issuing. The worst case
+is a drain of four scheduler ops of 32 elements on one bank column while
+aged DMA and host-window requests each take one grant in 17 cycles (a byte
+write counting as two grants). It takes 254 cycles: 2 to stop issue, 151 for
+the drain, 4 for the ops behind it to retire, 1 for the bank request
+register, 45 each for the save and the restore, and 6 to the first bundle.
+DMA keeps running throughout, and its descriptors keep their windows.
 
 A saved image stays valid until the slot resumes from it or the host starts
 that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
