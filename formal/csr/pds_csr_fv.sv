@@ -190,8 +190,11 @@ module pds_csr_fv
 
   // MEMORY
   // Each bank is granted in any cycle the harness leaves it free, and its
-  // word comes back the next cycle. Line 0 holds row_ptr in its first 32
-  // bytes, and every other 16-bit element holds its own element address.
+  // word comes back two cycles later, the first of them in the bank request
+  // registers. Line 0 holds row_ptr in its first 32 bytes, and every other
+  // 16-bit element holds its own element address.
+  logic [VM_BANKS-1:0]               req_q = '0;
+  logic [VM_BANKS-1:0][VM_ROW_W-1:0] req_row_q;
   logic [VM_BANKS-1:0]               read_q = '0;
   logic [VM_BANKS-1:0][VM_ROW_W-1:0] read_row_q;
 
@@ -200,8 +203,10 @@ module pds_csr_fv
   assign line.sched_retire = 1'b0;
 
   always_ff @(posedge clk_i) begin
-    read_q     <= line.grant;
-    read_row_q <= line.row;
+    req_q      <= line.grant;
+    req_row_q  <= line.row;
+    read_q     <= req_q;
+    read_row_q <= req_row_q;
   end
 
   always_comb begin

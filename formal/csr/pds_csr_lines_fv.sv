@@ -65,7 +65,10 @@ module pds_csr_lines_fv
 
   // BANKS
   // A bank word holds its own bank row and bank number, and the generation
-  // of the cycle of its grant, read the cycle after the grant.
+  // of the cycle of its grant, read two cycles after the grant (the first
+  // of them in the bank request registers).
+  logic [VM_BANKS-1:0][VM_ROW_W-1:0] req_row_q;
+  logic [VM_BANKS-1:0][3:0]          req_gen_q;
   logic [VM_BANKS-1:0][VM_ROW_W-1:0] read_row_q;
   logic [VM_BANKS-1:0][3:0]          read_gen_q;
 
@@ -74,8 +77,10 @@ module pds_csr_lines_fv
   assign line.sched_retire = 1'b0;
 
   always_ff @(posedge clk_i) begin
-    read_row_q <= line.row;
-    read_gen_q <= {VM_BANKS{gen_q}};
+    req_row_q  <= line.row;
+    req_gen_q  <= {VM_BANKS{gen_q}};
+    read_row_q <= req_row_q;
+    read_gen_q <= req_gen_q;
   end
 
   always_comb begin

@@ -18,6 +18,7 @@ module pds_vlsu_chk
   input logic                            ctx_use,       // a context row on the banks
   input logic                            age_hold,
   input logic                            sched_hold,    // age_hold of a gather kept off the write port
+  input logic                            fixed_hold,    // issue hole between an sb's read and write-back
   input logic [1:0]                      client_aged,
   input logic [1:0]                      client_hold,   // age_hold of each client
 
@@ -25,12 +26,22 @@ module pds_vlsu_chk
   input logic [NCOLS-1:0][VM_ROW_W-1:0]  fixed_row,
   input logic [NCOLS-1:0]                sched_use,
   input logic [NCOLS-1:0]                sched_block,
-  input logic [NCOLS-1:0]                ram_ce,
+  input logic [NCOLS-1:0]                ram_ce,        // arbiter result
   input logic [NCOLS-1:0][VM_ROW_W-1:0]  ram_addr,
   input logic [NCOLS-1:0]                ram_we,
+  input logic [NCOLS-1:0]                col_ce,        // column pins
+  input logic [NCOLS-1:0]                col_we,
   input logic [1:0][NCOLS-1:0]           client_need,
+  input logic [1:0][NCOLS-1:0]           client_we,
+  input logic [1:0][VM_ROW_W-1:0]        client_row,
+  input logic [1:0]                      client_want,
+  input logic [1:0]                      client_wb,
   input logic [1:0]                      client_grant,
-  input logic [1:0][NCOLS-1:0]           merge_use,
+  input logic [2:0]                      hold,          // DMA, host window, fixed-path sb
+  input logic [2:0][NCOLS-1:0]           hold_cols,
+  input logic [2:0][VM_ROW_W-1:0]        hold_row,
+  input logic [NCOLS-1:0]                sched_we,
+  input logic [NCOLS-1:0][VM_ROW_W-1:0]  sched_row,
 
   input logic                            sched_accept,
   input logic                            sched_load,
@@ -58,9 +69,10 @@ module pds_vlsu_chk
 
   assign ctx_busy = ctx_use || ctx_req;
 
+  // A byte write takes two grants, and each is held to the bound.
   always_ff @(posedge clk_i) begin
     for (int x = 0; x < 2; x++) begin
-      if (!rst_ni || !(x == 0 ? dma_req : host_req) || (x == 0 ? dma_gnt : host_gnt)) begin
+      if (!rst_ni || !client_want[x] || client_grant[x]) begin
         waited[x] <= '0;
       end else if (!ctx_busy && waited[x] <= BOUND_W'(WAIT_BOUND)) begin
         waited[x] <= waited[x] + BOUND_W'(1);
@@ -102,8 +114,8 @@ module pds_vlsu_chk
 
   // CLIENT ORDER
   // A CSR line is refused a bank only for the context engine, the fixed
-  // path, a merge write or an aged client on one of its columns. An aged
-  // client's columns are kept from the scheduler.
+  // path or an aged client on one of its columns. An aged client's columns
+  // are kept from the scheduler.
   logic [NCOLS-1:0]    aged_cols;
   logic [NCOLS-1:0]    csr_cols;
   logic [VM_BANKS-1:0] bank_above;
@@ -117,7 +129,7 @@ module pds_vlsu_chk
     end
     for (int b = 0; b < VM_BANKS; b++) begin
       csr_cols[b*VM_COLS +: VM_COLS] = {VM_COLS{csr_grant[b]}};
-      bank_above[b] = ctx_use || ((fixed_use | merge_use[0] | merge_use[1] | aged_cols)
+      bank_above[b] = ctx_use || ((fixed_use | aged_cols)
                                   & (NCOLS'({VM_COLS{1'b1}}) << (b * VM_COLS))) != '0;
     end
   end
@@ -145,7 +157,7 @@ module pds_vlsu_chk
 
   a_ctx_alone: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    ctx_use |-> fixed_use == '0 && sched_use == '0 && client_grant == '0 && merge_use == '0
+    ctx_use |-> fixed_use == '0 && sched_use == '0 && client_grant == '0
   ) else $error("another access on the banks beside a context row");
 
   a_gnt_with_req: assert property (
@@ -156,7 +168,7 @@ module pds_vlsu_chk
   // A client's hole request is registered, so it follows a cycle of waiting.
   a_age_hold_waiting: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    age_hold |-> sched_hold
+    age_hold |-> sched_hold || fixed_hold
                  || (client_hold[0] && $past(dma_req && !dma_gnt))
                  || (client_hold[1] && $past(host_req && !host_gnt))
                  || (csr_hold && $past((csr_want & ~csr_grant) != '0))
@@ -167,14 +179,18 @@ module pds_vlsu_chk
   // a grant or a cycle without a request starts the count again.
   localparam int unsigned HELD_W = $clog2(AGE_LIMIT + 1);
 
+  // The count runs to the client's gnt, so a write-back carries the age of
+  // its read.
   logic [1:0]              client_req;
+  logic [1:0]              client_gnt;
   logic [1:0][HELD_W-1:0]  held;
 
   assign client_req = {host_req, dma_req};
+  assign client_gnt = {host_gnt, dma_gnt};
 
   always_ff @(posedge clk_i) begin
     for (int x = 0; x < 2; x++) begin
-      if (!rst_ni || !client_req[x] || client_grant[x]) begin
+      if (!rst_ni || !client_req[x] || client_gnt[x]) begin
         held[x] <= '0;
       end else if (held[x] < HELD_W'(AGE_LIMIT)) begin
         held[x] <= held[x] + HELD_W'(1);
@@ -192,17 +208,14 @@ module pds_vlsu_chk
 
   // FIXED PATH NEVER REFUSED
   logic [NCOLS-1:0] client_cols;
-  logic [NCOLS-1:0] merge_cols;
   logic             row_ok;
 
   always_comb begin
     client_cols = '0;
-    merge_cols  = '0;
     for (int x = 0; x < 2; x++) begin
       if (client_grant[x]) begin
         client_cols |= client_need[x];
       end
-      merge_cols |= merge_use[x];
     end
 
     row_ok = 1'b1;
@@ -220,9 +233,9 @@ module pds_vlsu_chk
 
   a_one_owner: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    (fixed_use & (sched_use | client_cols | merge_cols | csr_cols)) == '0
-    && (sched_use & (client_cols | merge_cols | csr_cols)) == '0
-    && (csr_cols & (client_cols | merge_cols)) == '0
+    (fixed_use & (sched_use | client_cols | csr_cols)) == '0
+    && (sched_use & (client_cols | csr_cols)) == '0
+    && (csr_cols & client_cols) == '0
     && (client_need[0] & client_need[1] & {NCOLS{&client_grant}}) == '0
   ) else $error("two clients on one bank column");
 
@@ -231,12 +244,47 @@ module pds_vlsu_chk
     (sched_use & sched_block) == '0
   ) else $error("scheduler used a blocked column");
 
+  // HELD ELEMENTS
+  // No client or scheduler write is granted on an element held by another
+  // hold, or by its own client unless it is that client's write-back.
+  logic held_client_write;
+  logic held_sched_write;
+
+  always_comb begin
+    held_client_write = 1'b0;
+    held_sched_write  = 1'b0;
+    for (int y = 0; y < 3; y++) begin
+      for (int x = 0; x < 2; x++) begin
+        if (hold[y] && client_grant[x] && !(x == y && client_wb[x])
+            && (client_need[x] & client_we[x] & hold_cols[y]) != '0 && client_row[x] == hold_row[y]) begin
+          held_client_write = 1'b1;
+        end
+      end
+      for (int k = 0; k < NCOLS; k++) begin
+        if (hold[y] && hold_cols[y][k] && sched_use[k] && sched_we[k] && sched_row[k] == hold_row[y]) begin
+          held_sched_write = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_held_element: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !held_client_write && !held_sched_write
+  ) else $error("write granted on a held element");
+
   // NO WRITE IN RESET
-  // Judged at the reset edges themselves, so this one has no disable.
+  // Judged at the reset edges themselves, so these have no disable. The
+  // column pins and the arbiter's result are both checked.
   a_no_write_in_reset: assert property (
     @(posedge clk_i)
-    !rst_ni |-> (ram_ce & ram_we) == '0
+    !rst_ni |-> (col_ce & col_we) == '0 && (ram_ce & ram_we) == '0
   ) else $error("bank columns written at a clock edge with rst_ni low");
+
+  a_no_access_after_reset: assert property (
+    @(posedge clk_i)
+    $past(!rst_ni) |-> col_ce == '0
+  ) else $error("bank column enabled in the cycle after a reset edge");
 
   // SCHEDULER
   localparam int unsigned SCHED_OPS = 4;
@@ -346,6 +394,7 @@ bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
   .ctx_use          (ctx_use),
   .age_hold         (status.age_hold),
   .sched_hold       (sched_age_hold),
+  .fixed_hold       (fixed_issue_hold),
   .client_aged      (client_aged),
   .client_hold      (client_age_hold),
   .fixed_use        (fixed_use),
@@ -355,9 +404,19 @@ bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
   .ram_ce           (ram_ce),
   .ram_addr         (ram_addr),
   .ram_we           (ram_we),
+  .col_ce           (col_ce),
+  .col_we           (col_we),
   .client_need      (client_need),
+  .client_we        (client_we),
+  .client_row       (client_row),
+  .client_want      (client_want),
+  .client_wb        (client_wb),
   .client_grant     (client_grant),
-  .merge_use        (merge_use),
+  .hold             (hold),
+  .hold_cols        (hold_cols),
+  .hold_row         (hold_row),
+  .sched_we         (sched_we),
+  .sched_row        (sched_row),
   .sched_accept     (sched_op),
   .sched_load       (sched_load),
   .sched_tag        (op.tag),

@@ -9,7 +9,7 @@ interface pds_lsu_status_if;
   logic                   sched_full;    // four scheduler ops in flight
   logic                   sched_empty;   // vsync may pass
   logic                   sched_retire;  // one scheduler entry freed this cycle
-  logic                   age_hold;      // an aged client asks for one issue hole
+  logic                   age_hold;      // an issue hole for an aged client or an sb write-back
 
   modport lsu (
     output gather_busy,

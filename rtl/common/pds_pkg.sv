@@ -356,7 +356,7 @@ package pds_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned LAT_SALU    = 1;
   localparam int unsigned LAT_SMUL    = 3;
-  localparam int unsigned LAT_LOAD    = 4;
+  localparam int unsigned LAT_LOAD    = 5;
   localparam int unsigned LAT_DMAGO   = 4;
   localparam int unsigned LAT_VFMA    = 6;
   localparam int unsigned LAT_VALU_A  = 2;   // logic, add, sub, shifts, moves, predicates

@@ -12,7 +12,7 @@ interface pds_csr_line_if;
 
   // GRANTS AND DATA
   logic [VM_BANKS-1:0]               grant;
-  logic [VM_BANKS-1:0][WORD_W-1:0]   rdata;      // bank words, the cycle after their grant
+  logic [VM_BANKS-1:0][WORD_W-1:0]   rdata;      // bank words, two cycles after their grant
 
   // SCHEDULER ORDER (walk start fence)
   logic [2:0]                        sched_ops;  // ops accepted and not yet completed

@@ -45,7 +45,10 @@ module pds_csr_lines
   logic [CLIENTS-1:0][PTR_W-1:0]         rd_ptr_q;
   logic [GEN_W-1:0]                      gen_q;
 
-  // BANK READS IN FLIGHT (one cycle)
+  // BANK READS IN FLIGHT (grant, then the bank request register, then data)
+  logic [VM_BANKS-1:0]                   req_valid_q;
+  logic [VM_BANKS-1:0][SLOT_W-1:0]       req_slot_q;
+  logic [VM_BANKS-1:0][GEN_W-1:0]        req_gen_q;
   logic [VM_BANKS-1:0]                   rd_valid_q;
   logic [VM_BANKS-1:0][SLOT_W-1:0]       rd_slot_q;
   logic [VM_BANKS-1:0][GEN_W-1:0]        rd_gen_q;
@@ -76,7 +79,7 @@ module pds_csr_lines
       aged[s]    = wait_q[s] >= WAIT_W'(AGE_LIMIT);
       reading[s] = 1'b0;
       for (int b = 0; b < VM_BANKS; b++) begin
-        if (rd_valid_q[b] && rd_slot_q[b] == SLOT_W'(s)) begin
+        if ((rd_valid_q[b] && rd_slot_q[b] == SLOT_W'(s)) || (req_valid_q[b] && req_slot_q[b] == SLOT_W'(s))) begin
           reading[s] = 1'b1;
         end
       end
@@ -174,16 +177,20 @@ module pds_csr_lines
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rd_valid_q <= '0;
+      req_valid_q <= '0;
+      rd_valid_q  <= '0;
     end else begin
-      rd_valid_q <= line.grant & line.want;
+      req_valid_q <= line.grant & line.want;
+      rd_valid_q  <= req_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    rd_slot_q <= pick_slot;
+    req_slot_q <= pick_slot;
+    rd_slot_q  <= req_slot_q;
+    rd_gen_q   <= req_gen_q;
     for (int b = 0; b < VM_BANKS; b++) begin
-      rd_gen_q[b] <= gen_q;
+      req_gen_q[b] <= gen_q;
     end
   end
 
@@ -263,7 +270,7 @@ module pds_csr_lines
 
   assign line.age_hold = age_hold_q;
 
-  assign idle_o = valid_q == '0 && rd_valid_q == '0;
+  assign idle_o = valid_q == '0 && rd_valid_q == '0 && req_valid_q == '0;
 
   logic unused;
   assign unused = ^{line.sched_ops, line.sched_retire};

@@ -33,6 +33,7 @@ module pds_vlsu
   localparam int unsigned AGE_LIMIT = 16;
   localparam int unsigned WAIT_W    = 7;
   localparam int unsigned NCLIENTS  = 2;
+  localparam int unsigned NHOLDS    = NCLIENTS + 1;
 
   // OPERANDS (c+1)
   vop_t  op;
@@ -98,29 +99,50 @@ module pds_vlsu
   assign agu.per_lane = circular;
 
   // BANKS
+  // The arbiter's result goes to the bank request registers, and the columns
+  // are accessed from them a cycle later.
   logic [NCOLS-1:0]                ram_ce;
   logic [NCOLS-1:0]                ram_we;
   logic [NCOLS-1:0][VM_ROW_W-1:0]  ram_addr;
   logic [NCOLS-1:0][VM_COL_W-1:0]  ram_wdata;
+  logic [NCOLS-1:0][1:0]           ram_merge;
+  logic [NCOLS-1:0]                col_ce;
+  logic [NCOLS-1:0]                col_we;
+  logic [NCOLS-1:0][VM_ROW_W-1:0]  col_row;
+  logic [NCOLS-1:0][VM_COL_W-1:0]  col_wdata;
+  logic [NCOLS-1:0]                col_write;
   logic [NCOLS-1:0][VM_COL_W-1:0]  ram_rdata;
 
   for (genvar b = 0; b < VM_BANKS; b++) begin : g_bank
     pds_vlsu_bank u_bank (
-      .clk_i   (clk_i),
-      .ce_i    (ram_ce[b*VM_COLS +: VM_COLS]),
-      .we_i    (ram_we[b*VM_COLS +: VM_COLS]),
-      .addr_i  (ram_addr[b*VM_COLS +: VM_COLS]),
-      .wdata_i (ram_wdata[b*VM_COLS +: VM_COLS]),
-      .rdata_o (ram_rdata[b*VM_COLS +: VM_COLS])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ce_i        (ram_ce[b*VM_COLS +: VM_COLS]),
+      .we_i        (ram_we[b*VM_COLS +: VM_COLS]),
+      .addr_i      (ram_addr[b*VM_COLS +: VM_COLS]),
+      .wdata_i     (ram_wdata[b*VM_COLS +: VM_COLS]),
+      .merge_i     (ram_merge[b*VM_COLS +: VM_COLS]),
+      .req_ce_o    (col_ce[b*VM_COLS +: VM_COLS]),
+      .req_we_o    (col_we[b*VM_COLS +: VM_COLS]),
+      .req_addr_o  (col_row[b*VM_COLS +: VM_COLS]),
+      .req_wdata_o (col_wdata[b*VM_COLS +: VM_COLS]),
+      .rdata_o     (ram_rdata[b*VM_COLS +: VM_COLS])
     );
   end
+
+  assign col_write = col_ce & col_we;
+
+  // HELD ELEMENTS (DMA, host window, fixed-path sb)
+  logic [NHOLDS-1:0]                hold;
+  logic [NHOLDS-1:0][NCOLS-1:0]     hold_cols;
+  logic [NHOLDS-1:0][VM_ROW_W-1:0]  hold_row;
 
   // FIXED PATH
   logic [NCOLS-1:0]                fixed_use;
   logic [NCOLS-1:0]                fixed_we;
   logic [NCOLS-1:0][VM_ROW_W-1:0]  fixed_row;
   logic [NCOLS-1:0][VM_COL_W-1:0]  fixed_wdata;
-  logic                            fixed_next;
+  logic                            fixed_issue_hold;
   logic                            fixed_store;
   tag_t                            fixed_trace_tag;
   vmaddr_t                         fixed_trace_addr;
@@ -146,7 +168,10 @@ module pds_vlsu
     .col_row_o     (fixed_row),
     .col_wdata_o   (fixed_wdata),
     .col_rdata_i   (ram_rdata),
-    .access_next_o (fixed_next),
+    .issue_hold_o  (fixed_issue_hold),
+    .hold_o        (hold[NCLIENTS]),
+    .hold_cols_o   (hold_cols[NCLIENTS]),
+    .hold_row_o    (hold_row[NCLIENTS]),
     .trace_store_o (fixed_store),
     .trace_tag_o   (fixed_trace_tag),
     .trace_addr_o  (fixed_trace_addr),
@@ -222,16 +247,14 @@ module pds_vlsu
   // DMA AND HOST PORTS
   logic [NCLIENTS-1:0]                           client_want;
   logic [NCLIENTS-1:0]                           client_aged;
-  logic [NCLIENTS-1:0]                           client_rmw;
+  logic [NCLIENTS-1:0]                           client_wb;
   logic [NCLIENTS-1:0][WAIT_W-1:0]               client_wait;
   logic [NCLIENTS-1:0][NCOLS-1:0]                client_need;
   logic [NCLIENTS-1:0][NCOLS-1:0]                client_we;
   logic [NCLIENTS-1:0][VM_ROW_W-1:0]             client_row;
   logic [NCLIENTS-1:0][NCOLS-1:0][VM_COL_W-1:0]  client_wdata;
+  logic [NCLIENTS-1:0][NCOLS-1:0][1:0]           client_merge;
   logic [NCLIENTS-1:0]                           client_grant;
-  logic [NCLIENTS-1:0][NCOLS-1:0]                merge_use;
-  logic [NCLIENTS-1:0][VM_ROW_W-1:0]             merge_row;
-  logic [NCLIENTS-1:0][NCOLS-1:0][VM_COL_W-1:0]  merge_wdata;
   logic [NCLIENTS-1:0]                           client_age_hold;
 
   pds_vlsu_port #(
@@ -251,17 +274,21 @@ module pds_vlsu
     .rdata_o       (dma_port.rdata),
     .want_o        (client_want[0]),
     .aged_o        (client_aged[0]),
-    .rmw_o         (client_rmw[0]),
+    .wb_o          (client_wb[0]),
     .wait_o        (client_wait[0]),
     .need_o        (client_need[0]),
     .we_o          (client_we[0]),
     .row_o         (client_row[0]),
     .wdata_o       (client_wdata[0]),
+    .merge_o       (client_merge[0]),
     .grant_i       (client_grant[0]),
-    .merge_use_o   (merge_use[0]),
-    .merge_row_o   (merge_row[0]),
-    .merge_wdata_o (merge_wdata[0]),
+    .hold_o        (hold[0]),
+    .hold_cols_o   (hold_cols[0]),
+    .hold_row_o    (hold_row[0]),
     .col_rdata_i   (ram_rdata),
+    .col_write_i   (col_write),
+    .col_row_i     (col_row),
+    .col_wdata_i   (col_wdata),
     .age_hold_o    (client_age_hold[0])
   );
 
@@ -282,54 +309,62 @@ module pds_vlsu
     .rdata_o       (host_port.rdata),
     .want_o        (client_want[1]),
     .aged_o        (client_aged[1]),
-    .rmw_o         (client_rmw[1]),
+    .wb_o          (client_wb[1]),
     .wait_o        (client_wait[1]),
     .need_o        (client_need[1]),
     .we_o          (client_we[1]),
     .row_o         (client_row[1]),
     .wdata_o       (client_wdata[1]),
+    .merge_o       (client_merge[1]),
     .grant_i       (client_grant[1]),
-    .merge_use_o   (merge_use[1]),
-    .merge_row_o   (merge_row[1]),
-    .merge_wdata_o (merge_wdata[1]),
+    .hold_o        (hold[1]),
+    .hold_cols_o   (hold_cols[1]),
+    .hold_row_o    (hold_row[1]),
     .col_rdata_i   (ram_rdata),
+    .col_write_i   (col_write),
+    .col_row_i     (col_row),
+    .col_wdata_i   (col_wdata),
     .age_hold_o    (client_age_hold[1])
   );
 
   // CSR LINE READS
-  // Bank words go to the engine straight from the banks, the cycle after
+  // Bank words go to the engine straight from the banks, two cycles after
   // their grant.
   for (genvar b = 0; b < VM_BANKS; b++) begin : g_csr_word
     assign csr_line.rdata[b] = ram_rdata[b*VM_COLS +: VM_COLS];
   end
 
-  assign status.age_hold = |client_age_hold || sched_age_hold || csr_line.age_hold;
+  assign status.age_hold = |client_age_hold || sched_age_hold || csr_line.age_hold || fixed_issue_hold;
 
   logic unused_csr_aged;
   assign unused_csr_aged = ^csr_line.aged;
 
   // CONTEXT PORT
   // A context row takes every column at one bank row and is granted at once.
-  // The request is registered and reaches the banks a cycle later, so a
-  // partial-column client write sees it coming, and its data leaves with
-  // rvalid straight from the banks two cycles after the grant. A row granted
-  // in the cycle before a reset is kept off the banks in the reset cycle.
+  // The request is registered before the arbiter, because the saved row is
+  // an OR over every unit. It reaches the columns from the bank request
+  // registers a cycle later, and its data leaves with rvalid straight from
+  // the banks three cycles after the grant. A row granted in the cycle
+  // before a reset is kept off the banks in the reset cycle.
   logic                            ctx_use_q;
   logic                            ctx_use;
   logic                            ctx_we_q;
   logic [VM_ROW_W-1:0]             ctx_row_q;
   logic [NCOLS-1:0][VM_COL_W-1:0]  ctx_wdata_q;
+  logic                            ctx_mac_q;
   logic                            ctx_read_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ctx_use_q  <= 1'b0;
       ctx_we_q   <= 1'b0;
+      ctx_mac_q  <= 1'b0;
       ctx_read_q <= 1'b0;
     end else begin
       ctx_use_q  <= ctx_port.req;
       ctx_we_q   <= ctx_port.req && ctx_port.we;
-      ctx_read_q <= ctx_use_q && !ctx_we_q;
+      ctx_mac_q  <= ctx_use_q && !ctx_we_q;
+      ctx_read_q <= ctx_mac_q;
     end
   end
 
@@ -355,31 +390,31 @@ module pds_vlsu
   // ARBITER
   pds_vlsu_arb #(
     .NCLIENTS (NCLIENTS),
-    .WAIT_W   (WAIT_W)
+    .WAIT_W   (WAIT_W),
+    .NHOLDS   (NHOLDS)
   ) u_arb (
     .clk_i         (clk_i),
     .ctx_use_i     (ctx_use),
     .ctx_we_i      (ctx_we_q),
     .ctx_row_i     (ctx_row_q),
     .ctx_wdata_i   (ctx_wdata_q),
-    .ctx_next_i    (ctx_port.req),
     .fixed_use_i   (fixed_use),
     .fixed_we_i    (fixed_we),
     .fixed_row_i   (fixed_row),
     .fixed_wdata_i (fixed_wdata),
-    .fixed_next_i  (fixed_next),
     .want_i        (client_want),
     .aged_i        (client_aged),
-    .rmw_i         (client_rmw),
+    .wb_i          (client_wb),
     .wait_i        (client_wait),
     .need_i        (client_need),
     .we_i          (client_we),
     .row_i         (client_row),
     .wdata_i       (client_wdata),
-    .merge_use_i   (merge_use),
-    .merge_row_i   (merge_row),
-    .merge_wdata_i (merge_wdata),
+    .merge_i       (client_merge),
     .grant_o       (client_grant),
+    .hold_i        (hold),
+    .hold_cols_i   (hold_cols),
+    .hold_row_i    (hold_row),
     .sched_block_o (sched_block),
     .sched_use_i   (sched_use),
     .sched_we_i    (sched_we),
@@ -391,7 +426,8 @@ module pds_vlsu
     .ram_ce_o      (ram_ce),
     .ram_we_o      (ram_we),
     .ram_addr_o    (ram_addr),
-    .ram_wdata_o   (ram_wdata)
+    .ram_wdata_o   (ram_wdata),
+    .ram_merge_o   (ram_merge)
   );
 
   // LS WRITE PORT AND STORE TRACE

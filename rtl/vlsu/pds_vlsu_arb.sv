@@ -1,10 +1,11 @@
-// Per-column bank arbiter: context rows, fixed path, merge writes, aged clients, CSR lines, scheduler, then DMA and host.
+// Per-column bank arbiter: context rows, fixed path, aged clients, CSR lines, scheduler, then DMA and host.
 module pds_vlsu_arb
   import pds_pkg::*;
 #(
   parameter int unsigned NCLIENTS = 2,          // 0 DMA, 1 host window
   parameter int unsigned WAIT_W   = 7,
-  parameter int unsigned NCOLS    = VM_BANKS * VM_COLS
+  parameter int unsigned NCOLS    = VM_BANKS * VM_COLS,
+  parameter int unsigned NHOLDS   = NCLIENTS + 1     // one a client, then the fixed path's sb
 ) (
   input  logic                                          clk_i,
 
@@ -13,28 +14,29 @@ module pds_vlsu_arb
   input  logic                                          ctx_we_i,
   input  logic [VM_ROW_W-1:0]                           ctx_row_i,
   input  logic [NCOLS-1:0][VM_COL_W-1:0]                ctx_wdata_i,
-  input  logic                                          ctx_next_i,     // a context row uses the banks next cycle
 
   // fixed path
   input  logic [NCOLS-1:0]                              fixed_use_i,
   input  logic [NCOLS-1:0]                              fixed_we_i,
   input  logic [NCOLS-1:0][VM_ROW_W-1:0]                fixed_row_i,
   input  logic [NCOLS-1:0][VM_COL_W-1:0]                fixed_wdata_i,
-  input  logic                                          fixed_next_i,
 
   // clients
   input  logic [NCLIENTS-1:0]                           want_i,
   input  logic [NCLIENTS-1:0]                           aged_i,
-  input  logic [NCLIENTS-1:0]                           rmw_i,
+  input  logic [NCLIENTS-1:0]                           wb_i,           // the request is a byte write-back
   input  logic [NCLIENTS-1:0][WAIT_W-1:0]               wait_i,
   input  logic [NCLIENTS-1:0][NCOLS-1:0]                need_i,
   input  logic [NCLIENTS-1:0][NCOLS-1:0]                we_i,
   input  logic [NCLIENTS-1:0][VM_ROW_W-1:0]             row_i,
   input  logic [NCLIENTS-1:0][NCOLS-1:0][VM_COL_W-1:0]  wdata_i,
-  input  logic [NCLIENTS-1:0][NCOLS-1:0]                merge_use_i,
-  input  logic [NCLIENTS-1:0][VM_ROW_W-1:0]             merge_row_i,
-  input  logic [NCLIENTS-1:0][NCOLS-1:0][VM_COL_W-1:0]  merge_wdata_i,
+  input  logic [NCLIENTS-1:0][NCOLS-1:0][1:0]           merge_i,
   output logic [NCLIENTS-1:0]                           grant_o,
+
+  // held elements, waited on by DMA, host and scheduler writes
+  input  logic [NHOLDS-1:0]                             hold_i,
+  input  logic [NHOLDS-1:0][NCOLS-1:0]                  hold_cols_i,
+  input  logic [NHOLDS-1:0][VM_ROW_W-1:0]               hold_row_i,
 
   // scheduler
   output logic [NCOLS-1:0]                              sched_block_o,
@@ -48,11 +50,12 @@ module pds_vlsu_arb
   input  logic [VM_BANKS-1:0][VM_ROW_W-1:0]             csr_row_i,
   output logic [VM_BANKS-1:0]                           csr_grant_o,
 
-  // bank columns
+  // bank request registers
   output logic [NCOLS-1:0]                              ram_ce_o,
   output logic [NCOLS-1:0]                              ram_we_o,
   output logic [NCOLS-1:0][VM_ROW_W-1:0]                ram_addr_o,
-  output logic [NCOLS-1:0][VM_COL_W-1:0]                ram_wdata_o
+  output logic [NCOLS-1:0][VM_COL_W-1:0]                ram_wdata_o,
+  output logic [NCOLS-1:0][1:0]                         ram_merge_o
 );
 
   // Client x goes before client y on a shared column when it has waited longer,
@@ -62,22 +65,44 @@ module pds_vlsu_arb
     return (waits[x] > waits[y]) || (waits[x] == waits[y] && x < y);
   endfunction
 
-  // FIXED PATH AND MERGE WRITES
+  // HELD ELEMENTS
+  // A client write to a held element waits, except the write-back of the
+  // client's own hold. A scheduler store to one is blocked on its column.
+  // The scheduler's row comes from its request registers, so the block
+  // does not loop back into its pick.
+  logic [NCLIENTS-1:0] held_write;
+  logic [NCOLS-1:0]    sched_held;
+
+  always_comb begin
+    for (int x = 0; x < NCLIENTS; x++) begin
+      held_write[x] = 1'b0;
+      for (int y = 0; y < NHOLDS; y++) begin
+        if (hold_i[y] && !(y == x && wb_i[x]) && (need_i[x] & we_i[x] & hold_cols_i[y]) != '0
+            && row_i[x] == hold_row_i[y]) begin
+          held_write[x] = 1'b1;
+        end
+      end
+    end
+
+    for (int k = 0; k < NCOLS; k++) begin
+      sched_held[k] = 1'b0;
+      for (int y = 0; y < NHOLDS; y++) begin
+        if (hold_i[y] && hold_cols_i[y][k] && hold_row_i[y] == sched_row_i[k]) begin
+          sched_held[k] = sched_we_i[k];
+        end
+      end
+    end
+  end
+
+  // FIXED PATH
   logic [NCOLS-1:0] taken_fixed;
   logic [NCLIENTS-1:0] ready;
 
-  always_comb begin
-    taken_fixed = fixed_use_i;
-    for (int x = 0; x < NCLIENTS; x++) begin
-      taken_fixed |= merge_use_i[x];
-    end
+  assign taken_fixed = fixed_use_i;
 
-    // A partial-column write reads now and writes next cycle, so it waits
-    // until the fixed path and the context engine are known to leave the
-    // banks alone next cycle.
+  always_comb begin
     for (int x = 0; x < NCLIENTS; x++) begin
-      ready[x] = want_i[x] && !ctx_use_i && (need_i[x] & taken_fixed) == '0
-                 && !(rmw_i[x] && (fixed_next_i || ctx_next_i));
+      ready[x] = want_i[x] && !ctx_use_i && (need_i[x] & taken_fixed) == '0 && !held_write[x];
     end
   end
 
@@ -145,7 +170,7 @@ module pds_vlsu_arb
   end
 
   assign taken_csr_lines = taken_aged | csr_cols;
-  assign sched_block_o   = taken_fixed | aged_cols | csr_cols | {NCOLS{ctx_use_i}};
+  assign sched_block_o   = taken_fixed | aged_cols | csr_cols | sched_held | {NCOLS{ctx_use_i}};
 
   // SCHEDULER
   logic [NCOLS-1:0] taken_csr;
@@ -177,11 +202,13 @@ module pds_vlsu_arb
       logic                client_we;
       logic [VM_ROW_W-1:0] client_row;
       logic [VM_COL_W-1:0] client_wdata;
+      logic [1:0]          client_merge;
 
       ram_ce_o[k]    = 1'b0;
       ram_we_o[k]    = 1'b0;
       ram_addr_o[k]  = '0;
       ram_wdata_o[k] = '0;
+      ram_merge_o[k] = '0;
 
       if (csr_grant_o[k / VM_COLS]) begin
         ram_ce_o[k]    = 1'b1;
@@ -193,15 +220,6 @@ module pds_vlsu_arb
         ram_we_o[k]    = sched_we_i[k];
         ram_addr_o[k]  = sched_row_i[k];
         ram_wdata_o[k] = sched_wdata_i[k];
-      end
-
-      for (int x = NCLIENTS - 1; x >= 0; x--) begin
-        if (merge_use_i[x][k]) begin
-          ram_ce_o[k]    = 1'b1;
-          ram_we_o[k]    = 1'b1;
-          ram_addr_o[k]  = merge_row_i[x];
-          ram_wdata_o[k] = merge_wdata_i[x][k];
-        end
       end
 
       if (fixed_use_i[k]) begin
@@ -216,12 +234,14 @@ module pds_vlsu_arb
       client_we    = 1'b0;
       client_row   = '0;
       client_wdata = '0;
+      client_merge = '0;
       for (int x = NCLIENTS - 1; x >= 0; x--) begin
         if (grant_o[x] && need_i[x][k]) begin
           client_hit   = 1'b1;
           client_we    = we_i[x][k];
           client_row   = row_i[x];
           client_wdata = wdata_i[x][k];
+          client_merge = merge_i[x][k];
         end
       end
 
@@ -230,6 +250,7 @@ module pds_vlsu_arb
         ram_we_o[k]    = client_we;
         ram_addr_o[k]  = client_row;
         ram_wdata_o[k] = client_wdata;
+        ram_merge_o[k] = client_merge;
       end
 
       // The context engine runs only while the core is drained, so the fixed
@@ -239,6 +260,7 @@ module pds_vlsu_arb
         ram_we_o[k]    = ctx_we_i;
         ram_addr_o[k]  = ctx_row_i;
         ram_wdata_o[k] = ctx_wdata_i[k];
+        ram_merge_o[k] = '0;
       end
     end
   end

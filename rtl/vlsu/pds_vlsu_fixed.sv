@@ -24,7 +24,12 @@ module pds_vlsu_fixed
   output logic [NCOLS-1:0][VM_ROW_W-1:0]  col_row_o,
   output logic [NCOLS-1:0][VM_COL_W-1:0]  col_wdata_o,
   input  logic [NCOLS-1:0][VM_COL_W-1:0]  col_rdata_i,
-  output logic                            access_next_o,   // fixed path may use the banks next cycle
+
+  // sb in flight: issue hole and the element held from its read to its write-back
+  output logic                            issue_hold_o,
+  output logic                            hold_o,
+  output logic [NCOLS-1:0]                hold_cols_o,
+  output logic [VM_ROW_W-1:0]             hold_row_o,
 
   // store trace (c+2)
   output logic                            trace_store_o,
@@ -33,7 +38,7 @@ module pds_vlsu_fixed
   output logic [VBYTES-1:0][7:0]          trace_data_o,
   output logic [VBYTES-1:0]               trace_be_o,
 
-  // load results (c+4)
+  // load results (c+5)
   output logic                            vrf_we_o,
   output ridx_t                           vrf_addr_o,
   output vreg_t                           vrf_data_o,
@@ -182,8 +187,6 @@ module pds_vlsu_fixed
     end
   end
 
-  assign access_next_o = rr.valid || (acc_q.valid && acc_q.merge);
-
   logic [NCOLS-1:0][VM_COL_W-1:0]  acc_col_wdata;
 
   always_comb begin
@@ -210,10 +213,26 @@ module pds_vlsu_fixed
     end
   end
 
-  // READ STAGE (c+3)
+  // MACRO STAGE (c+3)
+  // The bank request registers present the access to the columns.
+  stage_t     mac_q;
+  logic [7:0] mac_byte_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mac_q <= '0;
+    end else begin
+      mac_q <= acc_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mac_byte_q <= acc_data_q[7:0];
+  end
+
+  // READ STAGE (c+4)
   stage_t              rd_q;
   logic [7:0]          rd_byte_q;
-  logic [NCOLS-1:0]    rd_cols_q;
   vreg_t               rd_data;
   logic [VM_COL_W-1:0] merge_col;
 
@@ -221,12 +240,12 @@ module pds_vlsu_fixed
     if (!rst_ni) begin
       rd_q <= '0;
     end else begin
-      rd_q <= acc_q;
+      rd_q <= mac_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    rd_byte_q <= acc_data_q[7:0];
+    rd_byte_q <= mac_byte_q;
   end
 
   always_comb begin
@@ -240,43 +259,68 @@ module pds_vlsu_fixed
     end else begin
       merge_col[7:0]  = rd_byte_q;
     end
-
-    rd_cols_q = '0;
-    rd_cols_q[rd_q.addr[COL_IDX:1]] = rd_q.valid && rd_q.merge && rd_q.lanes[0];
   end
 
-  // BANK REQUESTS
-  // The sb merge write in c+3 never meets an access of the next bundle,
-  // because decode holds issue for the cycle after a bundle holding sb.
-  // The access stage still holds its op in the reset cycle, so the column
-  // requests are gated by the reset, and the store is never written.
-  always_comb begin
-    for (int k = 0; k < NCOLS; k++) begin
-      col_use_o[k]   = rst_ni && (acc_use_q[k] || rd_cols_q[k]);
-      col_we_o[k]    = rd_cols_q[k] || (acc_q.store && !acc_q.merge);
-      col_row_o[k]   = rd_cols_q[k] ? rd_q.addr[VM_ADDR_W-1:COL_IDX+1] : acc_col_row_q[k];
-      col_wdata_o[k] = rd_cols_q[k] ? merge_col : acc_col_wdata[k];
-    end
-  end
-
-  // WRITE-BACK STAGE (c+4)
+  // WRITE-BACK STAGE (c+5)
+  // Load results leave here, and an sb writes its merged element back.
   /* verilator lint_off UNUSEDSIGNAL */ // the store flags are always clear here
-  stage_t wb_q;
+  stage_t              wb_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  vreg_t  wb_data_q;
+  vreg_t               wb_data_q;
+  logic                sb_wb_q;
+  logic [VM_COL_W-1:0] sb_data_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      wb_q <= '0;
+      wb_q    <= '0;
+      sb_wb_q <= 1'b0;
     end else begin
       wb_q <= rd_q;
       wb_q.valid <= rd_q.valid && !rd_q.store;
+      sb_wb_q    <= rd_q.valid && rd_q.merge && rd_q.lanes[0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rd_q.valid && !rd_q.store) begin
       wb_data_q <= rd_data;
+    end
+    if (rd_q.valid && rd_q.merge) begin
+      sb_data_q <= merge_col;
+    end
+  end
+
+  // SB HOLD
+  // The write-back in c+5 never meets an access of a later bundle, because
+  // decode holds issue in c+1 for the sb and in c+2 and c+3 for this path.
+  // Between the read and the write-back the element is held against client
+  // and scheduler writes, which would otherwise be lost under the merge.
+  logic [COL_IDX-1:0] hold_col;
+
+  always_comb begin
+    issue_hold_o = (acc_q.valid && acc_q.merge) || (mac_q.valid && mac_q.merge);
+
+    hold_o      = (mac_q.valid && mac_q.merge && mac_q.lanes[0]) || (rd_q.valid && rd_q.merge && rd_q.lanes[0]);
+    hold_col    = (mac_q.valid && mac_q.merge) ? mac_q.addr[COL_IDX:1] : rd_q.addr[COL_IDX:1];
+    hold_row_o  = (mac_q.valid && mac_q.merge) ? mac_q.addr[VM_ADDR_W-1:COL_IDX+1] : rd_q.addr[VM_ADDR_W-1:COL_IDX+1];
+    hold_cols_o = '0;
+    hold_cols_o[hold_col] = 1'b1;
+  end
+
+  // BANK REQUESTS
+  // The access stage still holds its op in the reset cycle, so the column
+  // requests are gated by the reset, and the store is never written.
+  logic [NCOLS-1:0] sb_cols;
+
+  always_comb begin
+    sb_cols = '0;
+    sb_cols[wb_q.addr[COL_IDX:1]] = sb_wb_q;
+
+    for (int k = 0; k < NCOLS; k++) begin
+      col_use_o[k]   = rst_ni && (acc_use_q[k] || sb_cols[k]);
+      col_we_o[k]    = sb_cols[k] || (acc_q.store && !acc_q.merge);
+      col_row_o[k]   = sb_cols[k] ? wb_q.addr[VM_ADDR_W-1:COL_IDX+1] : acc_col_row_q[k];
+      col_wdata_o[k] = sb_cols[k] ? sb_data_q : acc_col_wdata[k];
     end
   end
 

@@ -221,6 +221,7 @@ module pds_vlsu_sched
   pmask_t [SCHED_OPS-1:0]             wait_q;
   pmask_t [SCHED_OPS-1:0]             flight_q;
   pmask_t [SCHED_OPS-1:0]             reading_q;
+  pmask_t [SCHED_OPS-1:0]             served_q;   // at the columns, read data next cycle
   vreg_t  [SCHED_OPS-1:0]             gdata_q;
   logic [NCOLS-1:0]                   req_q;
   logic [NCOLS-1:0]                   req_we_q;
@@ -277,12 +278,14 @@ module pds_vlsu_sched
       wait_q    <= '0;
       flight_q  <= '0;
       reading_q <= '0;
+      served_q  <= '0;
       req_q     <= '0;
     end else begin
       for (int e = 0; e < SCHED_OPS; e++) begin
         wait_q[e]    <= wait_q[e] & ~taken[e];
         flight_q[e]  <= (flight_q[e] & ~served[e]) | taken[e];
-        reading_q[e] <= ent_load_q[e] ? served[e] : '0;
+        served_q[e]  <= ent_load_q[e] ? served[e] : '0;
+        reading_q[e] <= served_q[e];
       end
 
       if (prep_done) begin
@@ -344,7 +347,7 @@ module pds_vlsu_sched
   logic head_done;
 
   assign head_done = ent_valid_q[head_q] && ready_q[head_q] && wait_q[head_q] == '0
-                     && flight_q[head_q] == '0 && reading_q[head_q] == '0;
+                     && flight_q[head_q] == '0 && reading_q[head_q] == '0 && served_q[head_q] == '0;
   assign retire    = head_done && !(ent_load_q[head_q] && vrf_busy_i);
 
   // A gather kept off the port by fixed-path loads asks decode for a hole

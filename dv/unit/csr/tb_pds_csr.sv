@@ -128,11 +128,14 @@ module tb_pds_csr;
 
   // Each bank is free in a cycle with grant_pct percent, and a fixed-path
   // access holds a run of nine banks in a cycle with store_pct percent.
-  // Bank words come back the cycle after their grant.
+  // Bank words come back two cycles after their grant, the first of them
+  // in the bank request registers.
   int unsigned                        grant_pct;
   int unsigned                        store_pct;
   logic [VM_BANKS-1:0]                read_q;
   logic [VM_BANKS-1:0][VM_ROW_W-1:0]  read_row_q;
+  logic [VM_BANKS-1:0]                data_q;
+  logic [VM_BANKS-1:0][VM_ROW_W-1:0]  data_row_q;
   longint                             reads;       // bank words granted
   longint                             line_waits;  // cycles a wanted bank was refused
 
@@ -144,9 +147,9 @@ module tb_pds_csr;
 
     for (int b = 0; b < VM_BANKS; b++) begin
       line.rdata[b] = '0;
-      if (read_q[b]) begin
+      if (data_q[b]) begin
         for (int k = 0; k < 8; k++) begin
-          line.rdata[b][8*k +: 8] = rd8(longint'(read_row_q[b]) * LINE_BYTES + b * 8 + k);
+          line.rdata[b][8*k +: 8] = rd8(longint'(data_row_q[b]) * LINE_BYTES + b * 8 + k);
         end
       end
       blocked[b] = !chance(grant_pct);
@@ -158,6 +161,8 @@ module tb_pds_csr;
       end
     end
     line.grant = line.want & ~blocked;
+    data_q     = read_q;
+    data_row_q = read_row_q;
     read_q     = line.grant;
     read_row_q = line.row;
     reads      += $countones(line.grant);
@@ -455,6 +460,7 @@ module tb_pds_csr;
   always @(negedge clk) begin
     if (!rst_n) begin
       read_q         = '0;
+      data_q         = '0;
       line.grant     = '0;
       line.rdata     = '0;
       idx_pop        = 1'b0;
@@ -1269,6 +1275,7 @@ module tb_pds_csr;
     reads          = 0;
     line_waits     = 0;
     read_q         = '0;
+    data_q         = '0;
     line.sched_ops    = '0;
     line.sched_retire = 1'b0;
     resume         = 1'b0;

@@ -428,7 +428,8 @@ module tb_pds_ctrl #(
   end
 
   // VECTOR MEMORY STAND-IN
-  // Grants after zero to three cycles and returns read data one to three
+  // Grants after zero to three cycles, which covers a byte write's gnt at its
+  // write-back three cycles after the read, and returns read data two to four
   // cycles after the grant.
   logic [31:0] vm_mem [logic [15:0]];
   int          vm_wait;
@@ -556,21 +557,26 @@ module tb_pds_ctrl #(
   endtask
 
   // CONTEXT AREA STAND-IN
-  // The arbiter's context port: granted at once, read data two cycles later.
+  // The arbiter's context port: granted at once, read data three cycles later.
   ctx_row_t ctx_mem [NUM_KSLOTS][CTX_IMAGE_ROWS];
   logic     ctx_mem_read_q;
+  logic     ctx_mem_read2_q;
   ctx_row_t ctx_mem_data_q;
+  ctx_row_t ctx_mem_data2_q;
 
   assign vm_ctx.gnt = vm_ctx.req;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctx_mem_read_q <= 1'b0;
-      vm_ctx.rvalid  <= 1'b0;
+      ctx_mem_read_q  <= 1'b0;
+      ctx_mem_read2_q <= 1'b0;
+      vm_ctx.rvalid   <= 1'b0;
     end else begin
-      ctx_mem_read_q <= vm_ctx.req && !vm_ctx.we;
-      vm_ctx.rvalid  <= ctx_mem_read_q;
-      vm_ctx.rdata   <= ctx_mem_data_q;
+      ctx_mem_read_q  <= vm_ctx.req && !vm_ctx.we;
+      ctx_mem_read2_q <= ctx_mem_read_q;
+      ctx_mem_data2_q <= ctx_mem_data_q;
+      vm_ctx.rvalid   <= ctx_mem_read2_q;
+      vm_ctx.rdata    <= ctx_mem_data2_q;
       if (vm_ctx.req) begin
         int unsigned slot;
         int unsigned row;

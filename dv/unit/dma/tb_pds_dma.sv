@@ -338,6 +338,9 @@ module tb_pds_dma;
   end
 
   // VECTOR-MEMORY STAND-IN
+  // Read data comes back with rvalid VM_READ_CYCLES or more after the grant.
+  localparam int unsigned VM_READ_CYCLES = 2;
+
   logic [127:0] vm_mem [VM_LINES];
   logic         vm_gnt_en;
   typedef struct {
@@ -370,7 +373,7 @@ module tb_pds_dma;
       end else if (mem_rst_n) begin
         vm_read_t r;
         r.data = vm_mem[vm.addr[VM_ADDR_W-1:4]];
-        r.ready_at = cycle + 1 + draw() % (vm_delay_max + 1);
+        r.ready_at = cycle + VM_READ_CYCLES - 1 + draw() % (vm_delay_max + 1);
         if (r.ready_at < vm_last_ready) begin
           r.ready_at = vm_last_ready;
         end

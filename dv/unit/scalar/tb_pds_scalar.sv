@@ -13,7 +13,7 @@ module tb_pds_scalar;
   localparam int unsigned FLAGS_LSB   = CTX_CORE_FP_LSB + 32;
   localparam int unsigned ROW_SREG    = int'(CTX_ROW_SREG);
   localparam int unsigned ROW_CORE    = int'(CTX_ROW_CORE);
-  localparam int unsigned LS_LOAD_LAT = 4;
+  localparam int unsigned LS_LOAD_LAT = 5;
 
   // Writer classes for the bypass distance count
   localparam int unsigned CLASSES     = 5;       // S ALU, S multiply, dma.go, LS load, ALU extract

@@ -7,6 +7,14 @@ module tb_pds_vlsu;
   localparam int unsigned AGE_LIMIT  = 16;
   localparam int unsigned WATCHDOG   = 500000;     // about ten times a passing run
 
+  // Latencies of the specification, counted from the cycle an op is on the
+  // issue bus or a client is granted
+  localparam int unsigned LOAD_BUNDLES  = 5;         // fixed-path loads
+  localparam int unsigned SB_QUIET      = 3;         // cycles with no issue after sb
+  localparam int unsigned READ_CYCLES   = 2;         // DMA or host read, grant to rvalid
+  localparam int unsigned CTX_CYCLES    = 3;         // context row read, request to rvalid
+  localparam int unsigned MERGE_CYCLES  = 3;         // byte write, read grant to write-back request
+
   // Test regions: fixed path, scheduler, DMA and host window
   localparam int unsigned REGION_FIXED = 32'h00000;
   localparam int unsigned REGION_SCHED = 32'h10000;
@@ -272,7 +280,7 @@ module tb_pds_vlsu;
       @(negedge clk);
     end
     issue.op  = op;
-    next_free = (op.op == LS_SB) ? cyc + 2 : cyc + 1;
+    next_free = (op.op == LS_SB) ? cyc + 1 + SB_QUIET : cyc + 1;
   endtask
 
   always @(posedge clk) begin
@@ -332,7 +340,7 @@ module tb_pds_vlsu;
     end
     e.addr    = vd;
     e.lane_en = lanes;
-    e.due     = cyc + 3;
+    e.due     = cyc + LOAD_BUNDLES - 1;
     for (int i = 0; i < LANES16; i++) begin
       e.data[i*16 +: 16] = model_half(addr + 2 * i);
     end
@@ -400,7 +408,7 @@ module tb_pds_vlsu;
       half       = model_half(a);
       byte_value = model[a];
       e.addr = 5'd4;
-      e.due  = cyc + 3;
+      e.due  = cyc + LOAD_BUNDLES - 1;
       unique case (code)
         LS_LB:   e.data = {{24{byte_value[7]}}, byte_value};
         LS_LBU:  e.data = {24'b0, byte_value};
@@ -719,7 +727,8 @@ module tb_pds_vlsu;
 
   // DMA AND HOST DRIVERS
   // A write takes effect in the model at its grant, and read data is
-  // expected from the model at the grant.
+  // expected from the model at the grant. A byte write is granted to the
+  // client at its write-back.
   int unsigned max_wait [2];
 
   // Writes the model's bytes of a range into memory through the DMA port, 16 a grant.
@@ -769,6 +778,7 @@ module tb_pds_vlsu;
     end
     @(negedge clk);
     vm_dma.req = 1'b0;
+    repeat (READ_CYCLES - 1) @(negedge clk);
     #1;
     if (!we) begin
       check(vm_dma.rvalid && vm_dma.rdata == expected,
@@ -807,6 +817,7 @@ module tb_pds_vlsu;
     end
     @(negedge clk);
     vm_host.req = 1'b0;
+    repeat (READ_CYCLES - 1) @(negedge clk);
     #1;
     if (!we) begin
       check(vm_host.rvalid && vm_host.rdata == expected,
@@ -816,12 +827,30 @@ module tb_pds_vlsu;
 
   // WRITE TIMING
   // With the banks otherwise idle, a DMA or host write is granted at once.
-  // A write of whole columns writes them in its grant cycle, and the same
-  // port's read of those bytes is granted in the next cycle. A write with a
-  // partial column writes all its columns, merged, in the cycle after its
-  // grant, and the read is granted a cycle later. The bank write enables
-  // are compared with the columns expected in each cycle.
+  // The arbiter's result of each cycle is compared with the columns expected
+  // of it, and so are the column pins a cycle later. A write of whole
+  // columns reaches them in the cycle after its grant, and the same port's
+  // read of those bytes is granted in that cycle. A byte write reads its
+  // columns, asks for the write-back three cycles after the grant and is
+  // granted to the client there, on idle banks at once. The read follows in
+  // the next cycle and returns the merged bytes.
   int unsigned timed_writes [2];
+
+  function automatic logic [63:0] arb_written();
+    return u_dut.ram_ce & u_dut.ram_we;
+  endfunction
+
+  function automatic logic [63:0] arb_read();
+    return u_dut.ram_ce & ~u_dut.ram_we;
+  endfunction
+
+  function automatic logic [63:0] pins_written();
+    return u_dut.col_ce & u_dut.col_we;
+  endfunction
+
+  function automatic logic [63:0] pins_read();
+    return u_dut.col_ce & ~u_dut.col_we;
+  endfunction
 
   task automatic write_then_read(input int unsigned port, input logic partial);
     int unsigned         bytes;
@@ -829,7 +858,6 @@ module tb_pds_vlsu;
     logic [127:0]        wdata;
     logic [15:0]         strb;
     logic [63:0]         cols;
-    logic [63:0]         written;
     logic [127:0]        expected;
     logic                granted;
     logic                is_partial;
@@ -863,7 +891,7 @@ module tb_pds_vlsu;
     end
     check(is_partial == partial, "write timing: strobe drawn wrong");
 
-    // write, granted in its first cycle
+    // write, presented on idle banks
     @(negedge clk);
     if (port == 0) begin
       vm_dma.req   = 1'b1;
@@ -880,11 +908,34 @@ module tb_pds_vlsu;
     end
     #1;
     granted = (port == 0) ? vm_dma.gnt : vm_host.gnt;
-    written = u_dut.ram_ce & u_dut.ram_we;
-    check(granted, $sformatf("port %0d write to %h not granted on idle banks", port, a));
-    check(written == (partial ? '0 : cols),
-          $sformatf("port %0d %s write to %h: columns %h written in the grant cycle, expected %h", port,
-                    form, a, written, partial ? '0 : cols));
+    check(granted == !partial, $sformatf("port %0d %s write to %h: gnt %0d in its first cycle", port, form, a,
+                                         granted));
+    check(arb_written() == (partial ? '0 : cols) && arb_read() == (partial ? cols : '0),
+          $sformatf("port %0d %s write to %h: arbiter writes %h, reads %h in the grant cycle", port, form, a,
+                    arb_written(), arb_read()));
+
+    // a byte write reads, then asks for its write-back
+    if (partial) begin
+      for (int n = 1; n <= MERGE_CYCLES; n++) begin
+        @(negedge clk);
+        #1;
+        granted = (port == 0) ? vm_dma.gnt : vm_host.gnt;
+        if (n == 1) begin
+          check(pins_read() == cols && pins_written() == '0,
+                $sformatf("port %0d byte write to %h: pins read %h, write %h after the grant", port, a,
+                          pins_read(), pins_written()));
+        end
+        if (n < MERGE_CYCLES) begin
+          check(!granted && arb_written() == '0,
+                $sformatf("port %0d byte write to %h: gnt %0d, arbiter writes %h %0d cycles after the read",
+                          port, a, granted, arb_written(), n));
+        end else begin
+          check(granted && arb_written() == cols,
+                $sformatf("port %0d byte write to %h: write-back gnt %0d, arbiter writes %h, expected %h",
+                          port, a, granted, arb_written(), cols));
+        end
+      end
+    end
     for (int i = 0; i < bytes; i++) begin
       if (strb[i]) model[a + i] = wdata[8*i +: 8];
       expected[8*i +: 8] = model[a + i];
@@ -899,22 +950,14 @@ module tb_pds_vlsu;
     end
     #1;
     granted = (port == 0) ? vm_dma.gnt : vm_host.gnt;
-    written = u_dut.ram_ce & u_dut.ram_we;
-    check(written == (partial ? cols : '0),
-          $sformatf("port %0d %s write to %h: columns %h written in the next cycle, expected %h", port,
-                    form, a, written, partial ? cols : '0));
-    check(granted == !partial, $sformatf("port %0d read after a %s write granted %s", port,
-                                         form, granted ? "at once" : "a cycle late"));
-    if (!granted) begin
-      @(negedge clk);
-      #1;
-      granted = (port == 0) ? vm_dma.gnt : vm_host.gnt;
-      check(granted, $sformatf("port %0d read after a partial write not granted two cycles after it", port));
-    end
+    check(pins_written() == cols,
+          $sformatf("port %0d %s write to %h: pins write %h, expected %h", port, form, a, pins_written(), cols));
+    check(granted, $sformatf("port %0d read after a %s write not granted at once", port, form));
 
     @(negedge clk);
     vm_dma.req  = 1'b0;
     vm_host.req = 1'b0;
+    repeat (READ_CYCLES - 1) @(negedge clk);
     #1;
     if (port == 0) begin
       check(vm_dma.rvalid && vm_dma.rdata == expected,
@@ -934,6 +977,288 @@ module tb_pds_vlsu;
     end
     check(timed_writes[0] > 0 && timed_writes[1] > 0, "write timing: a port was never drawn");
     $display("  %0d DMA and %0d host writes timed, each followed by a read", timed_writes[0], timed_writes[1]);
+  endtask
+
+  // BYTE WRITE MEETING OTHER WRITES
+  // A host byte write is presented on idle banks in cycle t, and a
+  // fixed-path store, a context row, a DMA beat or a scheduler store reaches
+  // the arbiter for the same element in cycle t+d. From d = 1 the element is
+  // held, and d = 3 is the write-back's own request. A fixed-path store or a
+  // context row (d = 0 to 3) ends under the host's byte. A DMA beat or a
+  // scheduler store (d = 1 to 3) waits and ends over it. The element is read
+  // back through the fixed path. The monitors show that each kind met the
+  // hold in its own way, so the cases are not vacuous.
+  typedef enum int {
+    MEET_FIXED,
+    MEET_CTX,
+    MEET_DMA,
+    MEET_SCHED
+  } meet_e;
+
+  int unsigned meet_merged;       // fixed or context writes at the pins of the held element
+  int unsigned meet_dma_waits;    // DMA writes kept off the held element
+  int unsigned meet_sched_waits;  // scheduler stores kept off the held element
+  int unsigned free_dma_grants;   // DMA writes granted on other rows of a held column
+  int unsigned free_sched_grants; // scheduler stores granted on other rows of a held column
+  int unsigned sched_lead;        // cycles from a lone scatter on the issue bus to its grant
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.hold[1]) begin
+      for (int k = 0; k < VM_BANKS * VM_COLS; k++) begin
+        if (u_dut.hold_cols[1][k]) begin
+          if (u_dut.col_write[k] && u_dut.col_row[k] == u_dut.hold_row[1]) meet_merged++;
+          if (u_dut.sched_use[k] && u_dut.sched_we[k] && u_dut.sched_row[k] != u_dut.hold_row[1]) free_sched_grants++;
+          if (u_dut.u_sched.req_q[k] && u_dut.sched_we[k] && u_dut.sched_row[k] == u_dut.hold_row[1]) meet_sched_waits++;
+        end
+      end
+      if (u_dut.client_want[0] && u_dut.client_we[0] != '0 && (u_dut.client_need[0] & u_dut.hold_cols[1]) != '0) begin
+        if (u_dut.client_row[0] == u_dut.hold_row[1]) begin
+          if (!u_dut.client_grant[0]) meet_dma_waits++;
+        end else if (u_dut.client_grant[0]) begin
+          free_dma_grants++;
+        end
+      end
+    end
+  end
+
+  // Host byte write of one byte, held until the client's gnt.
+  task automatic host_byte_write(input int unsigned a, input logic [3:0] strobe, input logic [31:0] value);
+    vm_host.req   = 1'b1;
+    vm_host.we    = 1'b1;
+    vm_host.addr  = vmaddr_t'(a);
+    vm_host.wdata = value;
+    vm_host.wstrb = strobe;
+    #1;
+    while (!vm_host.gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    vm_host.req = 1'b0;
+  endtask
+
+  task automatic dma_beat(input int unsigned a, input logic [127:0] value);
+    vm_dma.req   = 1'b1;
+    vm_dma.we    = 1'b1;
+    vm_dma.addr  = vmaddr_t'(a);
+    vm_dma.wdata = value;
+    vm_dma.wstrb = '1;
+    #1;
+    while (!vm_dma.gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    vm_dma.req = 1'b0;
+  endtask
+
+  // One-lane strided store of value at a.
+  task automatic sched_store(input int unsigned a, input logic [15:0] value);
+    vreg_t data;
+    data = random_vec();
+    data[15:0] = value;
+    sched_op(K_STRIDED, 1'b0, a, 2, '0, data, pmask_t'(1), 5'd20);
+  endtask
+
+  // The scheduler's lead is found once on idle banks, so its store can be
+  // aimed at a cycle of the merge.
+  task automatic measure_sched_lead();
+    int unsigned start;
+    vsync();
+    idle(4);
+    fork
+      sched_store(REGION_SCHED + 2 * below(4096), 16'(draw()));
+      begin
+        @(negedge clk);
+        #1;
+        start = cyc;
+        while (u_dut.sched_use == '0) begin
+          @(negedge clk);
+          #1;
+        end
+        sched_lead = cyc - start;
+      end
+    join
+    vsync();
+    idle(4);
+  endtask
+
+  task automatic byte_write_meets(input meet_e kind, input int unsigned d);
+    int unsigned  e;
+    int unsigned  hb;
+    logic [3:0]   strobe;
+    logic [7:0]   host_byte;
+    logic [15:0]  other;
+    logic [15:0]  outcome;
+    int unsigned  lead;
+    ctx_row_t     row_value;
+    logic [127:0] beat;
+
+    // element in the host region, away from the fixed-path region's use here
+    e         = (REGION_HOST + 2 * below(REGION_SPAN / 2)) & (MEM_BYTES - 2);
+    hb        = below(2);
+    strobe    = 4'b0001 << ((e & 2) + hb);
+    host_byte = 8'(draw());
+    other     = 16'(draw());
+    for (int w = 0; w < CTX_ROW_W / 32; w++) row_value[32*w +: 32] = draw();
+    beat      = {draw(), draw(), draw(), draw()};
+    if (kind == MEET_CTX) other = row_value[8*(e % CTX_ROW_BYTES) +: 16];
+    if (kind == MEET_DMA) other = beat[8*(e % 16) +: 16];
+
+    // leads in negedges from the common start: the host goes in cycle t
+    lead = (kind == MEET_SCHED) ? sched_lead : 1;
+    vsync();
+    idle(4);
+    fork
+      begin
+        repeat (lead + 1) @(negedge clk);
+        host_byte_write(e & ~3, strobe, {4{host_byte}});
+      end
+      begin
+        unique case (kind)
+          MEET_FIXED: begin
+            repeat (d) @(negedge clk);
+            scalar_op(LS_SH, e, 0, '1, word_t'(other));
+          end
+          MEET_CTX: begin
+            repeat (d + 1) @(negedge clk);
+            ctx_port.req   = 1'b1;
+            ctx_port.we    = 1'b1;
+            ctx_port.addr  = vmaddr_t'(e & ~(CTX_ROW_BYTES - 1));
+            ctx_port.wdata = row_value;
+            ctx_port.wstrb = '1;
+            @(negedge clk);
+            ctx_port.req = 1'b0;
+          end
+          MEET_DMA: begin
+            repeat (d + 2) @(negedge clk);
+            dma_beat(e & ~15, beat);
+          end
+          default: begin
+            repeat (d) @(negedge clk);
+            sched_store(e, other);
+          end
+        endcase
+      end
+    join
+    vsync();
+    idle(8);
+
+    // the stated outcome, and the rest of the other write in the model
+    if (kind == MEET_CTX) begin
+      for (int i = 0; i < CTX_ROW_BYTES; i++) model[(e & ~(CTX_ROW_BYTES - 1)) + i] = row_value[8*i +: 8];
+    end
+    if (kind == MEET_DMA) begin
+      for (int i = 0; i < 16; i++) model[(e & ~15) + i] = beat[8*i +: 8];
+    end
+    outcome = other;
+    if (kind == MEET_FIXED || kind == MEET_CTX) begin
+      outcome[8*hb +: 8] = host_byte;
+    end
+    model_write_half(e, outcome);
+    scalar_op(LS_LHU, e, 0, '1, '0);
+    vsync();
+    idle(8);
+  endtask
+
+  // A byte write held on one element while a DMA beat, a scheduler store and
+  // the host's next byte write go to other rows of the same column. The DMA
+  // beat and the scheduler store are granted during the hold, and the next
+  // byte write in the cycle after the first one's gnt.
+  task automatic byte_write_other_rows();
+    int unsigned e;
+    int unsigned other_row_dma;
+    int unsigned other_row_sched;
+    int unsigned other_row_host;
+    int unsigned first_gnt;
+    int unsigned second_read;
+    logic [7:0]  first_byte;
+    logic [7:0]  second_byte;
+    logic [127:0] beat;
+    logic [15:0]  sched_value;
+    int unsigned  hb;
+
+    e               = (REGION_HOST + 2 * below(REGION_SPAN / 8)) & (MEM_BYTES - 2);
+    other_row_dma   = e + 128 * (1 + below(8));
+    other_row_host  = e + 128 * (9 + below(8));
+    other_row_sched = e + 128 * (17 + below(8));
+    hb              = below(2);
+    first_byte      = 8'(draw());
+    second_byte     = 8'(draw());
+    beat            = {draw(), draw(), draw(), draw()};
+    sched_value     = 16'(draw());
+    first_gnt       = 0;
+    second_read     = 0;
+    vsync();
+    idle(4);
+    fork
+      begin
+        repeat (sched_lead + 1) @(negedge clk);
+        host_byte_write(e & ~3, 4'b0001 << ((e & 2) + hb), {4{first_byte}});
+        first_gnt = cyc - 1;
+        host_byte_write(other_row_host & ~3, 4'b0001 << ((other_row_host & 2) + hb), {4{second_byte}});
+      end
+      begin
+        repeat (sched_lead + 2) @(negedge clk);
+        dma_beat(other_row_dma & ~15, beat);
+      end
+      begin
+        repeat (2) @(negedge clk);
+        sched_store(other_row_sched, sched_value);
+      end
+      begin
+        // the second byte write's read is the first read grant after the first gnt
+        @(negedge clk);
+        #1;
+        while (first_gnt == 0 || !(u_dut.client_grant[1] && !u_dut.u_host_port.wb_q && cyc > first_gnt)) begin
+          @(negedge clk);
+          #1;
+        end
+        second_read = cyc;
+      end
+    join
+    vsync();
+    idle(8);
+    check(second_read == first_gnt + 1, $sformatf("next byte write read in cycle %0d after the gnt in %0d",
+                                                  second_read, first_gnt));
+    model[e + hb]              = first_byte;
+    model[other_row_host + hb] = second_byte;
+    for (int i = 0; i < 16; i++) model[(other_row_dma & ~15) + i] = beat[8*i +: 8];
+    scalar_op(LS_LHU, e, 0, '1, '0);
+    scalar_op(LS_LHU, other_row_host, 0, '1, '0);
+    scalar_op(LS_LHU, other_row_dma, 0, '1, '0);
+    scalar_op(LS_LHU, other_row_sched, 0, '1, '0);
+    vsync();
+    idle(8);
+  endtask
+
+  task automatic test_byte_write_meets();
+    int unsigned merged_before;
+    int unsigned dma_before;
+    int unsigned sched_before;
+    measure_sched_lead();
+    $display("  scheduler store granted %0d cycles after it is on the issue bus", sched_lead);
+    byte_write_meets(MEET_FIXED, 0);
+    byte_write_meets(MEET_CTX, 0);
+    for (int d = 1; d <= 3; d++) begin
+      merged_before = meet_merged;
+      byte_write_meets(MEET_FIXED, d);
+      check(meet_merged > merged_before, $sformatf("fixed store %0d cycles into the merge never met the hold", d));
+      merged_before = meet_merged;
+      byte_write_meets(MEET_CTX, d);
+      check(meet_merged > merged_before, $sformatf("context row %0d cycles into the merge never met the hold", d));
+      dma_before = meet_dma_waits;
+      byte_write_meets(MEET_DMA, d);
+      check(meet_dma_waits > dma_before, $sformatf("DMA beat %0d cycles into the merge never waited", d));
+      sched_before = meet_sched_waits;
+      byte_write_meets(MEET_SCHED, d);
+      check(meet_sched_waits > sched_before, $sformatf("scheduler store %0d cycles into the merge never waited", d));
+    end
+    repeat (8) byte_write_other_rows();
+    check(free_dma_grants > 0, "no DMA beat granted on another row of a held column");
+    check(free_sched_grants > 0, "no scheduler store granted on another row of a held column");
+    $display("  %0d merged writes, %0d DMA and %0d scheduler cycles held off, %0d DMA and %0d scheduler grants on other rows",
+             meet_merged, meet_dma_waits, meet_sched_waits, free_dma_grants, free_sched_grants);
   endtask
 
   // Client addresses are kept in one bank when bank < 16.
@@ -1311,18 +1636,24 @@ module tb_pds_vlsu;
   endtask
 
   // AIMED RESETS
-  // Each client is caught with a bank write due in the cycle in which rst_n
-  // falls, and no column may be written at a clock edge that samples rst_n
-  // low. The aim is judged on the client's own request, which the reset
-  // does not clear until that edge. The bytes the write would have changed
-  // keep their old value in the model.
+  // Each client is caught with a bank write in the arbiter, or a cycle later
+  // in the bank request registers, in the cycle in which rst_n falls. No
+  // column may be written at a clock edge that samples rst_n low, and none
+  // is enabled in the cycle after it. The aim is judged on the client's own
+  // request, which the reset does not clear until that edge. The bytes the
+  // write would have changed keep their old value in the model.
   logic        powered_up;
   int unsigned reset_edges;
+  logic        reset_seen;
 
   always @(posedge clk) begin
+    if (reset_seen) begin
+      check(u_dut.col_ce == '0, $sformatf("bank columns %h enabled after a reset edge", u_dut.col_ce));
+    end
+    reset_seen = !rst_n && powered_up;
     if (!rst_n && powered_up) begin
-      check((u_dut.ram_ce & u_dut.ram_we) == '0,
-            $sformatf("bank columns %h written in a reset cycle", u_dut.ram_ce & u_dut.ram_we));
+      check(arb_written() == '0 && pins_written() == '0,
+            $sformatf("bank columns %h, pins %h written in a reset cycle", arb_written(), pins_written()));
       reset_edges++;
     end
   end
@@ -1340,16 +1671,17 @@ module tb_pds_vlsu;
     unique case (aim)
       AIM_FIXED_STORE: return u_dut.u_fixed.acc_q.valid && u_dut.u_fixed.acc_q.store && !u_dut.u_fixed.acc_q.merge
                               && u_dut.u_fixed.acc_use_q != '0;
-      AIM_FIXED_BYTE:  return u_dut.u_fixed.rd_q.valid && u_dut.u_fixed.rd_q.merge && u_dut.u_fixed.rd_q.lanes[0];
+      AIM_FIXED_BYTE:  return u_dut.u_fixed.sb_wb_q;
       AIM_SCATTER:     return (u_dut.u_sched.req_q & u_dut.u_sched.req_we_q & ~u_dut.sched_block) != '0;
-      AIM_DMA_MERGE:   return u_dut.u_dma_port.merge_q;
-      AIM_HOST_MERGE:  return u_dut.u_host_port.merge_q;
+      AIM_DMA_MERGE:   return u_dut.u_dma_port.wb_q && u_dut.client_grant[0];
+      AIM_HOST_MERGE:  return u_dut.u_host_port.wb_q && u_dut.client_grant[1];
       default:         return u_dut.ctx_use_q && u_dut.ctx_we_q;
     endcase
   endfunction
 
-  // Waits at falling edges for the aimed write and drops rst_n there.
-  task automatic reset_at(input aim_e aim);
+  // Waits at falling edges for the aimed write and drops rst_n there, or a
+  // cycle later when the write stands in the bank request registers.
+  task automatic reset_at(input aim_e aim, input logic late);
     int unsigned waited;
     waited = 0;
     #1;
@@ -1359,6 +1691,11 @@ module tb_pds_vlsu;
       waited++;
     end
     check(aim_due(aim), $sformatf("aimed reset %s: the write never came due", aim.name()));
+    if (late) begin
+      @(negedge clk);
+      #1;
+      check(pins_written() != '0, $sformatf("aimed reset %s: no write in the request registers", aim.name()));
+    end
     rst_n          = 1'b0;
     vm_dma.req     = 1'b0;
     vm_host.req    = 1'b0;
@@ -1376,32 +1713,40 @@ module tb_pds_vlsu;
 
   task automatic test_aimed_reset();
     int unsigned edges_before;
+    edges_before = reset_edges;
+    aimed_resets(1'b0);
+    aimed_resets(1'b1);
+    check(reset_edges - edges_before == 24, $sformatf("%0d reset edges checked in twelve aimed resets",
+                                                      reset_edges - edges_before));
+    $display("  twelve aimed resets, %0d reset edges checked in all", reset_edges);
+  endtask
+
+  task automatic aimed_resets(input logic late);
     int unsigned a;
     logic [7:0]  old_bytes [VBYTES];
-    edges_before = reset_edges;
 
     // fixed-path store in its access stage
     a = REGION_FIXED + 2 * below(4096);
     for (int i = 0; i < VBYTES; i++) old_bytes[i] = model[(a + i) % MEM_BYTES];
     fixed_vstore(a, '1, random_vec(), 1'b0);
-    reset_at(AIM_FIXED_STORE);
+    reset_at(AIM_FIXED_STORE, late);
     for (int i = 0; i < VBYTES; i++) model[(a + i) % MEM_BYTES] = old_bytes[i];
 
-    // sb merge write
+    // sb write-back
     a = REGION_FIXED + below(8192);
     old_bytes[0] = model[a];
     scalar_op(LS_SB, a, 0, '1, draw());
-    reset_at(AIM_FIXED_BYTE);
+    reset_at(AIM_FIXED_BYTE, late);
     model[a] = old_bytes[0];
 
     // strided scatter on one bank, cut short, so its scratch area is
     // written again from the model afterwards
     vsync();
     sched_op(K_STRIDED, 1'b0, REGION_SCHED + 32'hC000 + 8 * below(16), 128, '0, random_vec(), '1, 5'd20);
-    reset_at(AIM_SCATTER);
+    reset_at(AIM_SCATTER, late);
     write_model_range(REGION_SCHED + 32'hC000, 32'h1000);
 
-    // partial-column DMA and host writes in their merge cycle
+    // partial-column DMA and host writes at their write-back
     for (int port = 0; port < 2; port++) begin
       logic [3:0] strobe;
       a      = (port == 0) ? client_addr(REGION_DMA, 16) & (MEM_BYTES - 16) : client_addr(REGION_HOST, 16) & (MEM_BYTES - 4);
@@ -1420,16 +1765,10 @@ module tb_pds_vlsu;
         vm_host.wdata = draw();
         vm_host.wstrb = strobe;
       end
-      #1;
-      while (!((port == 0) ? vm_dma.gnt : vm_host.gnt)) begin
-        @(negedge clk);
-        #1;
-      end
-      @(negedge clk);
-      reset_at((port == 0) ? AIM_DMA_MERGE : AIM_HOST_MERGE);
+      reset_at((port == 0) ? AIM_DMA_MERGE : AIM_HOST_MERGE, late);
     end
 
-    // context row write, one cycle after its grant
+    // context row write, one cycle after its request
     a = CTX_AREA0_BASE + CTX_ROW_BYTES * below(CTX_ROWS);
     @(negedge clk);
     ctx_port.req   = 1'b1;
@@ -1439,11 +1778,7 @@ module tb_pds_vlsu;
     ctx_port.wstrb = '1;
     @(negedge clk);
     ctx_port.req = 1'b0;
-    reset_at(AIM_CONTEXT);
-
-    check(reset_edges - edges_before == 12, $sformatf("%0d reset edges checked in six aimed resets",
-                                                      reset_edges - edges_before));
-    $display("  six aimed resets, %0d reset edges checked in all", reset_edges);
+    reset_at(AIM_CONTEXT, late);
   endtask
 
   task automatic sweep();
@@ -1458,6 +1793,7 @@ module tb_pds_vlsu;
     rst_n     = 1'b0;
     powered_up  = 1'b0;
     reset_edges = 0;
+    reset_seen  = 1'b0;
     issue.op  = '0;
     port_data = '0;
     agu_addr  = '0;
@@ -1482,6 +1818,11 @@ module tb_pds_vlsu;
     ctx_port.wstrb = '0;
     ctx_reads_back = 0;
     ctx_client_waits = 0;
+    meet_merged       = 0;
+    meet_dma_waits    = 0;
+    meet_sched_waits  = 0;
+    free_dma_grants   = 0;
+    free_sched_grants = 0;
     csr_pct      = 0;
     tags_skipped = 0;
     csr_grants   = 0;
@@ -1546,6 +1887,8 @@ module tb_pds_vlsu;
     check(csr_max_wait <= WAIT_BOUND, "CSR line wait bound");
     $display("DMA and host write timing");
     test_write_timing(64);
+    $display("host byte writes meeting kernel, context, DMA and scheduler writes");
+    test_byte_write_meets();
     $display("context rows beside DMA and host");
     test_ctx(6);
     $display("reset in mid-traffic");
