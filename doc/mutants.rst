@@ -625,6 +625,25 @@ the old rotation, which no row named. The unchanged line of m148 moved from
 m148 --parallel 2 --build-jobs 1`` on a copy of commit 3f258cc passed its
 baseline and killed m148 by a row chunk mismatch of the CSR testbench.
 
+The bank request registers and the element hold of a host byte write moved
+the unchanged statements of m033, m059, m060 (``pds_vlsu_port``), m154
+(``pds_vlsu_arb``) and m148 (``pds_csr_lines``), which were moved with
+``draw.py --move``. The wait count of the port now restarts at the client's
+``gnt`` instead of the arbiter's grant, and the merge write of a partial
+column is gone, so the old text of m027 and m155 is no longer in the file.
+Both left the table with ``draw.py --drop``, and ``--units vlsu --control 2
+--datapath 0 --sections HELD BYTE`` replaces them in kind with m158 (the row
+compare of a held element in the arbiter) and m159 (the capture of the held
+element in the port). The equivalence script of m033 was given the new
+ports of ``pds_vlsu_port``, and ``python3 dv/mutants/equiv/prove.py m033``
+proved it again. ``python3 dv/mutants/run.py m033 m059 m060 m154 m158 m159
+m148 --parallel 2 --build-jobs 1`` on copies of commit c2c9b11 passed both
+baselines (vlsu and csr) and killed every row but the waived m033. m059 was
+killed by the write timing check of the VLSU testbench, m060 by the aging
+assertion of the VLSU checker, m154 by its CSR line order assertion, m158 by
+its held-element assertion, m159 by a scalar load value of the VLSU
+testbench and m148 by a row chunk mismatch of the CSR testbench.
+
 Survivors
 ---------
 
