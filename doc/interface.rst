@@ -556,9 +556,11 @@ Interlocks and holds
 Only three things interlock.
 
 - Gathers and strided or circular loads. Their destination is written when
-  the scheduler finishes. A bundle that reads or writes the destination of an
-  unfinished gather waits. A bundle with a fifth scheduler op while four are
-  in flight waits.
+  the op retires from the scheduler. A bundle that reads or writes the
+  destination of a gather that has issued and not retired waits, whether the
+  gather still has elements to access or is waiting to retire. A bundle with
+  a scheduler op waits while four ops are in the pick window or eight have
+  issued and not retired (see "Gather and scatter scheduler").
 - CSR queues. A bundle that pops a CSR queue (``vgather.csr``,
   ``vscatter.csr``, ``csr.val``, ``csr.pop``) waits while that queue is empty
   and the walk has not ended. A pop after the walk has ended, or before any
@@ -569,8 +571,8 @@ Only three things interlock.
   "Jacobian accumulation").
 
 Decode also holds issue, with no effect on results, for: ``dma.wait`` until
-the channel has no queued or running descriptor, ``vsync`` until the
-scheduler is empty, an aged memory client's request for one hole, a use or
+the channel has no queued or running descriptor, ``vsync`` until every
+scheduler op issued before it has retired, an aged memory client's request for one hole, a use or
 ``rdcfg`` of a stream in the two cycles after a configuration write to that
 stream issues (the write reaches the stream generator only then), a stream
 whose per-lane offsets are still being computed after a configuration write,
@@ -1666,6 +1668,57 @@ only while a higher client holds it. A CSR line holds a bank for one cycle,
 an aged client for one grant, and the fixed path for as long as the kernel
 issues accesses to that bank, which the program controls.
 
+Gather and scatter scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Strided, indexed and circular accesses, ``vgather.csr`` and
+``vscatter.csr`` included, go through the scheduler. The scheduler accepts
+an op in the register-read cycle of its bundle, and every op then passes
+through two phases.
+
+- Access. While an op has elements left to read or write, it is in the pick
+  window. Each cycle, every column serves one row for the oldest window op
+  that has an element waiting on it, and every lane of that op at that
+  address takes the same access. A scatter with equal indices writes the
+  data of the highest such lane. An op's accesses begin once its addresses
+  are prepared, which takes one cycle for an indexed or circular op and
+  three for a strided one. A younger op does not begin before an older one.
+- Retirement. When an op's last element has been read or written, the op
+  leaves the window and waits, a gather with its gathered data, until every
+  older op has retired. Ops retire in issue order, at most one a cycle. A
+  gather writes its whole destination when it retires, through the LS write
+  port, in a cycle in which no fixed-path load result uses the port. A
+  scatter retires with no write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - limit
+     - value
+   * - ops in the pick window
+     - 4
+   * - ops issued and not retired, window ops included
+     - 8
+   * - ops retired a cycle
+     - 1
+
+Decode counts both limits itself. An op takes a window place and a queue
+place when it issues. It gives back the window place once its last element
+has been read or written and the queue place when it retires, and decode
+can issue into either in the next cycle. A bundle with a scheduler op
+therefore issues only when both have room, and every op it issues starts on
+the banks at once. ``vsync``, a CSR walk start and a preemption wait for
+the whole queue, not only for the window.
+
+Because each column serves the oldest window op that wants it, and a
+younger op starts no earlier than an older one, the accesses to one address
+keep issue order. A scatter followed by a gather of the same address
+returns the scattered data, and a gather followed by a scatter returns the
+old data, whether the first op is still in the window or waiting to
+retire. A finished gather that a run of fixed-path loads keeps off the LS
+port for 16 cycles asks decode for an issue hole, and again every 8 cycles
+while it waits.
+
 DMA
 ---
 
@@ -1859,6 +1912,15 @@ undefined at a fresh start, as after reset. A switch to the slot queued in
 ``NEXT`` clears ``NEXT``. The switch takes at most 256 cycles from the
 ``PREEMPT`` write to the other kernel's first bundle issuing. DMA keeps
 running throughout, and its descriptors keep their windows.
+
+The scheduler drain sets the worst case of a switch. At most four ops have
+elements left to access, and a column serves one element a cycle, so four
+window ops of 32 elements in one column take 128 cycles. Aged DMA and
+host-window requests on that column stretch the drain to at most 151
+cycles, with a host byte write counted as two grants. The ops waiting to
+retire behind them, four at most, then retire one a cycle, so the whole
+drain takes at most 155 cycles. The window limit stays at four for this
+reason, whatever the queue depth.
 
 A saved image stays valid until the slot resumes from it or the host starts
 that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
