@@ -19,10 +19,12 @@ module pds_decode_chk
   input logic [2:0]                op_valid,         // LS, FMA, ALU
   input vport_t [8:0]              op_ports,         // port_a, port_b, port_c of each
   input logic [VRF_RD_PORTS-1:0]   vrd_en,
-  input logic [2:0]                sched_free,
+  input logic [2:0]                window_free,
+  input logic [3:0]                sched_free,
   input logic                      sched_rr,         // scheduler op in RR this cycle
   input logic                      sched_retire,
-  input logic                      sched_full,
+  input logic                      window_full,
+  input logic                      queue_full,
   input logic                      sched_empty,
   input logic [2:0]                issue_nwords,
   input fault_e                    fault_cause,
@@ -54,11 +56,14 @@ module pds_decode_chk
   input logic                      ctx_answer
 );
 
-  localparam int unsigned SCHED_OPS = 4;
+  localparam int unsigned WINDOW_OPS = 4;
+  localparam int unsigned QUEUE_OPS  = 8;
 
-  logic [2:0] sched_open;
+  logic [2:0] window_open;
+  logic [3:0] queue_open;
 
-  assign sched_open = sched_free + 3'(sched_rr);
+  assign window_open = window_free + 3'(sched_rr);
+  assign queue_open  = sched_free + 4'(sched_rr);
 
   // ISSUE ORDER
   a_no_issue_in_hold: assert property (
@@ -120,20 +125,25 @@ module pds_decode_chk
 
   // SCHEDULER CREDITS
   // The scheduler has not yet received the op in RR, so its own free
-  // entries are decode's credits plus that op.
+  // places are decode's credits plus that op.
   a_credit_range: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    sched_open <= 3'(SCHED_OPS)
-  ) else $error("more scheduler credits than entries");
+    window_open <= 3'(WINDOW_OPS) && queue_open <= 4'(QUEUE_OPS) && 4'(window_free) <= sched_free
+  ) else $error("more scheduler credits than places");
 
-  a_credit_full: assert property (
+  a_credit_window_full: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    sched_full == (sched_open == '0)
-  ) else $error("scheduler full flag disagrees with decode's credits");
+    window_full == (window_open == '0)
+  ) else $error("scheduler window full flag disagrees with decode's credits");
+
+  a_credit_queue_full: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    queue_full == (queue_open == '0)
+  ) else $error("scheduler queue full flag disagrees with decode's credits");
 
   a_credit_empty: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    sched_empty == (sched_open == 3'(SCHED_OPS))
+    sched_empty == (queue_open == 4'(QUEUE_OPS))
   ) else $error("scheduler empty flag disagrees with decode's credits");
 
   a_retire_held: assert property (
@@ -143,8 +153,8 @@ module pds_decode_chk
 
   a_credit_no_issue: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    sched_free == '0 |=> !sched_rr
-  ) else $error("scheduler op issued with no free entry");
+    (sched_free == '0 || window_free == '0) |=> !sched_rr
+  ) else $error("scheduler op issued with no free window or queue place");
 
   // VRF READ PORTS
   // Every port named by an op must be enabled, and no two operands share one.
@@ -268,9 +278,14 @@ module pds_decode_chk
     waits && gather_hit
   );
 
-  c_sched_fifth: cover property (
+  c_sched_window_wait: cover property (
     @(posedge clk_i) disable iff (!rst_ni)
-    waits && sched_hold && sched_full
+    waits && sched_hold && window_full && !queue_full
+  );
+
+  c_sched_queue_wait: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    waits && sched_hold && queue_full
   );
 
   c_vsync_hold: cover property (
@@ -350,12 +365,14 @@ bind pds_decode pds_decode_chk u_pds_decode_chk (
                   vissue_fma.op.port_c, vissue_fma.op.port_b, vissue_fma.op.port_a,
                   vissue_ls.op.port_c, vissue_ls.op.port_b, vissue_ls.op.port_a}),
   .vrd_en       (vrf_rd.en),
+  .window_free  (u_hold.window_free_q),
   .sched_free   (sched_free),
   .sched_rr     (vissue_ls.op.valid && ((vissue_ls.op.op >= LS_VLDST && vissue_ls.op.op <= LS_VLDC)
                                      || vissue_ls.op.op == LS_VGATHER_CSR
                                      || vissue_ls.op.op == LS_VSCATTER_CSR)),
   .sched_retire (lsu_status.sched_retire),
-  .sched_full   (lsu_status.sched_full),
+  .window_full  (lsu_status.sched_window_full),
+  .queue_full   (lsu_status.sched_queue_full),
   .sched_empty  (lsu_status.sched_empty),
   .issue_nwords (trace.issue_nwords),
   .fault_cause (run.fault_cause),

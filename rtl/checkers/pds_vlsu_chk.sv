@@ -35,9 +35,14 @@ module pds_vlsu_chk
   input logic                            sched_accept,
   input logic                            sched_load,
   input tag_t                            sched_tag,
-  input logic                            sched_full,
+  input logic                            sched_window_full,
+  input logic                            sched_queue_full,
   input logic                            sched_empty,
+  input logic [2:0]                      sched_leave,
   input logic                            sched_retire,
+  input logic [3:0]                      sched_window,    // window places held
+  input logic [3:0]                      sched_done,      // queue entries that have left the window
+  input tag_t                            sched_retire_tag,
   input logic                            fixed_vrf_we,
   input logic                            sched_vrf_we,
   input tag_t                            sched_vrf_tag,
@@ -239,19 +244,15 @@ module pds_vlsu_chk
   ) else $error("bank columns written at a clock edge with rst_ni low");
 
   // SCHEDULER
-  localparam int unsigned SCHED_OPS = 4;
-  localparam int unsigned CNT_W     = $clog2(SCHED_OPS + 1);
-  localparam int unsigned PTR_W     = $clog2(SCHED_OPS);
+  localparam int unsigned WINDOW_OPS = 4;
+  localparam int unsigned QUEUE_OPS  = 8;
+  localparam int unsigned CNT_W      = $clog2(QUEUE_OPS + 1);
+  localparam int unsigned PTR_W      = $clog2(QUEUE_OPS);
 
-  a_no_fifth_op: assert property (
+  a_no_op_past_limits: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    sched_accept |-> !sched_full
-  ) else $error("scheduler op while four are in flight");
-
-  a_full_empty: assert property (
-    @(posedge clk_i) disable iff (!rst_ni)
-    !(sched_full && sched_empty)
-  ) else $error("scheduler full and empty at once");
+    sched_accept |-> !sched_window_full && !sched_queue_full
+  ) else $error("scheduler op with a full window or a full queue");
 
   a_vrf_port: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -259,21 +260,28 @@ module pds_vlsu_chk
   ) else $error("gather write in a fixed-path load cycle");
 
   // OCCUPANCY AND ORDER
-  // Ops are counted here from accept and retire, and their tags kept in
-  // issue order, so a retire is checked against the oldest op.
+  // Ops are counted here from accept, leave and retire, and their tags kept
+  // in issue order, so a retire is checked against the oldest op. An op in
+  // the window has not left it, so the ops in the window plus those waiting
+  // to retire are every op accepted and not retired.
   logic [CNT_W-1:0]               ops_q;
+  logic [CNT_W-1:0]               window_q;
   logic [PTR_W-1:0]               oldest_q;
   logic [PTR_W-1:0]               newest_q;
-  tag_t [SCHED_OPS-1:0]           op_tag_q;
-  logic [SCHED_OPS-1:0]           op_load_q;
+  tag_t [QUEUE_OPS-1:0]           op_tag_q;
+  logic [QUEUE_OPS-1:0]           op_load_q;
+  logic                           accepted;
+
+  assign accepted = sched_accept && !sched_window_full && !sched_queue_full;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ops_q    <= '0;
+      window_q <= '0;
       oldest_q <= '0;
       newest_q <= '0;
     end else begin
-      if (sched_accept && !sched_full) begin
+      if (accepted) begin
         op_tag_q[newest_q]  <= sched_tag;
         op_load_q[newest_q] <= sched_load;
         newest_q            <= newest_q + PTR_W'(1);
@@ -281,19 +289,44 @@ module pds_vlsu_chk
       if (sched_retire) begin
         oldest_q <= oldest_q + PTR_W'(1);
       end
-      ops_q <= ops_q + CNT_W'(sched_accept && !sched_full) - CNT_W'(sched_retire);
+      ops_q    <= ops_q + CNT_W'(accepted) - CNT_W'(sched_retire);
+      window_q <= window_q + CNT_W'(accepted) - CNT_W'(sched_leave);
     end
   end
 
   a_sched_count: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    ops_q <= CNT_W'(SCHED_OPS) && sched_empty == (ops_q == '0) && sched_full == (ops_q == CNT_W'(SCHED_OPS))
-  ) else $error("scheduler status does not match %0d ops in flight", ops_q);
+    ops_q <= CNT_W'(QUEUE_OPS) && sched_empty == (ops_q == '0)
+    && sched_queue_full == (ops_q == CNT_W'(QUEUE_OPS))
+  ) else $error("scheduler queue status does not match %0d ops not retired", ops_q);
+
+  a_window_count: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    window_q <= CNT_W'(WINDOW_OPS) && window_q <= ops_q && CNT_W'(sched_window) == window_q
+    && sched_window_full == (window_q == CNT_W'(WINDOW_OPS))
+  ) else $error("scheduler window holds %0d places against %0d ops counted", sched_window, window_q);
+
+  // Every op not retired is either in the window or has left it, never both
+  // and never neither, so none is lost or counted twice.
+  a_phases_cover_queue: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    CNT_W'(sched_window) + CNT_W'(sched_done) == ops_q
+  ) else $error("%0d window ops and %0d finished ops against %0d not retired", sched_window, sched_done, ops_q);
+
+  a_leave_held: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    CNT_W'(sched_leave) <= window_q
+  ) else $error("scheduler window freed more places than it held");
 
   a_retire_held: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    sched_retire |-> ops_q != '0
-  ) else $error("scheduler retire with no op in flight");
+    sched_retire |-> ops_q != '0 && sched_done != '0
+  ) else $error("scheduler retire with no finished op");
+
+  a_retire_in_order: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    sched_retire |-> sched_retire_tag == op_tag_q[oldest_q]
+  ) else $error("scheduler op tag %0d retired out of issue order", sched_retire_tag);
 
   a_gather_retires: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -309,6 +342,16 @@ module pds_vlsu_chk
     @(posedge clk_i) disable iff (!rst_ni)
     sched_vrf_we |-> sched_retire && sched_vrf_tag == op_tag_q[oldest_q]
   ) else $error("gather tag %0d written out of issue order", sched_vrf_tag);
+
+  c_window_full_queue_open: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    sched_window_full && !sched_queue_full
+  );
+
+  c_queue_full: cover property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    sched_queue_full
+  );
 
   // COVER POINTS
   // An aged client held out by a scheduler op, then granted. Client 0 is the DMA and 1 the host.
@@ -361,9 +404,14 @@ bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
   .sched_accept     (sched_op),
   .sched_load       (sched_load),
   .sched_tag        (op.tag),
-  .sched_full       (status.sched_full),
+  .sched_window_full (status.sched_window_full),
+  .sched_queue_full (status.sched_queue_full),
   .sched_empty      (status.sched_empty),
+  .sched_leave      (status.sched_leave),
   .sched_retire     (status.sched_retire),
+  .sched_window     (4'($countones(u_sched.slot_valid_q))),
+  .sched_done       (4'($countones(u_sched.ent_done_q))),
+  .sched_retire_tag (u_sched.ent_tag_q[u_sched.head_q]),
   .fixed_vrf_we     (fixed_vrf_we),
   .sched_vrf_we     (sched_vrf_we),
   .sched_vrf_tag    (sched_vrf_tag),

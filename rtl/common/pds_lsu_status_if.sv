@@ -2,30 +2,38 @@
 interface pds_lsu_status_if;
   import pds_pkg::*;
 
-  localparam int unsigned SCHED_OPS = 4;
+  localparam int unsigned WINDOW_OPS = 4;
+  localparam int unsigned QUEUE_OPS  = 8;
+  localparam int unsigned LEAVE_W    = $clog2(WINDOW_OPS + 1);
 
-  logic  [SCHED_OPS-1:0]  gather_busy;   // entry holds an unfinished gather
-  ridx_t [SCHED_OPS-1:0]  gather_vd;
-  logic                   sched_full;    // four scheduler ops in flight
-  logic                   sched_empty;   // vsync may pass
-  logic                   sched_retire;  // one scheduler entry freed this cycle
-  logic                   age_hold;      // an aged client asks for one issue hole
+  logic  [QUEUE_OPS-1:0]  gather_busy;          // queue entry holds a gather not yet retired
+  ridx_t [QUEUE_OPS-1:0]  gather_vd;
+  logic  [LEAVE_W-1:0]    sched_leave;          // window places freed this cycle
+  logic                   sched_retire;         // one queue place freed this cycle
+  logic                   sched_window_full;
+  logic                   sched_queue_full;
+  logic                   sched_empty;
+  logic                   age_hold;             // an aged client asks for one issue hole
 
   modport lsu (
     output gather_busy,
     output gather_vd,
-    output sched_full,
-    output sched_empty,
+    output sched_leave,
     output sched_retire,
+    output sched_window_full,
+    output sched_queue_full,
+    output sched_empty,
     output age_hold
   );
 
   modport decode (
     input  gather_busy,
     input  gather_vd,
-    input  sched_full,
-    input  sched_empty,
+    input  sched_leave,
     input  sched_retire,
+    input  sched_window_full,
+    input  sched_queue_full,
+    input  sched_empty,
     input  age_hold
   );
 endinterface

@@ -21,6 +21,10 @@ interface pds_trace_if;
   logic [VM_BANKS*VM_COLS-1:0][VM_ROW_W-1:0]  sched_store_row;   // column k is bytes 2k, 2k+1 of the row
   logic [VM_BANKS*VM_COLS-1:0][VM_COL_W-1:0]  sched_store_data;
 
+  // SCHEDULER OCCUPANCY (VLSU, every cycle)
+  logic                sched_window_full;
+  logic                sched_queue_full;
+
   // SCALAR REGISTER WRITES (pds_scalar, every write port: S0, S1, LS, ALU)
   logic  [3:0]         sreg_we;
   ridx_t [3:0]         sreg_addr;
@@ -55,7 +59,9 @@ interface pds_trace_if;
     output sched_store,
     output sched_store_tag,
     output sched_store_row,
-    output sched_store_data
+    output sched_store_data,
+    output sched_window_full,
+    output sched_queue_full
   );
 
   modport scalar (
@@ -90,6 +96,8 @@ interface pds_trace_if;
     input  sched_store_tag,
     input  sched_store_row,
     input  sched_store_data,
+    input  sched_window_full,
+    input  sched_queue_full,
     input  sreg_we,
     input  sreg_addr,
     input  sreg_data,

@@ -15,7 +15,7 @@ interface pds_csr_line_if;
   logic [VM_BANKS-1:0][WORD_W-1:0]   rdata;      // bank words, the cycle after their grant
 
   // SCHEDULER ORDER (walk start fence)
-  logic [2:0]                        sched_ops;  // ops accepted and not yet completed
+  logic [3:0]                        sched_ops;  // ops accepted and not yet retired
   logic                              sched_retire;
 
   modport engine (

@@ -15,7 +15,7 @@ package pds_csr_pkg;
   localparam int unsigned LINE_SLOTS = 2;                  // lines in flight per reader
   localparam int unsigned LINE_MAX   = 16;                 // lines outstanding in all
   localparam int unsigned GEN_W      = 3;                  // walk generation
-  localparam int unsigned SCHED_CNT_W = 3;                 // scheduler ops in flight, 0 to 4
+  localparam int unsigned SCHED_CNT_W = 4;                 // scheduler ops not retired, 0 to 8
   localparam int unsigned ROWN_W    = 16;                  // row numbers, FIRST and END
   localparam int unsigned ENT_W     = ROWN_W + 1;          // row_ptr entry index, up to 65536
   localparam int unsigned NZ_W      = VM_ADDR_W - 1;       // nonzero index inside a valid walk

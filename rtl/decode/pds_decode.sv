@@ -34,8 +34,9 @@ module pds_decode
 );
 
   localparam int unsigned NUM_BP    = 4;
-  localparam int unsigned SCHED_OPS = 4;
-  localparam int unsigned CREDIT_W  = $clog2(SCHED_OPS + 1);
+  localparam int unsigned WINDOW_OPS = 4;
+  localparam int unsigned QUEUE_OPS  = 8;
+  localparam int unsigned CREDIT_W   = $clog2(QUEUE_OPS + 1);
 
   // ---------------------------------------------------------------------------
   // DE REGISTER
@@ -167,7 +168,8 @@ module pds_decode
   logic                interlock;
 
   pds_decode_hold #(
-    .SCHED_OPS (SCHED_OPS)
+    .WINDOW_OPS (WINDOW_OPS),
+    .QUEUE_OPS  (QUEUE_OPS)
   ) u_hold (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -518,7 +520,7 @@ module pds_decode
   logic   preempt_end;
   logic   preempted_q;
 
-  assign drained = drain_q == '0 && !resolve_q && sched_free == CREDIT_W'(SCHED_OPS);
+  assign drained = drain_q == '0 && !resolve_q && sched_free == CREDIT_W'(QUEUE_OPS);
   assign halted  = running_q && stopped_q && !done_q && !preempt_q && drained;
 
   // A kernel whose done has issued ends as done, so a request seen in or

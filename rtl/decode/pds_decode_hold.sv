@@ -3,8 +3,10 @@ module pds_decode_hold
   import pds_pkg::*;
   import pds_decode_pkg::*;
 #(
-  parameter int unsigned SCHED_OPS = 4,
-  localparam int unsigned CREDIT_W = $clog2(SCHED_OPS + 1)
+  parameter int unsigned WINDOW_OPS = 4,
+  parameter int unsigned QUEUE_OPS  = 8,
+  localparam int unsigned WINDOW_W  = $clog2(WINDOW_OPS + 1),
+  localparam int unsigned CREDIT_W  = $clog2(QUEUE_OPS + 1)
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
@@ -42,7 +44,7 @@ module pds_decode_hold
   input  logic                    walk_running_i,
   input  logic                    jacc_rows_i,
 
-  output logic [CREDIT_W-1:0]     sched_free_o,     // scheduler entries not claimed by an issued op
+  output logic [CREDIT_W-1:0]     sched_free_o,     // queue places not claimed by an issued op
   output logic                    gather_hit_o,
   output logic                    sched_hold_o,
   output logic                    vsync_hold_o,
@@ -62,6 +64,7 @@ module pds_decode_hold
   logic [1:0]          recent_cfg_stream_q;
   logic [1:0][1:0]     recent_stream_q;
   logic [RESV_W-1:0]   resv_q [NUM_WPORTS];
+  logic [WINDOW_W-1:0] window_free_q;
   logic [CREDIT_W-1:0] sched_free_q;
 
   logic gather_hit;
@@ -90,7 +93,7 @@ module pds_decode_hold
 
   always_comb begin
     gather_hit = 1'b0;
-    for (int i = 0; i < SCHED_OPS; i++) begin
+    for (int i = 0; i < QUEUE_OPS; i++) begin
       if (lsu_status.gather_busy[i] && vreg_use_i[lsu_status.gather_vd[i]]) begin
         gather_hit = 1'b1;
       end
@@ -101,8 +104,8 @@ module pds_decode_hold
       end
     end
 
-    sched_hold = sched_op_i && sched_free_q == '0;
-    vsync_hold = vsync_i && sched_free_q != CREDIT_W'(SCHED_OPS);
+    sched_hold = sched_op_i && (window_free_q == '0 || sched_free_q == '0);
+    vsync_hold = vsync_i && sched_free_q != CREDIT_W'(QUEUE_OPS);
 
     dma_hold = dma_wait_i && dma_busy_i[dma_chan_i];
 
@@ -147,15 +150,17 @@ module pds_decode_hold
   end
 
   // WRITE-PORT RESERVATIONS, SCHEDULER CREDITS AND RECENT OPS
-  // A scheduler op takes its entry when it issues and gives it back on the
-  // retire strobe, so the count covers ops still in RR as well.
+  // A scheduler op takes a window place and a queue place when it issues.
+  // It gives the window place back on the leave count and
+  // the queue place when it retires, so both counts cover ops still in RR.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int p = 0; p < NUM_WPORTS; p++) begin
         resv_q[p] <= '0;
       end
       recent_gather_q     <= '0;
-      sched_free_q        <= CREDIT_W'(SCHED_OPS);
+      window_free_q       <= WINDOW_W'(WINDOW_OPS);
+      sched_free_q        <= CREDIT_W'(QUEUE_OPS);
       recent_dma_go_q     <= '0;
       recent_cfg_stream_q <= '0;
       recent_csr_cfg_q    <= 1'b0;
@@ -172,6 +177,8 @@ module pds_decode_hold
         end
       end
       recent_gather_q     <= {recent_gather_q[0], issue_i && gather_i};
+      window_free_q       <= window_free_q + WINDOW_W'(lsu_status.sched_leave)
+                                           - WINDOW_W'(issue_i && sched_op_i);
       sched_free_q        <= sched_free_q + CREDIT_W'(lsu_status.sched_retire)
                                           - CREDIT_W'(issue_i && sched_op_i);
       recent_dma_go_q     <= {recent_dma_go_q[0], issue_i && dma_go_i};

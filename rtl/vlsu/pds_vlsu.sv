@@ -27,7 +27,9 @@ module pds_vlsu
 );
 
   localparam int unsigned NCOLS     = VM_BANKS * VM_COLS;
-  localparam int unsigned SCHED_OPS = 4;
+  localparam int unsigned WINDOW_OPS = 4;
+  localparam int unsigned QUEUE_OPS  = 8;
+  localparam int unsigned RDATA_LAT  = 1;
   localparam int unsigned DMA_W     = 128;
   localparam int unsigned HOST_W    = 32;
   localparam int unsigned AGE_LIMIT = 16;
@@ -178,9 +180,11 @@ module pds_vlsu
   logic                            sched_age_hold;
 
   pds_vlsu_sched #(
-    .SCHED_OPS (SCHED_OPS),
-    .AGE_LIMIT (AGE_LIMIT),
-    .WAIT_W    (WAIT_W)
+    .WINDOW_OPS (WINDOW_OPS),
+    .QUEUE_OPS  (QUEUE_OPS),
+    .RDATA_LAT  (RDATA_LAT),
+    .AGE_LIMIT  (AGE_LIMIT),
+    .WAIT_W     (WAIT_W)
   ) u_sched (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -211,13 +215,17 @@ module pds_vlsu
     .age_hold_o    (sched_age_hold),
     .gather_busy_o (status.gather_busy),
     .gather_vd_o   (status.gather_vd),
-    .full_o        (status.sched_full),
-    .empty_o       (status.sched_empty),
+    .leave_o       (status.sched_leave),
     .retire_o      (status.sched_retire),
+    .window_full_o (status.sched_window_full),
+    .queue_full_o  (status.sched_queue_full),
+    .empty_o       (status.sched_empty),
     .count_o       (csr_line.sched_ops)
   );
 
   assign csr_line.sched_retire = status.sched_retire;
+  assign trace.sched_window_full = status.sched_window_full;
+  assign trace.sched_queue_full  = status.sched_queue_full;
 
   // DMA AND HOST PORTS
   logic [NCLIENTS-1:0]                           client_want;

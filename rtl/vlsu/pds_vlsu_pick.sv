@@ -1,33 +1,33 @@
-// Picks one row for every bank column from the waiting lanes of the scheduler ops, oldest op first.
+// Picks one row for every bank column from the waiting lanes of the window ops, oldest op first.
 module pds_vlsu_pick
   import pds_pkg::*;
 #(
-  parameter int unsigned SCHED_OPS = 4,
-  parameter int unsigned NCOLS     = VM_BANKS * VM_COLS,
-  parameter int unsigned COL_IDX   = $clog2(NCOLS),
-  parameter int unsigned PTR_W     = $clog2(SCHED_OPS),
-  parameter int unsigned HADDR_W   = VM_ADDR_W - 1
+  parameter int unsigned WINDOW_OPS = 4,
+  parameter int unsigned NCOLS      = VM_BANKS * VM_COLS,
+  parameter int unsigned COL_IDX    = $clog2(NCOLS),
+  parameter int unsigned SLOT_W     = $clog2(WINDOW_OPS),
+  parameter int unsigned HADDR_W    = VM_ADDR_W - 1
 ) (
-  input  logic [PTR_W-1:0]                                   head_i,
-  input  logic [SCHED_OPS-1:0]                               load_i,
-  input  pmask_t [SCHED_OPS-1:0]                             wait_i,      // lanes not yet picked
-  input  logic [SCHED_OPS-1:0][LANES16-1:0][HADDR_W-1:0]     lane_half_i,
-  input  vreg_t [SCHED_OPS-1:0]                              data_i,
+  input  logic [WINDOW_OPS-1:0][WINDOW_OPS-1:0]              older_i,     // [a][b]: op a is older than op b
+  input  logic [WINDOW_OPS-1:0]                              load_i,
+  input  pmask_t [WINDOW_OPS-1:0]                            wait_i,      // lanes not yet picked
+  input  logic [WINDOW_OPS-1:0][LANES16-1:0][HADDR_W-1:0]    lane_half_i,
+  input  vreg_t [WINDOW_OPS-1:0]                             data_i,
 
   output logic [NCOLS-1:0]                                   valid_o,
-  output logic [NCOLS-1:0][PTR_W-1:0]                        op_o,
+  output logic [NCOLS-1:0][SLOT_W-1:0]                       slot_o,
   output logic [NCOLS-1:0]                                   we_o,
   output logic [NCOLS-1:0][VM_ROW_W-1:0]                     row_o,
   output logic [NCOLS-1:0][VM_COL_W-1:0]                     wdata_o,
-  output pmask_t [SCHED_OPS-1:0]                             lanes_o      // lanes served by the picked rows
+  output pmask_t [WINDOW_OPS-1:0]                            lanes_o      // lanes served by the picked rows
 );
 
   // LANE FIELDS
-  logic [SCHED_OPS-1:0][LANES16-1:0][COL_IDX-1:0]   lane_col;
-  logic [SCHED_OPS-1:0][LANES16-1:0][VM_ROW_W-1:0]  lane_row;
+  logic [WINDOW_OPS-1:0][LANES16-1:0][COL_IDX-1:0]   lane_col;
+  logic [WINDOW_OPS-1:0][LANES16-1:0][VM_ROW_W-1:0]  lane_row;
 
   always_comb begin
-    for (int e = 0; e < SCHED_OPS; e++) begin
+    for (int e = 0; e < WINDOW_OPS; e++) begin
       for (int i = 0; i < LANES16; i++) begin
         lane_col[e][i] = lane_half_i[e][i][COL_IDX-1:0];
         lane_row[e][i] = lane_half_i[e][i][HADDR_W-1:COL_IDX];
@@ -56,12 +56,12 @@ module pds_vlsu_pick
     return seen;
   endfunction
 
-  pmask_t [SCHED_OPS-1:0][NCOLS-1:0]                hit;
-  logic   [SCHED_OPS-1:0][NCOLS-1:0]                op_any;
-  logic   [SCHED_OPS-1:0][NCOLS-1:0][VM_ROW_W-1:0]  op_row;
+  pmask_t [WINDOW_OPS-1:0][NCOLS-1:0]                hit;
+  logic   [WINDOW_OPS-1:0][NCOLS-1:0]                op_any;
+  logic   [WINDOW_OPS-1:0][NCOLS-1:0][VM_ROW_W-1:0]  op_row;
 
   always_comb begin
-    for (int e = 0; e < SCHED_OPS; e++) begin
+    for (int e = 0; e < WINDOW_OPS; e++) begin
       for (int k = 0; k < NCOLS; k++) begin
         pmask_t first;
         for (int i = 0; i < LANES16; i++) begin
@@ -80,28 +80,23 @@ module pds_vlsu_pick
   // OLDEST OP ON EACH COLUMN
   // Every access to one address goes through one column, so serving each
   // column in op order keeps loads and stores to an address in issue order.
-  logic [SCHED_OPS-1:0][PTR_W-1:0]  age;
-  logic [SCHED_OPS-1:0][NCOLS-1:0]  win;
+  logic [WINDOW_OPS-1:0][NCOLS-1:0]  win;
 
   always_comb begin
-    for (int e = 0; e < SCHED_OPS; e++) begin
-      age[e] = PTR_W'(e) - head_i;
-    end
-
     valid_o = '0;
-    op_o    = '0;
+    slot_o  = '0;
     row_o   = '0;
     we_o    = '0;
     for (int k = 0; k < NCOLS; k++) begin
-      for (int e = 0; e < SCHED_OPS; e++) begin
+      for (int e = 0; e < WINDOW_OPS; e++) begin
         win[e][k] = op_any[e][k];
-        for (int older = 0; older < SCHED_OPS; older++) begin
-          if (op_any[older][k] && age[older] < age[e]) begin
+        for (int older = 0; older < WINDOW_OPS; older++) begin
+          if (op_any[older][k] && older_i[older][e]) begin
             win[e][k] = 1'b0;
           end
         end
         valid_o[k] |= win[e][k];
-        op_o[k]    |= win[e][k] ? PTR_W'(e) : '0;
+        slot_o[k]  |= win[e][k] ? SLOT_W'(e) : '0;
         row_o[k]   |= win[e][k] ? op_row[e][k] : '0;
         we_o[k]    |= win[e][k] && !load_i[e];
       end
@@ -114,7 +109,7 @@ module pds_vlsu_pick
   always_comb begin
     lanes_o = '0;
     wdata_o = '0;
-    for (int e = 0; e < SCHED_OPS; e++) begin
+    for (int e = 0; e < WINDOW_OPS; e++) begin
       for (int k = 0; k < NCOLS; k++) begin
         pmask_t served;
         pmask_t top;

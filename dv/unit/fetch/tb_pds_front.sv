@@ -83,9 +83,11 @@ module tb_pds_front;
   // QUIET UNITS
   assign lsu_status.gather_busy  = '0;
   assign lsu_status.gather_vd    = '0;
-  assign lsu_status.sched_full   = 1'b0;
-  assign lsu_status.sched_empty  = 1'b1;
-  assign lsu_status.sched_retire = 1'b0;
+  assign lsu_status.sched_leave       = '0;
+  assign lsu_status.sched_window_full = 1'b0;
+  assign lsu_status.sched_queue_full  = 1'b0;
+  assign lsu_status.sched_empty       = 1'b1;
+  assign lsu_status.sched_retire      = 1'b0;
   assign lsu_status.age_hold     = 1'b0;
   assign jacc_status.ro_full     = 1'b0;
   assign jacc_status.blocks      = '0;

@@ -268,7 +268,7 @@ module tb_pds_vlsu;
 
   task automatic present(input vop_t op);
     @(negedge clk);
-    while (cyc < next_free || holes.exists(cyc) || (is_sched(op.op) && status.sched_full)) begin
+    while (cyc < next_free || holes.exists(cyc) || (is_sched(op.op) && (status.sched_window_full || status.sched_queue_full))) begin
       @(negedge clk);
     end
     issue.op  = op;
@@ -628,16 +628,16 @@ module tb_pds_vlsu;
 
       ops_on_banks = '0;
       for (int k = 0; k < VM_BANKS * VM_COLS; k++) begin
-        if (u_dut.sched_use[k]) ops_on_banks[u_dut.u_sched.req_op_q[k]] = 1'b1;
+        if (u_dut.sched_use[k]) ops_on_banks[u_dut.u_sched.req_slot_q[k]] = 1'b1;
       end
       if ($countones(ops_on_banks) > 1) shared_cycles++;
-      if (ops_on_banks != '0 && u_dut.u_sched.prep_go) prep_overlap_cycles++;
+      if (ops_on_banks != '0 && (u_dut.u_sched.first_valid_q || u_dut.u_sched.group_valid_q)) prep_overlap_cycles++;
     end
   end
 
   a_in_flight: assert property (
     @(posedge clk) disable iff (!rst_n)
-    in_flight <= 4 && status.sched_empty == (in_flight == 0) && status.sched_full == (in_flight == 4)
+    in_flight <= 8 && status.sched_empty == (in_flight == 0) && status.sched_queue_full == (in_flight == 8)
   ) else $error("scheduler status does not match %0d ops in flight", in_flight);
 
   // AGING BOUND
@@ -1132,7 +1132,7 @@ module tb_pds_vlsu;
     fixed_vload(REGION_FIXED + 64, '1, 5'd1, 1'b0);
     fixed_vload(REGION_FIXED + 128, '1, 5'd2, 1'b0);
     @(negedge clk);
-    check(status.sched_full, "four scheduler ops in flight when reset is applied");
+    check(status.sched_window_full, "four scheduler ops in the window when reset is applied");
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     exp_vrf.delete();
@@ -1142,7 +1142,7 @@ module tb_pds_vlsu;
     holes.delete();
     rst_n = 1'b1;
     #1;
-    check(status.sched_empty && !status.sched_full && status.gather_busy == '0 && !status.age_hold,
+    check(status.sched_empty && !status.sched_window_full && !status.sched_queue_full && status.gather_busy == '0 && !status.age_hold,
           "status after reset");
     repeat (40) begin
       @(negedge clk);
@@ -1508,7 +1508,7 @@ module tb_pds_vlsu;
     test_overlap(300, 64);
     test_overlap(300, 1024);
     test_overlap(200, 16384);
-    check(max_in_flight == 4, $sformatf("at most %0d scheduler ops in flight", max_in_flight));
+    check(max_in_flight > 4 && max_in_flight <= 8, $sformatf("at most %0d scheduler ops in flight", max_in_flight));
     check(shared_cycles > 0, "no cycle with lanes of two ops on the banks");
     check(prep_overlap_cycles > 0, "no address preparation beside bank cycles of another op");
     $display("  %0d ops in flight at most, %0d cycles with two or more ops on the banks, %0d with preparation beside them",
