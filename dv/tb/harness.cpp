@@ -749,6 +749,13 @@ void pds_mon_reset_store(unsigned int address, unsigned long long byte_en) {
   if (tb::current) tb::current->on_reset_store(address, byte_en);
 }
 
+// Called by the monitor in every cycle in which either scheduler limit is reached.
+extern "C" void pds_mon_sched_full(unsigned int window_full, unsigned int queue_full) {
+  if (!tb::current) return;
+  tb::current->sched_window_full_cycles += window_full;
+  tb::current->sched_queue_full_cycles += queue_full;
+}
+
 // Called by the monitor once the core has stopped issue for a preemption.
 extern "C" void pds_mon_switch() {
   if (tb::current) tb::current->on_switch();

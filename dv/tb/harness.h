@@ -215,6 +215,8 @@ class Harness {
   uint64_t reset_stores = 0;          // store events while rst_ni was low
   uint32_t first_reset_store = 0;
 
+  uint64_t sched_window_full_cycles = 0;   // the scheduler's pick window held four ops
+  uint64_t sched_queue_full_cycles = 0;    // eight scheduler ops not retired
   uint64_t switch_events = 0;
   uint64_t last_switch_cycle = 0;
   uint64_t last_switch_issues = 0;

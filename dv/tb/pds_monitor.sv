@@ -33,6 +33,8 @@ module pds_monitor
   import "DPI-C" function void pds_mon_done();
   import "DPI-C" function void pds_mon_switch();
   import "DPI-C" function void pds_mon_reset_store(input int unsigned address, input longint unsigned byte_en);
+  import "DPI-C" function void pds_mon_sched_full(input int unsigned window_full,
+                                                 input int unsigned queue_full);
 
   vreg_t                   store_data_flat;
   logic [LANES16*40-1:0]   acc_data_flat;
@@ -89,6 +91,11 @@ module pds_monitor
           pds_mon_store(32'(trace.sched_store_tag[k]), 32'({trace.sched_store_row[k], 6'(k), 1'b0}),
                         VLEN'(trace.sched_store_data[k]), 64'h3);
         end
+      end
+
+      // SCHEDULER OCCUPANCY
+      if (trace.sched_window_full || trace.sched_queue_full) begin
+        pds_mon_sched_full(32'(trace.sched_window_full), 32'(trace.sched_queue_full));
       end
 
       // KERNEL SWITCH

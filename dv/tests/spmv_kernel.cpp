@@ -6,6 +6,7 @@
 #include <fstream>
 #include <map>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "directed.h"
@@ -209,7 +210,11 @@ bool spmv_run(Harness& h, Matrix& m) {
 
   // core in lock-step
   std::map<uint32_t, uint64_t> issued;
-  h.issue_observer = [&](unsigned pc) { issued.emplace(pc, h.cycle()); };
+  std::map<uint32_t, std::pair<uint64_t, uint64_t>> full_cycles;   // window and queue at each first issue
+  h.issue_observer = [&](unsigned pc) {
+    issued.emplace(pc, h.cycle());
+    full_cycles.emplace(pc, std::make_pair(h.sched_window_full_cycles, h.sched_queue_full_cycles));
+  };
   h.model().start(0, 0);
   if (!check_program(h, 200000)) return false;
   if (!h.write32(kRegIrqStatus, 0xFF) || !h.write32(kRegIrqEnable, kIrqDone | kIrqFault)) return false;
@@ -234,6 +239,9 @@ bool spmv_run(Harness& h, Matrix& m) {
   uint32_t nonzeros = m.pointer[m.error_row];
   std::printf("spmv_kernel: %-28s %u rows, %u nonzeros, %llu cycles, %.2f nonzeros per cycle\n", m.name.c_str(),
               m.error_row, nonzeros, static_cast<unsigned long long>(cycles), nonzeros / static_cast<double>(cycles));
+  std::printf("spmv_kernel: %-28s scheduler window full %llu cycles, queue full %llu cycles\n", m.name.c_str(),
+              static_cast<unsigned long long>(full_cycles[marks.finished].first - full_cycles[marks.walk_start].first),
+              static_cast<unsigned long long>(full_cycles[marks.finished].second - full_cycles[marks.walk_start].second));
   if (m.measured && nonzeros < kTarget * static_cast<double>(cycles)) {
     return h.fail("SpMV below the target of " + std::to_string(kTarget) + " nonzeros per cycle");
   }
