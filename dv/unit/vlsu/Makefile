@@ -2,21 +2,42 @@ ROOT    := $(abspath ../../..)
 BUILD   ?= $(ROOT)/build/vlsu
 TOP     := tb_pds_vlsu
 FILES   := $(shell sed 's|^|$(ROOT)/|' files.f)
+
 # -O1, because the test takes several times longer at -O0
 VFLAGS   = --binary --timing --assert -O2 --top-module $(TOP) -Wno-fatal -Wno-lint -Wno-style \
            -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(JOBS) -Mdir $(BUILD)/obj_dir
 COVERAGE ?= 0
 JOBS    ?= $(shell nproc)
 
+# The scheduler alone, at the read latency of the design and one cycle more
+SCHED_TOP   := tb_pds_vlsu_sched
+SCHED_FILES := $(shell sed 's|^|$(ROOT)/|' files_sched.f)
+SCHED_RUNS  := 1:1 1:2 2:3
+VFLAGS_SCHED = --binary --timing --assert -O2 --top-module $(SCHED_TOP) -Wno-fatal -Wno-lint -Wno-style \
+           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(JOBS)
+
 ifeq ($(COVERAGE),1)
 VFLAGS += --coverage-line --coverage-user
 endif
 
-.PHONY: test coverage lint clean
+.PHONY: test test-sched coverage lint clean
 
-test: $(BUILD)/obj_dir/V$(TOP)
+test: $(BUILD)/obj_dir/V$(TOP) test-sched
 	cd $(BUILD) && ./obj_dir/V$(TOP) | tee $(BUILD)/test.log
 	grep -q "^vlsu: [0-9]* passed, 0 failed" $(BUILD)/test.log
+
+# Each run is LATENCY:SEED
+test-sched: $(foreach run,$(SCHED_RUNS),$(BUILD)/sched_lat$(word 1,$(subst :, ,$(run)))/V$(SCHED_TOP))
+	set -e; for run in $(SCHED_RUNS); do \
+	  lat=$${run%%:*}; seed=$${run##*:}; log=$(BUILD)/sched_lat$$lat.seed$$seed.log; \
+	  $(BUILD)/sched_lat$$lat/V$(SCHED_TOP) +seed=$$seed > $$log 2>&1 || { tail -n 20 $$log; exit 1; }; \
+	  grep "^vlsu_sched:" $$log; \
+	  grep -q "^vlsu_sched: [0-9]* passed, 0 failed" $$log; \
+	done
+
+$(BUILD)/sched_lat%/V$(SCHED_TOP): $(SCHED_FILES) files_sched.f
+	mkdir -p $(BUILD)/sched_lat$*
+	verilator $(VFLAGS_SCHED) -GRDATA_LAT=$* -Mdir $(BUILD)/sched_lat$* $(SCHED_FILES)
 
 # Line and branch coverage of a separate build, annotated per source line
 coverage:
@@ -48,6 +69,7 @@ lint:
 	verilator --lint-only -Wall -Wno-fatal $(WAIVERS) --top-module $(TOP) $(FILES) > $(BUILD)/lint.log 2>&1
 	! grep -E "^%(Warning|Error)[^:]*: [^:]*(rtl/vlsu/|pds_vlsu_chk)" $(BUILD)/lint.log
 	slang --top $(TOP) $(FILES)
+	slang --top $(SCHED_TOP) $(SCHED_FILES)
 
 clean:
-	rm -rf $(BUILD)/obj_dir $(BUILD)/test.log
+	rm -rf $(BUILD)/obj_dir $(BUILD)/test.log $(BUILD)/sched_lat* $(BUILD)/sched_*.log
