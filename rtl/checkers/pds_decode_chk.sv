@@ -128,7 +128,8 @@ module pds_decode_chk
   // places are decode's credits plus that op.
   a_credit_range: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    window_open <= 3'(WINDOW_OPS) && queue_open <= 4'(QUEUE_OPS) && 4'(window_free) <= sched_free
+    window_open <= 3'(WINDOW_OPS) && queue_open <= 4'(QUEUE_OPS)
+    && sched_free <= 4'(window_free) + 4'(QUEUE_OPS - WINDOW_OPS)
   ) else $error("more scheduler credits than places");
 
   a_credit_window_full: assert property (

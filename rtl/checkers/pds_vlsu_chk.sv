@@ -35,13 +35,13 @@ module pds_vlsu_chk
   input logic                            sched_accept,
   input logic                            sched_load,
   input tag_t                            sched_tag,
-  input logic                            sched_window_full,
-  input logic                            sched_queue_full,
+  input logic                            window_full,
+  input logic                            queue_full,
   input logic                            sched_empty,
   input logic [2:0]                      sched_leave,
   input logic                            sched_retire,
-  input logic [3:0]                      sched_window,    // window places held
-  input logic [3:0]                      sched_done,      // queue entries that have left the window
+  input logic [3:0]                      window_ops,      // window places held
+  input logic [3:0]                      finished_ops,    // queue entries that have left the window
   input tag_t                            sched_retire_tag,
   input logic                            fixed_vrf_we,
   input logic                            sched_vrf_we,
@@ -251,7 +251,7 @@ module pds_vlsu_chk
 
   a_no_op_past_limits: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    sched_accept |-> !sched_window_full && !sched_queue_full
+    sched_accept |-> !window_full && !queue_full
   ) else $error("scheduler op with a full window or a full queue");
 
   a_vrf_port: assert property (
@@ -272,7 +272,7 @@ module pds_vlsu_chk
   logic [QUEUE_OPS-1:0]           op_load_q;
   logic                           accepted;
 
-  assign accepted = sched_accept && !sched_window_full && !sched_queue_full;
+  assign accepted = sched_accept && !window_full && !queue_full;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -297,21 +297,21 @@ module pds_vlsu_chk
   a_sched_count: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     ops_q <= CNT_W'(QUEUE_OPS) && sched_empty == (ops_q == '0)
-    && sched_queue_full == (ops_q == CNT_W'(QUEUE_OPS))
+    && queue_full == (ops_q == CNT_W'(QUEUE_OPS))
   ) else $error("scheduler queue status does not match %0d ops not retired", ops_q);
 
   a_window_count: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    window_q <= CNT_W'(WINDOW_OPS) && window_q <= ops_q && CNT_W'(sched_window) == window_q
-    && sched_window_full == (window_q == CNT_W'(WINDOW_OPS))
-  ) else $error("scheduler window holds %0d places against %0d ops counted", sched_window, window_q);
+    window_q <= CNT_W'(WINDOW_OPS) && window_q <= ops_q && CNT_W'(window_ops) == window_q
+    && window_full == (window_q == CNT_W'(WINDOW_OPS))
+  ) else $error("scheduler window holds %0d places against %0d ops counted", window_ops, window_q);
 
   // Every op not retired is either in the window or has left it, never both
   // and never neither, so none is lost or counted twice.
   a_phases_cover_queue: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    CNT_W'(sched_window) + CNT_W'(sched_done) == ops_q
-  ) else $error("%0d window ops and %0d finished ops against %0d not retired", sched_window, sched_done, ops_q);
+    CNT_W'(window_ops) + CNT_W'(finished_ops) == ops_q
+  ) else $error("%0d window ops and %0d finished ops against %0d not retired", window_ops, finished_ops, ops_q);
 
   a_leave_held: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -320,7 +320,7 @@ module pds_vlsu_chk
 
   a_retire_held: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    sched_retire |-> ops_q != '0 && sched_done != '0
+    sched_retire |-> ops_q != '0 && finished_ops != '0
   ) else $error("scheduler retire with no finished op");
 
   a_retire_in_order: assert property (
@@ -345,12 +345,12 @@ module pds_vlsu_chk
 
   c_window_full_queue_open: cover property (
     @(posedge clk_i) disable iff (!rst_ni)
-    sched_window_full && !sched_queue_full
+    window_full && !queue_full
   );
 
   c_queue_full: cover property (
     @(posedge clk_i) disable iff (!rst_ni)
-    sched_queue_full
+    queue_full
   );
 
   // COVER POINTS
@@ -404,13 +404,13 @@ bind pds_vlsu pds_vlsu_chk u_pds_vlsu_chk (
   .sched_accept     (sched_op),
   .sched_load       (sched_load),
   .sched_tag        (op.tag),
-  .sched_window_full (status.sched_window_full),
-  .sched_queue_full (status.sched_queue_full),
+  .window_full      (status.sched_window_full),
+  .queue_full       (status.sched_queue_full),
   .sched_empty      (status.sched_empty),
   .sched_leave      (status.sched_leave),
   .sched_retire     (status.sched_retire),
-  .sched_window     (4'($countones(u_sched.slot_valid_q))),
-  .sched_done       (4'($countones(u_sched.ent_done_q))),
+  .window_ops       (4'($countones(u_sched.slot_valid_q))),
+  .finished_ops     (4'($countones(u_sched.ent_done_q))),
   .sched_retire_tag (u_sched.ent_tag_q[u_sched.head_q]),
   .fixed_vrf_we     (fixed_vrf_we),
   .sched_vrf_we     (sched_vrf_we),
