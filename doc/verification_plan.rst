@@ -102,6 +102,17 @@ Tests
        reset aimed at a due bank write of each client (no column written at
        a reset edge), and the cycle in which a full or partial-column DMA or
        host write is written and a read right behind it is granted
+   * - scheduler alone
+     - unit
+     - ``pds_vlsu_sched`` against an in-order model of its ops, at read
+       latencies of one and two cycles, with random column blocks and a
+       busy write port: a full window with room in the queue, a full queue
+       behind a gather held off the port, younger ops leaving the window
+       before an older gather retires, a scatter and a gather on one address
+       with the first op in the window and waiting to retire, reset with ops
+       in both phases, an op, blocked columns and a busy port in the first
+       cycle after reset, and the flags checked against credits kept as
+       decode keeps them
    * - DMA
      - unit
      - 2D shapes, 4 KiB crossings, backpressure, error responses,
@@ -228,7 +239,7 @@ Tests
    * - scheduler credits
      - top
      - four strided loads issue on consecutive cycles into an empty
-       scheduler and a fifth waits, ``vsync`` orders a strided store before
+       scheduler and a fifth waits for a window place, ``vsync`` orders a strided store before
        loads of its bytes, and a halt with four ops in flight drains them
        before the debug window and memory are compared
    * - load-store edges
@@ -392,7 +403,8 @@ unreached parts are given in the coverage notes.
   branch out of a body, a loop set up right before its body.
 - Each FP rounding mode with each fp op class, and each FP flag raised.
 - A write-port collision hold after a stall (design review DR1).
-- Gather destination interlock, fifth scheduler op, ``vsync`` hold.
+- Gather destination interlock, a scheduler op held on a full window and on
+  a full queue, ``vsync`` hold.
 - An aged DMA and an aged host-window client on a bank busy with a strided
   loop (design review DR5).
 - DMA push results of every code, result 4 from a kernel push included, a

@@ -21,14 +21,17 @@ constexpr unsigned kHostReads = 24;
 
 struct WorstKernel {
   std::vector<uint32_t> words;
-  uint32_t trigger = 0;                   // first of the four gathers
+  uint32_t trigger = 0;                   // last of the one-column gathers
   unsigned column = 0;
 };
 
 // Each pass feeds JACC a row a bundle, then issues four gathers whose 128
 // lanes all fall in one bank column, with JACC rows, an FMA and a segmented
-// sum beside them, and waits for the scheduler with vsync. After the loop
-// the JACC block is read out, so the accumulated rows are checked.
+// sum beside them, and waits for the scheduler with vsync. Four gathers of
+// one address in another column follow the first one. They finish their
+// access at once and wait to retire behind it, so at the last one-column
+// gather the window holds four ops and the queue eight. After the loop the
+// JACC block is read out, so the accumulated rows are checked.
 WorstKernel build_worst() {
   WorstKernel kernel;
   Program p;
@@ -37,7 +40,7 @@ WorstKernel build_worst() {
   p.s0(lui(r2, kOut)).end();
   p.bundle().s0(lui(r9, 0x80008000u)).s1(addi(r5, r0, 0)).end();
   unsigned offset = 0;
-  for (V v : {v20, v21, v22, v23, v1, v2, v3, v5, v9, v12}) {
+  for (V v : {v20, v21, v22, v23, v1, v2, v3, v5, v9, v12, v11}) {
     p.ls(vld_ext(v, r3, static_cast<int32_t>(offset))).end();
     offset += 64;
   }
@@ -50,10 +53,11 @@ WorstKernel build_worst() {
   p.bundle().fma(fma_h(v9, v5, v1)).alu(jacc_row(v1)).end();
   p.alu(jacc_row(v2)).end();
   p.alu(jacc_row(v3)).end();
-  kernel.trigger = p.bundle().ls(vgather(v6, r1, v20)).alu(jacc_row(v1)).end();
+  p.bundle().ls(vgather(v6, r1, v20)).alu(jacc_row(v1)).end();
+  for (V v : {v13, v14, v15, v16}) p.ls(vgather(v, r1, v11)).end();
   p.bundle().ls(vgather(v7, r1, v21)).alu(jacc_row(v2)).end();
   p.bundle().ls(vgather(v8, r1, v22)).alu(jacc_row(v3)).end();
-  p.bundle().ls(vgather(v10, r1, v23)).alu(vsegsum(v12, v9, p1, 2)).end();
+  kernel.trigger = p.bundle().ls(vgather(v10, r1, v23)).alu(vsegsum(v12, v9, p1, 2)).end();
   p.ls(vsync()).end();
   p.bind(last);
   p.s0(addi(r5, r5, 1)).end();
@@ -75,7 +79,8 @@ WorstKernel build_worst() {
 }
 
 // Four index vectors in one bank column on random rows, then JACC rows and
-// FMA operands of finite fp16 values.
+// FMA operands of finite fp16 values, then an index vector whose lanes all
+// name one element of the next column.
 bool fill_inputs(Harness& h, unsigned column) {
   if (!dma_fill_vm(h, kTable, 0x2000)) return false;
   std::vector<uint32_t> words;
@@ -88,6 +93,8 @@ bool fill_inputs(Harness& h, unsigned column) {
     auto half = [&] { return static_cast<uint32_t>((h.rng() & 0x8000) | (10 + h.rng() % 8) << 10 | (h.rng() & 0x3FF)); };
     words.push_back(half() | half() << 16);
   }
+  uint32_t beside = (column + 1) % 64;
+  for (unsigned k = 0; k < 16; ++k) words.push_back(beside | beside << 16);
   if (!h.write_vm(kInit, words)) return false;
   if (!dma_fill_vm(h, kOut, 0x400) || !dma_fill_vm(h, kOther, kBackgroundBytes)) return false;
   for (uint32_t k = 0; k < 0x4000; ++k) h.axi_image.write(kDmaSource + k, static_cast<uint8_t>(h.rng()));
@@ -95,7 +102,8 @@ bool fill_inputs(Harness& h, unsigned column) {
 }
 
 // Switch time at the top level. The worst case of the specification is
-// built in the kernel being stopped: four one-column gathers in flight,
+// built in the kernel being stopped: four one-column gathers in the
+// scheduler's window and four finished gathers waiting to retire,
 // JACC rows entering, a host DMA writing the same banks and host reads of
 // the gathers' bank waiting as aged clients, and the other slot resuming
 // from its image. The typical figure is a switch out of the background
@@ -140,7 +148,7 @@ bool perf_switch(Harness& h) {
     if (!h.write32(channel + 4 * k, fields[k])) return false;
   if (!h.write32(channel + 0x1C, 1)) return false;
   uint64_t mark = h.issues;
-  if (!run_until_or_done(h, [&] { return h.issues > mark && h.last_issue_pc == worst.trigger; }, 20000, "the first gather")) {
+  if (!run_until_or_done(h, [&] { return h.issues > mark && h.last_issue_pc == worst.trigger; }, 20000, "the last gather")) {
     return false;
   }
   if (h.done_events) return h.fail("the worst-case kernel ended before the measurement");

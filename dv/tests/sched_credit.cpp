@@ -10,12 +10,15 @@ namespace {
 
 constexpr uint32_t kVmData = 0x8000;
 constexpr uint32_t kVmStore = 0xA000;
-constexpr unsigned kSchedOps = 4;     // scheduler entries, from the specification
+constexpr unsigned kSchedOps = 4;     // window places, from the specification
+constexpr unsigned kQueueOps = 8;     // ops issued and not retired
 constexpr unsigned kRounds = 3;
+constexpr unsigned kSlowCycles = 32;  // bank cycles of a stride-128 op
 
 struct Layout {
   uint32_t fast[kRounds][kSchedOps] = {};     // stride 2, scheduler empty before
   uint32_t slow[kRounds][2 * kSchedOps] = {}; // stride 128, one bank
+  uint32_t queue[kQueueOps + 1] = {};         // one slow op, then fast ones
   uint32_t halt_marker = 0;
 };
 
@@ -53,6 +56,14 @@ std::vector<uint32_t> build(Layout& at) {
     pad(p, 4);
     p.alu(vxor(v24, v21, v22)).end();
   }
+
+  // A NINTH OP WITH EIGHT NOT RETIRED
+  // The fast ops behind the slow one finish their accesses and wait for it
+  // to retire, so the queue fills while the window has room.
+  // The fast ops start 64 bytes on, clear of the slow op's column.
+  p.bundle().s0(addi(r7, r1, 64)).ls(vsync()).end();
+  at.queue[0] = p.ls(vlds(v30, r1, r3)).end();
+  for (unsigned k = 1; k <= kQueueOps; ++k) at.queue[k] = p.ls(vlds(V{uint8_t(7 + k)}, r7, r2)).end();
 
   // HALT WITH OPS IN FLIGHT
   p.ls(vsync()).end();
@@ -117,6 +128,12 @@ bool sched_credit(Harness& h) {
     h.note(where + ": four scheduler ops on consecutive cycles twice, the fifth slow op " + std::to_string(fifth) +
            " cycles after the fourth");
   }
+  uint64_t eighth = issued_at[at.queue[kQueueOps - 1]] - issued_at[at.queue[0]];
+  uint64_t ninth = issued_at[at.queue[kQueueOps]] - issued_at[at.queue[0]];
+  if (eighth >= kSlowCycles) return h.fail("eighth op issued " + std::to_string(eighth) + " cycles after the slow op");
+  if (ninth < kSlowCycles) return h.fail("ninth op issued " + std::to_string(ninth) + " cycles after the slow op, before it could retire");
+  h.note("queue: eighth op " + std::to_string(eighth) + " and ninth op " + std::to_string(ninth) +
+         " cycles after the slow op");
   return true;
 }
 
