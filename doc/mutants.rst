@@ -91,7 +91,7 @@ failed to build so far, and ``--drop`` has no form for that case yet.
 
 The counts below are eligible lines at commit 86f86f0, where the fourth draw
 was made. The rows column gives the control rows and then the datapath rows
-held in the table now (81 rows). The scalar slots were drawn apart from the
+held in the table now (85 rows). The scalar slots were drawn apart from the
 register files later and hold two control and two datapath rows of their
 own, run by the scalar test, which the regs line does not count.
 
@@ -103,7 +103,7 @@ ctrl   ``rtl/ctrl``                   ctrl   169           288            8 4
 fetch  ``rtl/fetch``                  fetch  77            156            2 1
 valu   ``rtl/valu``                   valu   112           553            4 9
 vfma   ``rtl/vfma``                   vfma   32            287            2 4
-vlsu   ``rtl/vlsu``                   vlsu   154           256            6 2
+vlsu   ``rtl/vlsu``                   vlsu   154           256            8 4
 jacc   ``rtl/jacc``                   jacc   42            268            2 4
 dma    ``rtl/dma``                    dma    131           280            4 4
 agu    ``rtl/agu``                    agu    74            141            2 2
@@ -624,6 +624,44 @@ the old rotation, which no row named. The unchanged line of m148 moved from
 138 to 136 and was moved with ``draw.py --move``. ``python3 dv/mutants/run.py
 m148 --parallel 2 --build-jobs 1`` on a copy of commit 3f258cc passed its
 baseline and killed m148 by a row chunk mismatch of the CSR testbench.
+
+The load-store scheduler was rebuilt in two phases, a pick window of four
+ops and a retire queue of eight. The pick now takes the age order of the
+window ops from an age matrix instead of the queue head, which moved the
+unchanged lines of m061 and m156 in ``pds_vlsu_pick``, and decode's wider
+scheduler credits moved the unchanged lines of m090 to m093. The six rows
+were moved with ``draw.py --move``. No row named a line of the old
+``pds_vlsu_sched``. The eighth draw, committed before its rows ran, added
+m158 to m161 from the window and queue logic of ``pds_vlsu_sched`` with
+``--units vlsu --control 2 --datapath 2 --sections "RETIRE QUEUE" "PICK
+WINDOW" "WINDOW PLACES" "LANE STATE" "GATHER DATA" "RETIRE IN ISSUE
+ORDER"``. The vlsu target now also builds and runs the scheduler's own
+testbench (``tb_pds_vlsu_sched``) at read latencies of one and two cycles.
+
+The four new rows and the two moved pick rows were run with ``python3
+dv/mutants/run.py --tests vlsu --parallel 1 --build-jobs 1 --timeout 1500
+m061 m156 m158 m159 m160 m161`` on copies of commit 2e7bb07. The baseline
+passed, every row built, and five rows were killed by the scheduler
+testbench: m061, m156 and m161 by its column read and store checks, m158 by
+its check of the flags against the credits, and m160 by its cycle watchdog,
+because a freed slot keeps every later op out of the pick. m159 survived. It
+resets ``wait_q`` to all ones, but a slot's waiting lanes reach the pick only
+while the slot is ready, the window leave also needs ready, and the address
+preparation writes ``wait_q`` in the cycle that sets ready. It looks
+equivalent, but no proof was run, so it is listed in ``known.csv`` and not
+waived. m090 to m093 were not run again, because only their line numbers
+changed.
+
+==== ===== ======== ======== ===== ========= ==============================
+Id   Unit  Class    Operator Test  Result    Action
+==== ===== ======== ======== ===== ========= ==============================
+m061 vlsu  datapath not      vlsu  killed    moved
+m156 vlsu  datapath const    vlsu  killed    moved
+m158 vlsu  control  andor    vlsu  killed
+m159 vlsu  control  const    vlsu  survived  listed, proof planned
+m160 vlsu  datapath const    vlsu  killed
+m161 vlsu  datapath stuck0   vlsu  killed
+==== ===== ======== ======== ===== ========= ==============================
 
 Survivors
 ---------
