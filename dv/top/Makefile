@@ -65,9 +65,7 @@ RUNS := main_path:1 \
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
-# The SpMV kernels miss the target of 6 nonzeros a cycle, which their runs
-# check.
-KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32
+KNOWN_ISSUES :=
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
