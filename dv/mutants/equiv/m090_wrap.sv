@@ -18,9 +18,11 @@ module m090_wrap
   input  pc_t                                    loop_end_i,
   input  logic                                   done_i,
   input  logic                                   commit_i,
-  input  logic [3:0]                             gather_busy_i,
-  input  ridx_t [3:0]                            gather_vd_i,
-  input  logic                                   sched_full_i,
+  input  logic [7:0]                             gather_busy_i,
+  input  ridx_t [7:0]                            gather_vd_i,
+  input  logic [2:0]                             sched_leave_i,
+  input  logic                                   sched_window_full_i,
+  input  logic                                   sched_queue_full_i,
   input  logic                                   sched_empty_i,
   input  logic                                   sched_retire_i,
   input  logic                                   age_hold_i,
@@ -117,12 +119,14 @@ module m090_wrap
   assign sissue.done       = done_i;
   assign sissue.commit     = commit_i;
 
-  assign lsu_status.gather_busy  = gather_busy_i;
-  assign lsu_status.gather_vd    = gather_vd_i;
-  assign lsu_status.sched_full   = sched_full_i;
-  assign lsu_status.sched_empty  = sched_empty_i;
-  assign lsu_status.sched_retire = sched_retire_i;
-  assign lsu_status.age_hold     = age_hold_i;
+  assign lsu_status.gather_busy       = gather_busy_i;
+  assign lsu_status.gather_vd         = gather_vd_i;
+  assign lsu_status.sched_leave       = sched_leave_i;
+  assign lsu_status.sched_window_full = sched_window_full_i;
+  assign lsu_status.sched_queue_full  = sched_queue_full_i;
+  assign lsu_status.sched_empty       = sched_empty_i;
+  assign lsu_status.sched_retire      = sched_retire_i;
+  assign lsu_status.age_hold          = age_hold_i;
 
   assign run.start        = start_i;
   assign run.start_slot   = start_slot_i;
