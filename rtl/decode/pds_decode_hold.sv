@@ -151,7 +151,7 @@ module pds_decode_hold
 
   // WRITE-PORT RESERVATIONS, SCHEDULER CREDITS AND RECENT OPS
   // A scheduler op takes a window place and a queue place when it issues.
-  // It gives the window place back on the leave count and
+  // It gives back the window place when its last element is accessed and
   // the queue place when it retires, so both counts cover ops still in RR.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
