@@ -648,8 +648,12 @@ because a freed slot keeps every later op out of the pick. m159 survived. It
 resets ``wait_q`` to all ones, but a slot's waiting lanes reach the pick only
 while the slot is ready, the window leave also needs ready, and the address
 preparation writes ``wait_q`` in the cycle that sets ready. It looks
-equivalent, but no proof was run, so it is listed in ``known.csv`` and not
-waived. m090 to m093 were not run again, because only their line numbers
+equivalent, so it is listed in ``known.csv`` and not waived. A SymbiYosys
+miter of the scheduler in the form of ``m090.sby``, with every register
+compared except ``wait_q``, which was compared only for ready slots, passed
+its base case, but the induction step at depth 1 was still undecided when
+``prove.py`` stopped it after 1400 s, so the row is not proved and the miter
+was not committed. m090 to m093 were not run again, because only their line numbers
 changed.
 
 ==== ===== ======== ======== ===== ========= ==============================
