@@ -963,7 +963,7 @@ void jacc_dump(const char* path) {
       p.s0(cfgi(0, 0, mode)).end();
       for (unsigned k = 0; k < count; ++k) {
         p.ls(vld_ext(v10, r0, static_cast<int32_t>(rows_at + 20 * k))).end();
-        nops(p, 3);
+        nops(p, 4);
         p.alu(jacc_row(v10)).end();
       }
       p.alu(jacc_swap()).end();
