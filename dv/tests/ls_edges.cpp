@@ -210,7 +210,7 @@ std::vector<uint32_t> build_address_edges() {
   p.ls(vld(v13, r13, 0)).end();
   p.ls(vst(v11, r19, 64)).end();
   p.ls(vst(v12, r19, 96)).end();
-  pad(p, 1);
+  pad(p, 2);
   p.ls(vst(v13, r19, 128)).end();
 
   // FIXED STORE, THEN SCHEDULER LOAD IN THE NEXT BUNDLE
@@ -1155,10 +1155,10 @@ std::vector<uint32_t> build_ext_offsets() {
 
   // VECTOR STORE AND LOAD, ODD OFFSETS ACROSS THE WRAP
   p.ls(vld(v1, r27, 0)).end();
-  pad(p, 3);
+  pad(p, 4);
   p.ls(vst_ext(v1, r28, 0x20)).end();
   p.ls(vld_ext(v2, r28, -0x1F)).end();
-  pad(p, 3);
+  pad(p, 4);
   p.ls(vst(v2, r30, 64)).end();
   p.s0(done()).end();
   p.finish();
