@@ -52,12 +52,13 @@ Sweep build_sweep() {
   p.alu(vsegclr()).end();
   p.bundle().s0(addi(r5, r0, 0)).s1(addi(r6, r0, 0)).end();
   p.s0(addi(r7, r0, 0)).end();
+  p.ls(vld_s(v5, 0)).end();
   pad(p, 6);
 
   // LOOP NEST
   p.s0(loopi(1, kOuter, outer_last)).end();
   p.s0(loopi(0, kInner, inner_last)).end();
-  sweep.body.push_back(p.bundle().ls(vld_s(v5, 0)).fma(fmul_h(v8, v6, v2)).end());
+  sweep.body.push_back(p.fma(fmul_h(v8, v6, v2)).end());
   sweep.body.push_back(p.bundle().s0(addi(r5, r5, 1)).ls(vgather(v6, r1, v20)).end());
   sweep.body.push_back(p.s0(add(r6, r6, r5)).end());
   sweep.body.push_back(p.alu(vsegsum(v12, v9, p1, 2)).end());
@@ -65,7 +66,7 @@ Sweep build_sweep() {
   sweep.body.push_back(p.ls(vst_s(v11, 1)).end());
   sweep.body.push_back(p.alu(vadd(v11, v8, v11)).end());
   p.bind(inner_last);
-  sweep.body.push_back(p.s0(xori(r8, r6, 5)).end());
+  sweep.body.push_back(p.bundle().s0(xori(r8, r6, 5)).ls(vld_s(v5, 0)).end());
   // Eight bundles from the last inner pass to the next keep the ALU landings
   // of the segmented sum clear of the vadd.
   pad(p, 6);
