@@ -192,7 +192,7 @@ std::vector<Slots> pair_pass(int32_t middle, const std::vector<int32_t>& pairs,
                              const std::function<Syl(unsigned, V)>& load, unsigned acc, const R (&coef)[2],
                              uint8_t ring_base, V result, unsigned shift) {
   constexpr unsigned kRing = 8;
-  constexpr unsigned kLoadLatency = 4;
+  constexpr unsigned kLoadLatency = 5;   // legal whether loads take four bundles or five
   const unsigned fir_end = 2 * static_cast<unsigned>(pairs.size()) + kLoadLatency;
   const unsigned readout = fir_end + 6;
   std::vector<Slots> body(readout + 7);
@@ -360,7 +360,7 @@ Build build(const Table& table, Addressing addressing) {
 
   // keep the last G outputs as the history of the next block
   for (unsigned k = 0; k < kHistory / 32; ++k) p.ls(vld(V{uint8_t(28 + k)}, kModelBuffer, kBlock + 32 * k)).end();
-  pad(p, 1);
+  pad(p, 2);
   for (unsigned k = 0; k < kHistory / 32; ++k) p.ls(vst(V{uint8_t(28 + k)}, kModelBuffer, 32 * k)).end();
 
   // output block out
