@@ -132,7 +132,7 @@ std::vector<uint32_t> row_kernel(unsigned rows) {
   p.s0(lui(r1, kKernelRegion)).end();
   p.s0(loopi(0, rows, last)).end();
   p.ls(vld(v1, r1, 0)).end();
-  pad(p, 3);
+  pad(p, 4);
   p.alu(vadd(v2, v1, v1)).end();
   pad(p, 1);
   p.bind(last);
