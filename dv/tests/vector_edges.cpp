@@ -703,7 +703,7 @@ void place_cases(Schedule& s, const std::vector<Case>& cases, size_t start) {
       if (index < 0) continue;
       size_t t = s.first_free(LS, ready);
       s.put(LS, t, vld_ext(reg, kOperandBase, 64 * index));
-      op = std::max(op, t + 4);
+      op = std::max(op, t + 5);
     }
     if (c.result == Result::predicate) {
       size_t t = s.first_free(ALU, std::max(ready, last_unit + 1));
