@@ -66,6 +66,7 @@ Kernel build_kernel(const Flavour& f) {
   p.bundle().s0(addi(r5, r5, 1)).ls(vld_s(v6, 1)).end();
   p.alu(vadd(v11, v11, v1)).end();
   p.s0(add(r6, r6, r5)).end();
+  pad(p, 1);
   p.alu(jacc_row(v5)).end();
   p.bundle().ls(vst_s(v10, 2)).alu(jacc_row(v6)).end();
   p.fma(fadd_h(v10, v5, v6)).end();
