@@ -246,7 +246,7 @@ perf-jacc:
 # a JACC-mode CSR walk at its start, at a resume and in its loop, each
 # checked in lock-step. A run fails past 256 cycles or when no switch could
 # be measured.
-PERF_SWITCH_TESTS := perf_switch perf_switch_spmv perf_switch_jacc
+PERF_SWITCH_TESTS := perf_switch perf_switch_spmv perf_switch_jacc perf_switch_drain
 
 perf-switch:
 	$(MAKE) -C dv/top build BUILD_JOBS=2

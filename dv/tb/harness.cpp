@@ -603,6 +603,7 @@ void Harness::on_sreg(unsigned port, unsigned tag, unsigned index, uint32_t data
 }
 
 void Harness::on_vreg(unsigned port, unsigned tag, unsigned index, const pds::VReg& data, uint32_t lanes) {
+  if (vreg_observer) vreg_observer(port, index);
   if (quiet_) {
     ++quiet_writes;
     note("cycle " + std::to_string(cycle_) + ": v" + std::to_string(index) + " write on port " + std::to_string(port) +

@@ -229,6 +229,7 @@ class Harness {
   std::function<void(unsigned, unsigned, uint32_t)> sreg_observer;   // port, index, data
   std::function<void(unsigned)> issue_observer;                       // pc
   std::function<void(uint32_t, const pds::VReg&, uint64_t)> store_observer;   // address, data, byte enables
+  std::function<void(unsigned, unsigned)> vreg_observer;                      // port, index
   std::function<void()> cycle_observer;   // every clock edge out of reset, after the bus models sample
   // Every issue while trace_issues is set.
   bool trace_issues = false;
