@@ -60,14 +60,23 @@ RUNS := main_path:1 \
         vector_alu_edges:1 vector_fcmp_edges:1 vector_fma_edges:1 vector_fma_edges:2 \
         ls_address_edges:1 stream_edges:1 ls_bundle_rules:1 affine_stream_hold:1 \
         stream_wide_fields:1 column_stores:1 ls_extension_offsets:1 odd_address_sums:1 \
-        window_byte_merge:1
+        window_byte_merge:1 \
+        gather_retire_interlock:1 gather_retire_interlock:2 preempt_sched_phases:1 preempt_sched_phases:2 \
+        perf_switch_drain:1 preempt_walk_gathers:8 preempt_walk_gathers:11 element_hold:1 element_hold_context:1
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
 # The SpMV kernels miss the target of 6 nonzeros a cycle, which their runs
 # check.
-KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32
+# The RTL holds four scheduler ops until they retire, so preempt_sched_phases
+# and perf_switch_drain never meet the two scheduler phases that they check.
+# Seed 11 of preempt_walk_gathers stops a JACC-mode walk with a one-column
+# gather running, and the switch never reaches the other kernel's first
+# bundle. The RTL answers PREEMPT after the save of the scalar-register row,
+# so no host byte write in element_hold_context can meet that save.
+KNOWN_ISSUES := spmv_kernel_16 spmv_kernel_32 preempt_sched_phases perf_switch_drain preempt_walk_gathers:11 \
+                element_hold_context
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
