@@ -30,6 +30,7 @@ constexpr unsigned kBaseReg = 1, kStrideReg = 2;
 constexpr uint32_t kBaseAddress = kDataBase + 0x8000;
 constexpr uint32_t kIndexTable = kDataBase + 0xF000;
 constexpr unsigned kCarryLatency = 3;    // segmented op to the next one on its open segment
+constexpr unsigned kLoadLatency = 5;     // fixed-path scalar and vector loads
 
 struct Dest {
   unsigned key;
@@ -346,10 +347,10 @@ Candidate Generator::ls_op() {
   int far = static_cast<int>(pick(0xE000)) - 0x7000;
   switch (pick(16)) {
     case 0: c.syl = chance(30) ? vld_ext(vd, base, far) : vld(vd, base, imm);
-      c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
+      c.dests.push_back({kKeyV + vd.n, kLoadLatency, kVector, false}); c.memory = kFixedLoad; break;
     case 1: c.syl = chance(30) ? vst_ext(data, base, far) : vst(data, base, imm);
       c.reads.push_back(kKeyV + data.n); c.vreads = 1; c.memory = kFixedStore; break;
-    case 2: c.syl = vld_s(vd, pick(4)); c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
+    case 2: c.syl = vld_s(vd, pick(4)); c.dests.push_back({kKeyV + vd.n, kLoadLatency, kVector, false}); c.memory = kFixedLoad; break;
     case 3: c.syl = vst_s(data, pick(4)); c.reads.push_back(kKeyV + data.n); c.vreads = 1; c.memory = kFixedStore; break;
     case 4: c.syl = vlds(vd, base, R{kStrideReg}); c.reads.push_back(kKeyS + kStrideReg);
       c.dests.push_back({kKeyV + vd.n, 0, kVector, true}); c.memory = kSchedLoad; break;
@@ -360,7 +361,7 @@ Candidate Generator::ls_op() {
     case 7: c.syl = vscatter(data, base, v30); c.reads.push_back(kKeyV + 30); c.reads.push_back(kKeyV + data.n);
       c.vreads = 2; c.memory = kSchedStore; break;
     case 8: c.syl = vldc(vd, chance(50) ? 1 : 3); c.dests.push_back({kKeyV + vd.n, 0, kVector, true}); c.memory = kSchedLoad; break;
-    case 9: c.syl = vld_s(vd, 1); c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
+    case 9: c.syl = vld_s(vd, 1); c.dests.push_back({kKeyV + vd.n, kLoadLatency, kVector, false}); c.memory = kFixedLoad; break;
     case 10: case 11: {
       R rd{static_cast<uint8_t>(scratch())};
       int off = static_cast<int>(pick(256)) - 128;
@@ -371,7 +372,7 @@ Candidate Generator::ls_op() {
         case 3: c.syl = lhu(rd, base, off); break;
         default: c.syl = lw(rd, base, off); break;
       }
-      c.dests.push_back({kKeyS + rd.n, 4, kScalar, false});
+      c.dests.push_back({kKeyS + rd.n, kLoadLatency, kScalar, false});
       c.memory = kFixedLoad;
       break;
     }
@@ -387,7 +388,7 @@ Candidate Generator::ls_op() {
       c.memory = kFixedStore;
       break;
     }
-    default: c.syl = vld(vd, base, imm); c.dests.push_back({kKeyV + vd.n, 4, kVector, false}); c.memory = kFixedLoad; break;
+    default: c.syl = vld(vd, base, imm); c.dests.push_back({kKeyV + vd.n, kLoadLatency, kVector, false}); c.memory = kFixedLoad; break;
   }
   vpred(c);
   return c;
@@ -739,7 +740,7 @@ void Generator::prologue() {
     } else {
       c.syl = vld_ext(V{static_cast<uint8_t>(v)}, R{kBaseReg}, static_cast<int32_t>(pick(0xF000)) - 0x8000);
     }
-    c.dests.push_back({kKeyV + v, 4, kVector, false});
+    c.dests.push_back({kKeyV + v, kLoadLatency, kVector, false});
     std::vector<Candidate> chosen{c};
     emit(chosen);
   }
@@ -957,7 +958,7 @@ void Generator::load_window(uint32_t vm) {
   c.slot = LS;
   c.syl = vld_ext(V{static_cast<uint8_t>(vdest())}, R{kBaseReg}, static_cast<int32_t>(vm - kBaseAddress));
   c.reads.push_back(kKeyS + kBaseReg);
-  c.dests.push_back({kKeyV + ((c.syl.args >> 13) & 31), 4, kVector, false});
+  c.dests.push_back({kKeyV + ((c.syl.args >> 13) & 31), kLoadLatency, kVector, false});
   c.memory = kFixedLoad;
   std::vector<Candidate> chosen{c};
   emit(chosen);

@@ -19,7 +19,7 @@ constexpr unsigned kKeyS = 0, kKeyV = 32, kKeyP = 64, kKeyAcc = 72, kKeyCarry = 
                    kKeyJaccStatus = 76;
 
 // latencies in bundles
-constexpr unsigned kLatSalu = 1, kLatSmul = 3, kLatLoad = 4, kLatDmaGo = 4, kLatFma = 6;
+constexpr unsigned kLatSalu = 1, kLatSmul = 3, kLatLoad = 5, kLatDmaGo = 4, kLatFma = 6;
 constexpr unsigned kLatA = 2, kLatB = 3, kLatC = 4, kLatSeg = 16;
 constexpr unsigned kLatCarry = 3;   // segmented op to the next one that continues its open segment
 

@@ -271,10 +271,10 @@ bool scalar_bypass(Harness& h) {
   w.expect(r23, 9);
   w.expect(r24, 0x8765);
 
-  // scalar load at distance four, base from S1 at distance one
+  // scalar load at distance five, base from S1 at distance one
   p.s1(lui(r10, 0x7000)).end();
   p.ls(lw(r25, r10, 8)).end();
-  pad(p, 3);
+  pad(p, 4);
   p.s1(add(r25, r25, r0)).end();
   w.expect(r25, 0xCAFEF00D);
   w.expect(r25, 0xCAFEF00D);

@@ -120,7 +120,8 @@ void vector_cases() {
   p.s0(lui(r5, 1)).alu(pfroms(p1, r3)).end();
   p.alu(pfroms(p2, r4)).end();
   p.alu(pfroms(p3, r5)).end();
-  p.alu(vadd(v2, v1, v1)).end();                    // v1 visible 4 bundles after its load
+  nops(p, 1);
+  p.alu(vadd(v2, v1, v1)).end();                    // v1 visible 5 bundles after its load
   nops(p, 1);
   p.ls(vst(v2, r2, 0).pred(p1)).alu(vext(r7, v2, 5)).end();
   p.alu(vsegsum(v6, v1, p2, 0)).end();
