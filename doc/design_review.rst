@@ -10,7 +10,8 @@ in the interface specification unless the table says otherwise.
 The last column names the test or run that covers the case, or says why it
 has not run. A code review of the first landing added DR11, and the code
 review of the third landing with the review of the CSR line reads added
-DR12 to DR17.
+DR12 to DR17. The code review of the seventh landing with the review of the
+load-store change added DR18 to DR22.
 
 .. list-table::
    :header-rows: 1
@@ -216,6 +217,101 @@ DR12 to DR17.
      - CSR unit test error walks (faults at random rows, with random bank
        blocking, run-ahead and resumes) and ``spmv_row_ptr_error`` and
        ``jacc_walk_error`` at the top level.
+   * - DR18
+     - With four scheduler ops each held until it retired in issue order, a
+       one-lane scatter waited behind the gathers before it, and ``make
+       perf-spmv`` measured 5.81 and 5.87 nonzeros a cycle against 6. Eight
+       ops held the same way would break the switch limit, since eight
+       one-column gathers take 256 cycles to drain.
+     - high
+     - The scheduler has two phases: a pick window of at most four ops with
+       elements left to access, and at most eight ops accepted and not
+       retired, which retire in issue order with their gathered data. Decode
+       issues a scheduler op only when both have room.
+     - Top-level test ``preempt_sched_phases``: every other round of a loop
+       is preempted with a one-column gather, two scatters and a gather on
+       other columns, and three more one-column gathers issued, and the
+       resumed kernel is compared in lock-step and with an uninterrupted
+       model run. The test requires all seven ops accepted before the first
+       retires, the scatters' column writes done and at least two
+       one-column gathers with elements left. ``gather_retire_interlock``
+       reads the destination of a gather that waits, finished, behind a
+       one-column gather, in each slot and as a second write.
+       ``perf_switch_drain`` fills both phases at the request. On the RTL
+       of this branch, which holds four ops until they retire,
+       ``gather_retire_interlock`` passes with every reader 39 cycles after
+       the one-column gather, and ``preempt_sched_phases`` fails as a known
+       issue because the fifth op issues only after the first retires. The
+       SpMV figure and the unit tests of window full, queue full and reset
+       in both phases belong to the load-store work and have not run here.
+   * - DR19
+     - The load-store layout missed by 517 ps at the slow corner, because
+       the arbiter's grant and column muxes drove the pins of 64 macros
+       spread over about a millimetre in the same cycle.
+     - high
+     - Every macro input comes from a bank request register of its own
+       column. Every vector-memory latency grows by one cycle, and
+       fixed-path loads take 5 bundles.
+     - The reference model and the random generator take 5 bundles for
+       fixed-path loads. The directed top-level tests that read a load at 4
+       bundles without meaning to test the latency now read it at 5, which
+       is legal under both latencies. The lock-step suite on the new
+       latency, ``make pnr-unit-vlsu`` and ``make equiv-unit-vlsu`` need
+       the RTL change and have not run here.
+   * - DR20
+     - The switch budget left out CSR line requests left partly granted by
+       a JACC-mode kernel that stores a readout every cycle. Each takes the
+       hot bank once more in the drain and outranks the scheduler, so 16 of
+       them with two aged clients give about 266 cycles against 256.
+     - medium
+     - A preemption cancels every line request, partly granted ones
+       included, and each queue refetches from its own position on resume.
+       The budget is 254 cycles.
+     - ``perf_switch_drain`` (``make perf-switch``): a JACC-mode walk read
+       out by one ``jacc.rd`` and one store a bundle, four one-column
+       gathers and four ops on other columns in the scheduler and a host
+       DMA on every bank at the request. The test fails past 256 cycles or
+       when the request does not meet both phases full, and the resumed
+       walk is compared in lock-step and with an uninterrupted model run.
+       On the RTL of this branch the switch took 108 cycles, but the
+       request met only the ops that four places allow, so the run is a
+       known issue. ``preempt_walk_gathers`` stops the same kernel while
+       its first one-column gather runs. With seed 11 the switch never
+       reaches the other kernel's first bundle (a known issue), and seed 8
+       passes.
+   * - DR21
+     - A host byte write that locked its whole column while it read, merged
+       and wrote back cost a hot column three or four scheduler cycles per
+       byte, which pushes the switch drain past the limit.
+     - medium
+     - Only the element is held, the write-back follows the read at once
+       with the read's age, and the budget counts a host byte write as two
+       grants.
+     - ``perf_switch_drain``, with host byte writes to other rows of the
+       gathers' column. The slave serves one access at a time and answers
+       ``PREEMPT`` only after the drain, so a host byte write cannot wait in
+       the arbiter during the drain. The test queues one just ahead of the
+       ``PREEMPT`` write, where it waits on the column, and 16 behind it,
+       which land in the save and restore, and checks every byte.
+   * - DR22
+     - A fixed-path store or a context-engine write, which is never refused,
+       could land on the element between the host's merge read and its
+       write-back, and the write-back then left a value that matches
+       neither order.
+     - medium
+     - A fixed-path or context-engine write to the held element is merged
+       into the held copy under the host's bytes, so the outcome is the
+       kernel's store followed by the host's. DMA and scheduler writes to
+       the element wait.
+     - Top-level test ``element_hold``: host byte writes timed at every
+       cycle from 8 before to 8 after an ``sh``, a one-lane strided store
+       and a DMA beat on the same element, each element compared with the
+       two serial outcomes. ``element_hold_context`` sweeps a host byte
+       write over a preemption's save of the scalar-register row. On the
+       RTL of this branch ``element_hold`` passes. The RTL answers
+       ``PREEMPT`` after that save, and the slave serves one access at a
+       time, so every host byte write of ``element_hold_context`` landed
+       after the save and the run is a known issue.
    * - R2-1
      - The CSR engine's three queues advance together. A kernel that gathers
        six chunks ahead of its first scatter fills the eight rows in flight
