@@ -60,7 +60,9 @@ RUNS := main_path:1 \
         vector_alu_edges:1 vector_fcmp_edges:1 vector_fma_edges:1 vector_fma_edges:2 \
         ls_address_edges:1 stream_edges:1 ls_bundle_rules:1 affine_stream_hold:1 \
         stream_wide_fields:1 column_stores:1 ls_extension_offsets:1 odd_address_sums:1 \
-        window_byte_merge:1
+        window_byte_merge:1 \
+        gather_retire_interlock:1 gather_retire_interlock:2 preempt_sched_phases:1 preempt_sched_phases:2 \
+        perf_switch_drain:1 preempt_walk_gathers:8 preempt_walk_gathers:11 element_hold:1 element_hold_context:1
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
