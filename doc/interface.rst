@@ -605,12 +605,12 @@ Only three things interlock.
 
 Decode also holds issue, with no effect on results, for: ``dma.wait`` until
 the channel has no queued or running descriptor, ``vsync`` until every
-scheduler op issued before it has retired, an aged memory client's request for one hole, a use or
-``rdcfg`` of a stream in the two cycles after a configuration write to that
-stream issues (the write reaches the stream generator only then), a stream
-whose per-lane offsets are still being computed after a configuration write,
-a write-port collision after a stall, and halt requests. No op that has
-issued is ever frozen.
+scheduler op issued before it has retired, an aged memory client's request for
+one hole, a use or ``rdcfg`` of a stream in the two cycles after a
+configuration write to that stream issues (the write reaches the stream
+generator only then), a stream whose per-lane offsets are still being computed
+after a configuration write, a write-port collision after a stall, and halt
+requests. No op that has issued is ever frozen.
 
 Illegal bundles
 ~~~~~~~~~~~~~~~
@@ -1973,22 +1973,19 @@ carry and the loop state. In either case the slot's armed page is then applied
 and its first bundle is fetched. Scalar, vector and predicate registers are
 undefined at a fresh start, as after reset. A switch to the slot queued in
 ``NEXT`` clears ``NEXT``. The switch takes at most 256 cycles from the
-``PREEMPT`` write to the other kernel's first bundle issuing. The worst case
-is a drain of four scheduler ops of 32 elements on one bank column while
-aged DMA and host-window requests each take one grant in 17 cycles (a byte
-write counting as two grants). It takes 254 cycles: 2 to stop issue, 151 for
-the drain, 4 for the ops behind it to retire, 1 for the bank request
-register, 45 each for the save and the restore, and 6 to the first bundle.
-DMA keeps running throughout, and its descriptors keep their windows.
+``PREEMPT`` write to the other kernel's first bundle issuing. DMA keeps
+running throughout, and its descriptors keep their windows.
 
 The scheduler drain sets the worst case of a switch. At most four ops have
 elements left to access, and a column serves one element a cycle, so four
 window ops of 32 elements in one column take 128 cycles. Aged DMA and
-host-window requests on that column stretch the drain to at most 151
-cycles, with a host byte write counted as two grants. The ops waiting to
-retire behind them, four at most, then retire one a cycle, so the whole
-drain takes at most 155 cycles. The window limit stays at four for this
-reason, whatever the queue depth.
+host-window requests on that column, each taking one grant in 17 cycles and
+a host byte write counting as two grants, stretch this to at most 151
+cycles. The ops waiting to retire behind them, four at most, then retire one
+a cycle. The worst case is therefore 254 cycles: 2 to stop issue, 151 for
+the access phase, 4 for the retirements, 1 for the bank request register,
+45 each for the save and the restore, and 6 to the first bundle. The window
+limit stays at four for this reason, whatever the queue depth.
 
 A saved image stays valid until the slot resumes from it or the host starts
 that slot with ``START`` bit 1 set (fresh), and ``CTX_STATUS`` shows it. A
