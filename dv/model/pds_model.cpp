@@ -184,6 +184,10 @@ void Model::reset() {
   ready_.fill(0);
   landing_.fill(0);
   written_.fill(false);
+  sreg_defined_ = 0;
+  vreg_defined_.fill(0);
+  preg_defined_.fill(0);
+  saves_ = {};
   for (auto& lanes : acc_ready_) lanes.fill(0);
   for (auto& slot : port_landings_)
     for (auto& list : slot) list.clear();
@@ -1719,6 +1723,18 @@ StepResult Model::step() {
       l.start = fall;
       l.last = b.loop_last;
       l.count = b.loop_count;
+    }
+  }
+
+  for (const Write& w : r.writes) {
+    uint32_t lanes = static_cast<uint32_t>(w.enables);
+    if (w.kind == WriteKind::sreg && w.index) {
+      sreg_defined_ |= 1u << (w.index % kNumSregs);
+    } else if (w.kind == WriteKind::vreg) {
+      uint32_t& defined = vreg_defined_[w.index % kNumVregs];
+      defined = w.any_data ? defined & ~lanes : defined | lanes;
+    } else if (w.kind == WriteKind::preg) {
+      preg_defined_[w.index % kNumPregs] |= lanes;
     }
   }
 

@@ -258,6 +258,34 @@ class Model {
   bool image_valid(unsigned slot) const { return image_valid_[slot & 1]; }
   bool next_queued() const { return next_queued_; }
   uint64_t kernel_starts() const { return kernel_starts_; }   // starts, resumes and switches so far
+  uint64_t saves(unsigned slot) const { return saves_[slot & 1]; }
+
+  // CONTEXT IMAGE
+  // The image that the last preemption of a slot must have left in its
+  // context area, packed from the state the model saved. Only the bits set
+  // in mask are fixed by the specification. A few fields are placed by bits
+  // of the design's own image (seen), which are named in the packing.
+  struct ImageField {
+    unsigned row = 0;
+    unsigned low = 0;            // first bit in the row
+    unsigned width = 0;
+    std::string name;
+  };
+  // A field whose bit order the specification leaves open, with every
+  // value it may hold.
+  struct ImageChoice {
+    ImageField field;
+    std::vector<uint64_t> values;
+  };
+  struct ContextImage {
+    std::vector<uint8_t> bytes;
+    std::vector<uint8_t> mask;
+    std::vector<ImageField> fields;
+    std::vector<ImageChoice> choices;
+  };
+  static constexpr unsigned kContextRows = 41;
+  static constexpr unsigned kContextRowBytes = 128;
+  bool context_image(unsigned slot, const std::vector<uint8_t>& seen, ContextImage& image) const;
 
   // SHADOW PAGES
   // Host access at a page offset of a slot's page.
@@ -439,6 +467,7 @@ class Model {
   bool next_queued_ = false;
   unsigned next_slot_ = 0;
   uint64_t kernel_starts_ = 0;
+  std::array<uint64_t, 2> saves_{};
   bool base_core_ = false;
   uint8_t staging_defined_ = 0x7F;   // group 5 fields holding a value of this kernel
 
@@ -464,6 +493,13 @@ class Model {
   std::array<uint64_t, kKeys> ready_{};
   std::array<uint64_t, kKeys> landing_{};
   std::array<bool, kKeys> written_{};
+
+  // Registers written since reset or the kernel's fresh start, by lane for
+  // vector and predicate registers. A vector lane written with a value the
+  // specification leaves open counts as not written.
+  uint32_t sreg_defined_ = 0;
+  std::array<uint32_t, kNumVregs> vreg_defined_{};
+  std::array<uint32_t, kNumPregs> preg_defined_{};
   std::vector<uint64_t> port_landings_[5][3];
   std::array<std::array<uint64_t, kLanes>, 2> acc_ready_{};   // per lane, for readouts only
 };

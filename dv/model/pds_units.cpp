@@ -496,6 +496,9 @@ struct Model::Context {
   Jacc jacc;
   uint32_t pc;
   std::array<bool, kKeys> written;
+  uint32_t sreg_defined;
+  std::array<uint32_t, kNumVregs> vreg_defined;
+  std::array<uint32_t, kNumPregs> preg_defined;
 };
 
 void Model::save_context(Context& context) const {
@@ -516,6 +519,9 @@ void Model::save_context(Context& context) const {
   context.jacc = jacc_;
   context.pc = pc_;
   context.written = written_;
+  context.sreg_defined = sreg_defined_;
+  context.vreg_defined = vreg_defined_;
+  context.preg_defined = preg_defined_;
 }
 
 void Model::load_context(const Context& context) {
@@ -536,6 +542,9 @@ void Model::load_context(const Context& context) {
   jacc_ = context.jacc;
   pc_ = context.pc;
   written_ = context.written;
+  sreg_defined_ = context.sreg_defined;
+  vreg_defined_ = context.vreg_defined;
+  preg_defined_ = context.preg_defined;
 }
 
 void Model::fresh_state() {
@@ -544,6 +553,9 @@ void Model::fresh_state() {
   carry_valid_ = {};
   loops_ = {};
   jacc_ = Jacc();
+  sreg_defined_ = 0;
+  vreg_defined_.fill(0);
+  preg_defined_.fill(0);
 }
 
 // Every issued op finishes before a switch, so every result has landed.
@@ -608,11 +620,270 @@ bool Model::preempt() {
   image_[slot_] = std::make_shared<Context>();
   save_context(*image_[slot_]);
   image_valid_[slot_] = true;
+  ++saves_[slot_];
   uint32_t area = kContextBase + kContextBytes * slot_;
   for (uint32_t a = 0; a < kContextBytes; ++a) vm_undefined_[area + a] = true;
   stopped_ = true;
   if (next_queued_ && next_slot_ == (slot_ ^ 1)) next_queued_ = false;
   begin_kernel(slot_ ^ 1, false);
+  return true;
+}
+
+}  // namespace pds
+
+// ---------------------------------------------------------------------------
+// CONTEXT IMAGE
+// ---------------------------------------------------------------------------
+namespace pds {
+
+namespace {
+
+using Wide = unsigned __int128;
+
+class ImagePacker {
+ public:
+  ImagePacker(Model::ContextImage& image, const std::vector<uint8_t>& seen) : image_(image), seen_(seen) {
+    image_.bytes.assign(Model::kContextRows * Model::kContextRowBytes, 0);
+    image_.mask.assign(image_.bytes.size(), 0);
+    image_.fields.clear();
+    image_.choices.clear();
+  }
+
+  // A bit past the end of the row goes on in the next row.
+  void put(unsigned row, unsigned low, unsigned width, Wide value, const std::string& name) {
+    for (unsigned b = 0; b < width; ++b) set(row, low + b, b < 128 && ((value >> b) & 1));
+    image_.fields.push_back({row, low, width, name});
+  }
+  void zero(unsigned row, unsigned low, unsigned width, const std::string& name) { put(row, low, width, 0, name); }
+  void choice(unsigned row, unsigned low, unsigned width, std::vector<uint64_t> values, const std::string& name) {
+    image_.choices.push_back({{row, low, width, name}, std::move(values)});
+  }
+
+  uint64_t seen(unsigned row, unsigned low, unsigned width) const {
+    uint64_t value = 0;
+    for (unsigned b = 0; b < width; ++b) {
+      size_t bit = static_cast<size_t>(row) * 1024 + low + b;
+      if (bit / 8 < seen_.size() && (seen_[bit / 8] >> (bit % 8) & 1)) value |= uint64_t(1) << b;
+    }
+    return value;
+  }
+
+ private:
+  void set(unsigned row, unsigned bit, bool value) {
+    size_t position = static_cast<size_t>(row) * 1024 + bit;
+    uint8_t m = static_cast<uint8_t>(1u << (position % 8));
+    image_.mask[position / 8] |= m;
+    if (value) image_.bytes[position / 8] |= m;
+    else image_.bytes[position / 8] &= static_cast<uint8_t>(~m);
+  }
+
+  Model::ContextImage& image_;
+  const std::vector<uint8_t>& seen_;
+};
+
+std::string named(const std::string& name, unsigned index) { return name + std::to_string(index); }
+
+uint64_t reversed(uint64_t value, unsigned width) {
+  uint64_t out = 0;
+  for (unsigned b = 0; b < width; ++b) out |= (value >> b & 1) << (width - 1 - b);
+  return out;
+}
+
+}  // namespace
+
+bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, ContextImage& image) const {
+  const std::shared_ptr<Context>& saved = image_[slot & 1];
+  if (!saved) return false;
+  const Context& c = *saved;
+  ImagePacker pack(image, seen);
+
+  // VECTOR REGISTERS
+  for (unsigned v = 0; v < kNumVregs; ++v)
+    for (unsigned lane = 0; lane < kLanes; ++lane)
+      if (c.vreg_defined[v] >> lane & 1) {
+        pack.put(v / 2, 512 * (v % 2) + 16 * lane, 16, c.vreg[v][2 * lane] | c.vreg[v][2 * lane + 1] << 8,
+                 named("v", v) + " lane " + std::to_string(lane));
+      }
+
+  // JACC
+  // The banks are placed by the design's open-bank bit, and with both banks
+  // closed by its bank-to-copy-next bit, because the specification does not
+  // say which bank opens first.
+  const Jacc& j = c.jacc;
+  const Wide sum_mask = (Wide(1) << 97) - 1;
+  auto put_sums = [&](unsigned group, const JaccBlock* block, const std::string& name) {
+    for (unsigned n = 0; n < kJaccSums; ++n) {
+      Wide value = block ? static_cast<Wide>(block->sums[n]) & sum_mask : 0;
+      pack.put(16, 97 * (kJaccSums * group + n), 97, value, name + " sum " + std::to_string(n));
+    }
+  };
+  auto put_flags = [&](unsigned bank, const JaccBlock* block) {
+    std::string name = named("JACC bank ", bank) + " non-finite flags";
+    uint32_t invalid = block ? block->invalid : 0;
+    if (invalid == 0) pack.zero(31, bank ? 544 : 534, 10, name);
+    else if (invalid == 4) pack.choice(31, bank ? 544 : 534, 10, {1u << 9, 1u}, name);
+  };
+  bool walk_feeds = c.walk.mode == 2 && c.walk.started && !c.walk.ended_seen;
+  if (!walk_feeds && j.closed.size() <= 2) {
+    std::array<const JaccBlock*, 2> bank{};
+    std::array<bool, 2> closed{};
+    unsigned open = static_cast<unsigned>(pack.seen(31, 512, 1));
+    if (j.closed.size() == 2) {
+      unsigned first = static_cast<unsigned>(pack.seen(31, 533, 1));
+      bank[first] = &j.closed[0];
+      bank[first ^ 1] = &j.closed[1];
+      closed = {true, true};
+    } else {
+      bank[open] = &j.open;
+      if (j.closed.size() == 1) {
+        bank[open ^ 1] = &j.closed[0];
+        closed[open ^ 1] = true;
+      }
+    }
+    for (unsigned b = 0; b < 2; ++b) {
+      put_sums(b, bank[b], named("JACC bank ", b));
+      put_flags(b, bank[b]);
+    }
+    pack.put(31, 531, 1, closed[0], "JACC bank 0 closed");
+    pack.put(31, 532, 1, closed[1], "JACC bank 1 closed");
+    pack.put(31, 514, 17, j.closed.size() == 2 ? 0 : j.open.rows, "rows in the open JACC block");
+    put_sums(2, j.readout_full ? &j.readout : nullptr, "JACC readout");
+    pack.put(31, 554, 1, j.readout_full, "JACC readout full");
+    if (j.readout_full) {
+      pack.put(31, 555, 2, j.readout_shape, "JACC readout shape");
+      pack.put(31, 557, 1, (j.readout.invalid & entries_read(j.readout_shape)) != 0, "JACC readout NaN flag");
+    }
+  }
+  pack.zero(16, 3 * kJaccSums * 97, 15 * 1024 + 512 - 3 * kJaccSums * 97, "JACC image between the sums and row 31 bit 512");
+  pack.put(31, 558, 2, j.shape & 3, "JACC block shape");
+  pack.put(31, 560, 1, j.status & 1, "JACC no-block status");
+  pack.put(31, 561, 1, j.status >> 1 & 1, "JACC overflow status");
+  pack.zero(31, 562, 1024 - 562, "row 31 above the JACC state");
+
+  // INT16 ACCUMULATORS
+  for (unsigned e = 0; e < 2 * kLanes; ++e) {
+    uint64_t value = static_cast<uint64_t>(c.acc[e / kLanes][e % kLanes]) & ((uint64_t(1) << 40) - 1);
+    pack.put(32 + e / 25, 40 * (e % 25), 40, value, named("acc", e / kLanes) + " lane " + std::to_string(e % kLanes));
+  }
+  pack.zero(32, 1000, 24, "row 32 above the accumulators");
+  pack.zero(33, 1000, 24, "row 33 above the accumulators");
+  pack.zero(34, 14 * 40, 1024 - 14 * 40, "row 34 above the accumulators");
+
+  // STREAMS
+  for (unsigned s = 0; s < kNumStreams; ++s) {
+    const Stream& st = c.streams[s];
+    unsigned row = 35 + s / 2, half = 512 * (s % 2);
+    std::string prefix = named("stream ", s) + " ";
+    auto word = [&](unsigned w, unsigned low, unsigned width, uint64_t value, const std::string& what) {
+      pack.put(row, half + 32 * w + low, width, value, prefix + what);
+    };
+    bool circular = st.mode == 1;
+    word(0, 0, 32, st.base, "base");
+    for (unsigned k = 0; k < 3; ++k) {
+      word(1 + 2 * k, 0, 32, st.count[k], named("count ", k));
+      word(2 + 2 * k, 0, 32, static_cast<uint32_t>(st.stride[k]), named("stride ", k));
+    }
+    word(7, 0, 32, st.step, "step as written");
+    word(8, 0, 32, st.pointer_cfg, "pointer as written");
+    word(9, 0, 16, st.length & 0xFFFF, "circular length");
+    word(10, 28, 1, circular, "circular flag");
+    word(10, 29, 1, st.configured, "configured flag");
+    if (!circular) {
+      uint64_t total = 1;
+      for (unsigned k = 0; k < 3; ++k) total *= st.count[k] ? st.count[k] : 1;
+      word(10, 30, 1, st.configured && st.uses >= total, "exhausted flag");
+      int64_t address = st.base;
+      for (unsigned k = 0; k < 3; ++k) {
+        word(11 + k, 0, 32, st.index[k], named("index ", k));
+        address += int64_t(st.index[k]) * st.stride[k];
+      }
+      word(14, 0, 18, static_cast<uint64_t>(address) & 0x3FFFF, "next address");
+    } else if (!pack.seen(row, half + 32 * 10 + 31, 1)) {
+      // the pointer is reduced by the set-up, so it is fixed once that ends
+      word(9, 16, 16, st.pointer & 0xFFFF, "current pointer");
+    }
+  }
+
+  // CSR WALK
+  const CsrWalk& w = c.walk;
+  auto descriptor = [&](unsigned low, const CsrDescriptor& d, const std::string& name) {
+    pack.put(37, low, 18, d.rp_base & 0x3FFFF, name + " RP_BASE");
+    pack.put(37, low + 18, 18, d.col_base & 0x3FFFF, name + " COL_BASE");
+    pack.put(37, low + 36, 18, d.val_base & 0x3FFFF, name + " VAL_BASE");
+    pack.put(37, low + 54, 16, d.first & 0xFFFF, name + " FIRST");
+    pack.put(37, low + 70, 16, d.end & 0xFFFF, name + " END");
+  };
+  pack.put(37, 0, 2, w.mode, "walk mode");
+  descriptor(2, w.written, "written");
+  bool active = pack.seen(37, 174, 1) != 0;
+  if (!w.started) pack.zero(37, 174, 1, "walk active");
+  if (w.started && active) descriptor(88, w.running, "running walk");
+  else descriptor(88, CsrDescriptor(), "inactive walk");
+  if (w.started) pack.put(37, 175, 1, w.mode == 2, "walk JACC mode");
+  else if (!w.any_walk) pack.zero(37, 175, 1, "walk JACC mode");
+  if (!w.started) pack.zero(37, 176, 1, "walk sticky error");
+  pack.zero(37, 177, 256 - 177, "row 37 below the queue fields");
+  for (unsigned q = 0; q < 3; ++q) {
+    unsigned base = 256 + 128 * q;
+    std::string name = named("queue ", q);
+    bool rows_sent = q == 1 && w.mode == 2 && w.started;
+    if (!rows_sent) pack.put(37, base, 16, w.position[q] & 0xFFFF, name + " entries handed out");
+    if (q != 1 || (w.started && w.mode == 1)) pack.zero(37, base + 32, 16, name + " block ends sent");
+    if (!w.any_walk) pack.put(37, base + 66, 1, 1, name + " no walk since the mode write");
+    else if (w.started) pack.zero(37, base + 66, 1, name + " no walk since the mode write");
+    pack.zero(37, base + 67, 128 - 67, name + " unused bits");
+  }
+  pack.zero(37, 640, 1024 - 640, "row 37 above the queue fields");
+
+  // DMA STAGING AND ALU CARRY
+  const uint32_t staging[7] = {c.staging.axi_addr, c.staging.vm_addr,   c.staging.row_len, c.staging.rows,
+                               c.staging.axi_pitch, c.staging.vm_pitch, c.staging.flags};
+  for (unsigned f = 0; f < 7; ++f)
+    if (c.staging_defined >> f & 1) pack.put(38, 32 * f, 32, staging[f], named("DMA staging field ", f));
+  pack.zero(38, 224, 512 - 224, "row 38 above the staging descriptor");
+  bool wide = c.carry_type & 1;
+  for (unsigned k = 0; k < 2; ++k) {
+    if (!c.carry_valid[k]) continue;
+    std::string name = std::string(wide ? "32-bit" : "16-bit") + (k ? " second" : " first") + " carry";
+    pack.put(38, (wide ? 576 + 32 * k : 512 + 32 * k), wide ? 32 : 16, wide ? c.carry_value[k] : c.carry_value[k] & 0xFFFF, name);
+  }
+  pack.zero(38, 528, 16, "row 38 bits 543:528");
+  pack.zero(38, 560, 16, "row 38 bits 575:560");
+  uint64_t flags = (c.carry_valid[0] ? 1u : 0u) | (c.carry_valid[1] ? 2u : 0u);
+  if (wide) flags <<= 2;
+  if (flags == reversed(flags, 4)) pack.put(38, 640, 4, flags, "carry valid flags");
+  else pack.choice(38, 640, 4, {flags, reversed(flags, 4)}, "carry valid flags");
+  pack.zero(38, 644, 1024 - 644, "row 38 above the carry");
+
+  // SCALAR REGISTERS
+  pack.zero(39, 0, 32, "r0");
+  for (unsigned i = 1; i < kNumSregs; ++i)
+    if (c.sreg_defined >> i & 1) pack.put(39, 32 * i, 32, c.sreg[i], named("r", i));
+
+  // PREDICATES, PC, LOOPS AND FP STATE
+  pack.zero(40, 0, 32, "p0");
+  for (unsigned i = 1; i < kNumPregs; ++i)
+    for (unsigned b = 0; b < 32; ++b)
+      if (c.preg_defined[i] >> b & 1) pack.put(40, 32 * i + b, 1, c.preg[i] >> b & 1, named("p", i) + " bit " + std::to_string(b));
+  pack.put(40, 256, 32, c.pc, "PC");
+  for (unsigned l = 0; l < kNumLoops; ++l) {
+    const LoopLevel& level = c.loops[l];
+    unsigned b = 288 + 128 * l;
+    std::string name = named("loop level ", l);
+    pack.put(40, b + 64, 1, level.active, name + " active");
+    if (level.active) {
+      pack.put(40, b, 32, level.count, name + " count");
+      pack.put(40, b + 32, 13, level.start, name + " start");
+      pack.put(40, b + 48, 13, level.last, name + " last");
+    }
+    pack.zero(40, b + 45, 3, name + " bits 47:45");
+    pack.zero(40, b + 61, 3, name + " bits 63:61");
+    pack.zero(40, b + 65, 63, name + " bits 127:65");
+  }
+  pack.put(40, 672, 3, c.rmode & 7, "rounding mode");
+  pack.zero(40, 675, 704 - 675, "row 40 bits 703:675");
+  pack.put(40, 704, 4, c.fp_status & 0xF, "FP status");
+  pack.zero(40, 708, 1024 - 708, "row 40 above the FP status");
   return true;
 }
 
