@@ -711,8 +711,16 @@ bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, Conte
   // say which bank opens first.
   const Jacc& j = c.jacc;
   const Wide sum_mask = (Wide(1) << 97) - 1;
+  // A sum that took an infinite or NaN entry is left open, because such a
+  // block reads out as NaN whatever its sums hold.
+  auto entry_group = [](unsigned e) { return e < 6 ? 1u : e < 9 ? 2u : 4u; };
+  std::array<uint32_t, kJaccSums> sum_entries{};
+  for (unsigned i = 0, n = 0; i < 9; ++i)
+    for (unsigned k = i; k < 9; ++k) sum_entries[n++] = entry_group(i) | entry_group(k);
+  for (unsigned i = 0; i < 9; ++i) sum_entries[45 + i] = entry_group(i) | 4u;
   auto put_sums = [&](unsigned group, const JaccBlock* block, const std::string& name) {
     for (unsigned n = 0; n < kJaccSums; ++n) {
+      if (block && (block->invalid & sum_entries[n])) continue;
       Wide value = block ? static_cast<Wide>(block->sums[n]) & sum_mask : 0;
       pack.put(16, 97 * (kJaccSums * group + n), 97, value, name + " sum " + std::to_string(n));
     }
