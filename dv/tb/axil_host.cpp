@@ -17,8 +17,8 @@ std::shared_ptr<HostAccess> AxilHost::write(uint32_t address, uint32_t data, uin
   return access;
 }
 
-std::shared_ptr<HostAccess> AxilHost::write_at(uint32_t address, uint32_t data, uint64_t cycle) {
-  auto access = write(address, data);
+std::shared_ptr<HostAccess> AxilHost::write_at(uint32_t address, uint32_t data, uint64_t cycle, uint8_t strobe) {
+  auto access = write(address, data, strobe);
   writes_.back().timed = true;
   writes_.back().at = cycle;
   return access;
@@ -28,6 +28,13 @@ std::shared_ptr<HostAccess> AxilHost::read(uint32_t address) {
   auto access = std::make_shared<HostAccess>();
   access->address = address;
   reads_.push_back({access});
+  return access;
+}
+
+std::shared_ptr<HostAccess> AxilHost::read_background(uint32_t address) {
+  auto access = std::make_shared<HostAccess>();
+  access->address = address;
+  background_.push_back({access, 0, false, true});
   return access;
 }
 
@@ -49,8 +56,13 @@ void AxilHost::drive(Vpds_top& top, uint64_t cycle) {
     head.access->issued_at = head.timed ? std::max(cycle_, head.at) : cycle_;
     started_write_ = true;
   }
+  while (!background_.empty() && background_.front().access->aborted) background_.pop_front();
+  if (reads_.empty() && writes_.empty() && !background_paused_ && !background_.empty()) {
+    reads_.push_back(background_.front());
+    background_.pop_front();
+  }
   if (!reads_.empty() && !started_read_) {
-    reads_.front().ar_delay = delay();
+    reads_.front().ar_delay = reads_.front().background ? 0 : delay();
     reads_.front().access->issued_at = cycle_;
     started_read_ = true;
   }
@@ -66,7 +78,7 @@ void AxilHost::drive(Vpds_top& top, uint64_t cycle) {
     ar_valid_ = !state.ar_done && cycle_ >= state.access->issued_at + state.ar_delay;
   }
   b_ready_ = chance(config_.ready_percent);
-  r_ready_ = chance(config_.ready_percent);
+  r_ready_ = chance(config_.ready_percent) || (!reads_.empty() && reads_.front().background);
 
   top.s_axil_awvalid = aw_valid_;
   top.s_axil_awaddr = aw_valid_ ? writes_.front().access->address : static_cast<uint32_t>(rng_() & 0xFFFFF);
@@ -144,8 +156,10 @@ void AxilHost::sample(const Vpds_top& top, uint64_t cycle) {
 void AxilHost::reset() {
   for (auto& state : writes_) state.access->aborted = true;
   for (auto& state : reads_) state.access->aborted = true;
+  for (auto& state : background_) state.access->aborted = true;
   writes_.clear();
   reads_.clear();
+  background_.clear();
   started_write_ = started_read_ = false;
   aw_valid_ = w_valid_ = ar_valid_ = false;
   b_pending_ = r_pending_ = false;

@@ -43,9 +43,15 @@ class AxilHost {
   void configure(const HostConfig& config) { config_ = config; }
   std::shared_ptr<HostAccess> write(uint32_t address, uint32_t data, uint8_t strobe = 0xF);
   std::shared_ptr<HostAccess> read(uint32_t address);
+  // A read that waits while any other read is queued and then goes with
+  // no valid delay and rready held high, for checks that run beside a test.
+  // It also waits while a write is queued or the owner pauses the queue,
+  // and an aborted one is dropped unread.
+  std::shared_ptr<HostAccess> read_background(uint32_t address);
+  void pause_background(bool paused) { background_paused_ = paused; }
   // A write whose AW and W are both raised at the given cycle, or when it
   // reaches the head of the queue if that is later, with no random delay.
-  std::shared_ptr<HostAccess> write_at(uint32_t address, uint32_t data, uint64_t cycle);
+  std::shared_ptr<HostAccess> write_at(uint32_t address, uint32_t data, uint64_t cycle, uint8_t strobe = 0xF);
 
   // CYCLE
   void drive(Vpds_top& top, uint64_t cycle);
@@ -67,6 +73,7 @@ class AxilHost {
     std::shared_ptr<HostAccess> access;
     unsigned ar_delay = 0;
     bool ar_done = false;
+    bool background = false;
   };
 
   void protocol_error(uint64_t cycle, const std::string& text);
@@ -77,6 +84,8 @@ class AxilHost {
   HostConfig config_;
   std::deque<WriteState> writes_;
   std::deque<ReadState> reads_;
+  std::deque<ReadState> background_;
+  bool background_paused_ = false;
   bool started_write_ = false, started_read_ = false;
 
   // driven this cycle

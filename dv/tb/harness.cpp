@@ -80,6 +80,7 @@ void Harness::step() {
     top.m_axi_bvalid = 0;
   } else {
     axi.drive(top);
+    host.pause_background(!draining_images_ && (quiet_ || (kernel_running_ && active_slot_ == image_quiet_slot)));
     host.drive(top, cycle_);
   }
   top.rst_ni = !in_reset_;
@@ -96,6 +97,7 @@ void Harness::step() {
     host.sample(top, cycle_);
     check_bus_models();
     if (cycle_observer) cycle_observer();
+    if (!image_checks_.empty()) poll_image_checks();
   }
 
   top.clk_i = 1;
@@ -124,6 +126,8 @@ bool Harness::run_until(const std::function<bool()>& condition, uint64_t limit, 
 
 void Harness::set_reset(bool asserted) {
   if (asserted && !in_reset_) {
+    images_dropped += image_checks_.size();
+    image_checks_.clear();
     in_reset_ = true;
     clocked_in_reset_ = false;
     axi.reset();
@@ -195,6 +199,7 @@ bool Harness::read32(uint32_t address, uint32_t& data, unsigned expected_resp) {
 
 // REFERENCE MODEL
 void Harness::new_reference() {
+  slot_saves_[0] = slot_saves_[1] = 0;
   lockstep_.reset();
   model_ = std::make_unique<pds::Model>();
   model_->set_base_core(base_core_);
@@ -354,7 +359,6 @@ bool Harness::preempt(SwitchRecord* record, const SwitchOptions& options) {
   uint64_t switches_before = switch_events;
   uint64_t dones_before = done_events;
   if (options.check_status && switch_irq_left_ && !write32(kRegIrqStatus, kIrqSwitch)) return false;
-  switch_irq_left_ = !options.check_status;
 
   // REQUEST
   auto access = host.write(kRegPreempt, 1);
@@ -548,6 +552,181 @@ std::string Harness::dry_run(uint64_t max_bundles, unsigned slot, uint32_t entry
 
 bool Harness::top_irq() const { return top_->irq_o != 0; }
 
+// CONTEXT IMAGES
+// A read-back is often cut short by the next save of its slot, so each save
+// starts at another row and the rows take turns. Row 31 goes first, because
+// its control bits place the JACC banks, and each row is read from its top
+// word down, so that the bits placing a stream's pointer or the running CSR
+// walk come before the fields they place.
+void Harness::start_read_back(ImageCheck& check) {
+  check.started = true;
+  if (check.overtaken_at) return;
+  constexpr unsigned kRows = pds::Model::kContextRows;
+  constexpr unsigned kWords = pds::Model::kContextRowBytes / 4;
+  std::vector<unsigned> rows{31};
+  unsigned first = static_cast<unsigned>(images_started_++ * 7 % (kRows - 1));
+  for (unsigned k = 0; k < kRows - 1; ++k) {
+    unsigned row = (first + k) % (kRows - 1);
+    rows.push_back(row < 31 ? row : row + 1);
+  }
+  uint32_t area = pds::kContextBase + pds::kContextBytes * check.slot;
+  for (unsigned row : rows) {
+    for (unsigned word = kWords; word-- > 0;) {
+      uint32_t offset = row * pds::Model::kContextRowBytes + 4 * word;
+      check.offsets.push_back(offset);
+      check.reads.push_back(host.read_background(kVmBase + area + offset));
+    }
+  }
+}
+
+// A check ends when its reads are all answered or the slot is saved again.
+// The model saves a slot's state when it reaches the stop, which can be
+// after the design's switch, and it must be compared before the model
+// saves the slot again.
+void Harness::poll_image_checks() {
+  for (auto it = image_checks_.begin(); it != image_checks_.end() && !failed();) {
+    ImageCheck& check = *it;
+    bool ready = check.overtaken_at || (check.started && check.reads.back()->complete);
+    uint64_t model_saves = model_->saves(check.slot);
+    if (!ready || model_saves < check.save) {
+      ++it;
+      continue;
+    }
+    if (model_saves > check.save) {
+      fail("context image of slot " + std::to_string(check.slot) + " not compared before the model saved the slot again");
+      return;
+    }
+    compare_image(check);
+    it = image_checks_.erase(it);
+  }
+}
+
+bool Harness::compare_image(const ImageCheck& check) {
+  std::string which = "context image of slot " + std::to_string(check.slot) + " (save " + std::to_string(check.save) + ")";
+  const size_t size = pds::Model::kContextRows * pds::Model::kContextRowBytes;
+  std::vector<uint8_t> seen(size, 0), read(size, 0);
+  size_t words = 0;
+  for (size_t k = 0; k < check.reads.size(); ++k) {
+    const HostAccess& access = *check.reads[k];
+    if (!access.complete || (check.overtaken_at && access.completed_at >= check.overtaken_at)) continue;
+    if (access.resp != kRespOkay) return fail(which + ": host read of " + hex(access.address) + " answered resp " + std::to_string(access.resp));
+    ++words;
+    image_rows_read_[check.offsets[k] / pds::Model::kContextRowBytes] = true;
+    for (unsigned b = 0; b < 4; ++b) {
+      seen[check.offsets[k] + b] = static_cast<uint8_t>(access.data >> (8 * b));
+      read[check.offsets[k] + b] = 1;
+    }
+  }
+  if (words == 0) {
+    ++images_unread;
+    return true;
+  }
+  pds::Model::ContextImage image;
+  if (!model_->context_image(check.slot, seen, image)) return fail(which + ": the model holds no saved state");
+  ++images_compared;
+  image_words_read += words;
+  if (words == check.reads.size() && !check.reads.empty()) {
+    ++images_whole;
+    image_read_cycles += check.reads.back()->completed_at - check.reads.front()->issued_at;
+  }
+
+  auto bits_of = [&](const std::vector<uint8_t>& bytes, const pds::Model::ImageField& field) {
+    std::string text;
+    unsigned __int128 value = 0;
+    for (unsigned b = 0; b < field.width && b < 128; ++b) {
+      size_t position = static_cast<size_t>(field.row) * 1024 + field.low + b;
+      if (bytes[position / 8] >> (position % 8) & 1) value |= static_cast<unsigned __int128>(1) << b;
+    }
+    if (field.width > 64) text = hex(static_cast<uint64_t>(value >> 64)) + "_";
+    return text + hex(static_cast<uint64_t>(value));
+  };
+  auto field_text = [](const pds::Model::ImageField& field) {
+    unsigned row = field.row + field.low / 1024, low = field.low % 1024;
+    return field.name + ", row " + std::to_string(row) + " bits " + std::to_string(low + field.width - 1) + ":" +
+           std::to_string(low);
+  };
+  // every differing field in a verbose run, for the report
+  if (options_.verbose) {
+    pds::Model::ImageField control{31, 512, 50, "JACC control"};
+    note(which + ": JACC control bits 561:512 expected " + bits_of(image.bytes, control) + ", seen " + bits_of(seen, control));
+    for (const pds::Model::ImageField& field : image.fields) {
+      bool differs = false;
+      for (unsigned b = 0; b < field.width && !differs; ++b) {
+        size_t position = static_cast<size_t>(field.row) * 1024 + field.low + b;
+        differs = read[position / 8] && ((seen[position / 8] ^ image.bytes[position / 8]) >> (position % 8) & 1);
+      }
+      if (differs) note(which + ": " + field_text(field) + ": expected " + bits_of(image.bytes, field) + ", seen " + bits_of(seen, field));
+    }
+  }
+  for (size_t byte = 0; byte < size; ++byte) {
+    if (!read[byte]) continue;
+    image_bits_compared += static_cast<uint64_t>(__builtin_popcount(image.mask[byte]));
+    uint8_t differ = static_cast<uint8_t>((seen[byte] ^ image.bytes[byte]) & image.mask[byte]);
+    if (!differ) continue;
+    size_t position = 8 * byte + static_cast<size_t>(__builtin_ctz(differ));
+    for (const pds::Model::ImageField& field : image.fields) {
+      size_t first = static_cast<size_t>(field.row) * 1024 + field.low;
+      if (position < first || position >= first + field.width) continue;
+      return fail(which + ": " + field_text(field) + ": expected " + bits_of(image.bytes, field) + ", seen " +
+                  bits_of(seen, field));
+    }
+    return fail(which + ": row " + std::to_string(position / 1024) + " bit " + std::to_string(position % 1024) +
+                " differs outside every field (packing bug)");
+  }
+  for (const pds::Model::ImageChoice& choice : image.choices) {
+    size_t first = static_cast<size_t>(choice.field.row) * 1024 + choice.field.low;
+    if (!read[first / 8]) continue;
+    std::string value = bits_of(seen, choice.field);
+    bool allowed = false;
+    for (uint64_t candidate : choice.values) allowed = allowed || value == hex(candidate);
+    if (allowed) continue;
+    std::string expected;
+    for (uint64_t candidate : choice.values) expected += (expected.empty() ? "" : " or ") + hex(candidate);
+    return fail(which + ": " + field_text(choice.field) + ": expected " + expected + ", seen " + value);
+  }
+  return true;
+}
+
+// A save whose incoming kernel has not issued yet (it halted first or was
+// aborted) is read once CTX_STATUS shows no switch in progress.
+bool Harness::drain_image_checks(uint64_t limit) {
+  bool waiting = false;
+  for (const ImageCheck& check : image_checks_) waiting = waiting || !check.started;
+  if (waiting) {
+    uint32_t context = kCtxBusy;
+    for (unsigned k = 0; k < 200 && (context & kCtxBusy); ++k) {
+      if (!read32(kRegCtxStatus, context)) return false;
+    }
+    if (context & kCtxBusy) return fail("CTX_STATUS " + hex(context) + ": switch still in progress, its image cannot be read");
+    for (ImageCheck& check : image_checks_)
+      if (!check.started) start_read_back(check);
+  }
+  draining_images_ = true;
+  bool drained = run_until([&] { return image_checks_.empty(); }, limit, "context image read-backs and the model's saves");
+  draining_images_ = false;
+  return drained;
+}
+
+bool Harness::finish_image_checks() {
+  if (!drain_image_checks()) return false;
+  uint64_t missing = image_saves - images_compared - images_unread - images_dropped - image_saves_unmodelled;
+  if (missing) return fail(std::to_string(missing) + " saved context images never compared");
+  return !failed();
+}
+
+std::string Harness::image_report() const {
+  std::string unread;
+  for (unsigned row = 0; row < pds::Model::kContextRows; ++row)
+    if (!image_rows_read_[row]) unread += (unread.empty() ? "" : " ") + std::to_string(row);
+  return "context images: " + std::to_string(image_saves) + " saved, " + std::to_string(images_compared) + " compared, " +
+         std::to_string(images_whole) + " of them whole (" + std::to_string(image_read_cycles) + " cycles of reads), " +
+         std::to_string(images_unread) + " saved again before a word was read, " +
+         std::to_string(image_words_read) + " words read, " + std::to_string(image_bits_compared) + " bits compared, " +
+         std::to_string(images_dropped) + " dropped by a reset" +
+         (images_compared ? ", rows never read " + (unread.empty() ? std::string("none") : unread) : "") +
+         (image_saves_unmodelled ? ", " + std::to_string(image_saves_unmodelled) + " not compared with the lock-step engine off" : "");
+}
+
 // RESULTS
 bool Harness::fail(const std::string& text) {
   if (failure_.empty()) failure_ = "cycle " + std::to_string(cycle_) + ": " + text;
@@ -580,6 +759,8 @@ void Harness::on_issue(unsigned tag, unsigned pc, unsigned nwords) {
   ++issues;
   if (quiet_) {
     quiet_ = false;
+    for (ImageCheck& check : image_checks_)
+      if (!check.started) start_read_back(check);
     if (lockstep_enabled) lockstep_->close_window();
     first_issue_after_switch_ = cycle_;
     first_pc_after_switch_ = pc;
@@ -669,6 +850,22 @@ void Harness::on_done() {
 // to the next issue go to the lock-step engine's switch window.
 void Harness::on_switch() {
   ++switch_events;
+  ++image_saves;
+  if (!lockstep_enabled) ++image_saves_unmodelled;
+  if (lockstep_enabled) {
+    unsigned slot = active_slot_;
+    for (ImageCheck& check : image_checks_) {
+      if (check.slot != slot || check.overtaken_at) continue;
+      check.overtaken_at = cycle_;
+      for (auto& read : check.reads)
+        if (!read->complete) read->aborted = true;
+    }
+    poll_image_checks();
+    ImageCheck check;
+    check.slot = slot;
+    check.save = ++slot_saves_[slot];
+    image_checks_.push_back(std::move(check));
+  }
   last_switch_cycle = cycle_;
   last_switch_issues = issues;
   quiet_ = true;

@@ -182,6 +182,30 @@ class Harness {
   bool compare_vm(uint32_t address, uint32_t bytes);
   bool compare_axi();
 
+  // CONTEXT IMAGES
+  // Every image a switch saves is read back through the host window, in
+  // the background from the incoming kernel's first bundle, and compared
+  // with the model's packing of the state it saved. A read-back takes about
+  // ten thousand cycles, so when the slot is saved again first only the
+  // words read by then are compared. A test that needs quiet host traffic
+  // drains the read-backs.
+  bool drain_image_checks(uint64_t limit = 400000);
+  // At the end of a test: every save compared, or dropped by a reset.
+  bool finish_image_checks();
+  std::string image_report() const;
+  uint64_t image_saves = 0;
+  uint64_t images_compared = 0;
+  uint64_t images_whole = 0;            // every word read before the next save
+  uint64_t images_unread = 0;           // saved again before the first word was read
+  uint64_t images_dropped = 0;          // lost to a reset of the test
+  uint64_t image_saves_unmodelled = 0;  // saved while the lock-step engine was off
+  uint64_t image_words_read = 0;
+  uint64_t image_bits_compared = 0;
+  uint64_t image_read_cycles = 0;       // first read sent to last answered, whole read-backs
+  // The reads wait while this slot runs, for a test whose requests must
+  // not queue behind them, and always between a stop and the next issue.
+  int image_quiet_slot = -1;
+
   // RESULTS
   bool fail(const std::string& text);
   // Host view of the core after a failure, for the report.
@@ -247,6 +271,22 @@ class Harness {
   void check_reset_outputs();
   void check_bus_models();
   void lockstep_result(bool ok);
+  struct ImageCheck {
+    unsigned slot = 0;
+    uint64_t save = 0;                  // the slot's save count that the image belongs to
+    bool started = false;
+    uint64_t overtaken_at = 0;          // cycle of the next save of the slot, 0 if none
+    std::vector<uint32_t> offsets;      // byte offset of each read in the context area
+    std::vector<std::shared_ptr<HostAccess>> reads;
+  };
+  void start_read_back(ImageCheck& check);
+  void poll_image_checks();
+  bool compare_image(const ImageCheck& check);
+  std::deque<ImageCheck> image_checks_;
+  uint64_t images_started_ = 0;
+  bool draining_images_ = false;
+  bool image_rows_read_[pds::Model::kContextRows] = {};
+  uint64_t slot_saves_[2] = {0, 0};
 
   Options options_;
   std::unique_ptr<Vpds_top> top_;

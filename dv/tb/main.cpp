@@ -67,6 +67,8 @@ int main(int argc, char** argv) {
     tb::Harness harness(options, *context);
     harness.reset(10);
     passed = chosen->run(harness) && !harness.failed();
+    if (passed) passed = harness.finish_image_checks();
+    if (harness.image_saves) std::printf("%s\n", harness.image_report().c_str());
     if (!passed) {
       failure = harness.failed() ? harness.failure() : "test returned failure without a reason";
       failure += " [" + harness.describe() + "]";

@@ -354,6 +354,8 @@ class TimedSweep {
       if (switch_.running() == 0) break;
       ++switches_;
       if (!expect_images(h_, 1, "while kernel A is stopped") || !take_switch_irq(h_, "after the switch to kernel B")) return false;
+      // the image reads would shift A's timing after its resume
+      if (!h_.drain_image_checks()) return false;
       if (!h_.start_kernel(0, 0)) return false;
     }
     h_.trace_issues = false;

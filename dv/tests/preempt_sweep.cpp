@@ -110,6 +110,8 @@ bool fill_inputs(Harness& h) {
 // resumes from its image.
 bool preempt_sweep(Harness& h) {
   h.host.configure({0, 100});
+  // a read-back in flight would hold up the PREEMPT write and move the stop
+  h.image_quiet_slot = 0;
   Sweep sweep = build_sweep();
   std::vector<uint32_t> other = background_kernel(kOther, 200, 30);
   if (!fill_inputs(h)) return false;
