@@ -26,6 +26,71 @@ but clears the INT16 accumulators), and a store must hit the outgoing slot's
 context area with its vector and scalar register rows as saved. Any other
 write there fails the test.
 
+Context image read-back
+-----------------------
+
+After every switch the harness reads the saved image back through the
+vector-memory window and compares it with the model's packing of the state
+that the model saved at the same stop. The packing follows the context image
+and row packing of the specification. It covers the bits those sections fix,
+and every bit they leave unlisted must read as zero:
+
+- vector, scalar and predicate registers (by lane or bit) written since the
+  slot's fresh start or reset, r0 and p0 as zero;
+- both JACC banks, the readout register (zeros while empty), the rows in
+  the open block, the closed, full, shape, NaN and status bits;
+- the INT16 accumulators;
+- each stream's base, counts, strides, step and pointer as written, B, its
+  circular, configured and exhausted flags, and for an affine stream its
+  indices and next address;
+- the CSR descriptor as written, the running copy, the JACC-mode bit and
+  the queue positions;
+- the DMA staging descriptor, the ALU carry, the PC, the loop levels and the
+  rounding mode and FP status.
+
+The specification leaves these open, so they are not compared:
+
+- registers never written since the fresh start, and vector lanes last
+  written with a value the specification leaves undefined;
+- which JACC bank opens first. The open bank, and with both banks closed the
+  bank to copy next, are taken from the image itself to place the banks;
+- the walk flag of the open JACC bank (bit 513), and the banks, readout
+  register and row count while a JACC-mode walk still has rows to send,
+  because the engine runs ahead of the pops;
+- a JACC sum that took an infinite or NaN entry, because its block reads
+  out as NaN whatever the sum holds;
+- the order of the ten non-finite flags of a bank. They must be zero when
+  the model saw no infinite or NaN entry, and a lone residual flag may sit at
+  either end;
+- the readout shape and NaN flag while the readout register is empty;
+- a stream's plane address, reduction state, run address and circular
+  set-up words, the exhausted flag of a circular stream, its current
+  pointer while its set-up runs, and the current pointer of an affine
+  stream;
+- the walk-active and sticky-error bits of a walk started by the last mode
+  write, the row where each queue's next entry starts, ``row_ptr[FIRST]``
+  with its read flag, the value-queue position and block-end count in JACC
+  mode, and the JACC-mode bit after a mode write of 0;
+- carry values while the carry is empty, and the order of the four carry
+  valid flags, of which either order is accepted;
+- the count, start and last of an inactive loop level.
+
+Two orders of bits were read from the tables: the closed flags in bits
+532:531 are taken as bank 1 then bank 0, and the non-finite flags of bank 0
+as bits 543:534.
+
+The design has no back-door read of its memories, and one host-window read
+takes about eight cycles with the core idle and up to about fifty beside a
+kernel that keeps the banks busy, so a whole image takes ten thousand cycles
+or more. The reads run in the background behind the test's own host
+accesses and are held while a write waits or a switch is in progress. When
+the slot is saved again first, only the words read by then are compared.
+Each read-back starts at another row after row 31, so the rows take turns
+over a test, and each run's summary line gives the images read whole and
+the rows never read. The timed sweeps drain the reads before the stopped
+kernel resumes, and every image still held at the end of a test is read
+whole.
+
 A host write to a shadow page takes effect in the cycle that its address and
 data are both taken, after the bundles issued before that cycle. A write
 taken in the issue cycle of a ``commit`` therefore lands before the apply.
@@ -152,8 +217,9 @@ Tests
        memory are not on the trace, so for them only the contents are
        checked
    * - host registers and DMA descriptors (``host_registers``,
-       ``host_reserved_offsets``, ``irq_clear_race``, ``push_race``,
-       ``dma_host_descriptors``)
+       ``host_reserved_offsets``, ``irq_clear_race``,
+       ``irq_clear_every_bit``, ``push_race``, ``push_race_order``,
+       ``window_dma_order``, ``dma_host_descriptors``)
      - top
      - reset values at power-up and after a reset with every register
        written, read-back and partial strobes of the read-write registers
@@ -165,10 +231,22 @@ Tests
        refused run control and bank accesses, the halted bit held clear
        while halted and never set by a fault, and ``NEXT`` withdrawn by a
        write and cleared by an abort. A clear of ``IRQ_STATUS`` is swept
-       over every cycle around a descriptor's end and a kernel's ``done``,
-       and no event may be lost. A host push is swept over the cycles around
-       a ``dma.go`` to the same channel with one queue place left, and
-       exactly one of the two must be taken. Host descriptors with zero
+       over every cycle around each event of the nine ``IRQ_STATUS`` bits,
+       and no event may be lost. Bit 3 comes only from a refused host write,
+       which the slave serves alone, so no clear can meet it, and bit 6 is
+       raised by a kernel's ``dma.go`` for the sweep. A host push is swept
+       over the cycles around a ``dma.go`` to the same channel with one
+       queue place left, where exactly one of the two must be taken, and on
+       an empty channel, where both are taken and the shared target shows
+       which ran last. Each sweep must turn from host first to kernel first
+       once, at the same offset in both. The trial in which the two pushes
+       meet is not visible at the ports, so the tie rule is checked only
+       through that agreement. A host-window write or read is swept across a
+       DMA write to the same word. Either order is allowed, but each 16-bit
+       column must come out whole (a partial write merged in one step, no
+       write lost), and a descriptor pushed after a window write's response
+       must move the written bytes. Arrival order and its tie rule cannot be
+       seen at the ports. Host descriptors with zero
        pitches, rows across 4 KiB, ``ROW_LEN`` 65520 and ``ROWS`` 65535 are
        checked byte by byte, with every refusal code,
        windows that touch without overlapping, a fence behind unfinished

@@ -11,6 +11,7 @@ RUNS := main_path:1 \
         reset_mid_traffic:1 reset_core_mid_traffic:1 reset_core_mid_traffic:2 \
         dma_refusals:1 \
         host_registers:1 host_reserved_offsets:1 irq_clear_race:1 push_race:1 dma_host_descriptors:1 \
+        irq_clear_every_bit:1 push_race_order:1 window_dma_order:1 \
         random_lockstep:1 random_lockstep:2 random_lockstep:3 random_lockstep:4 \
         random_lockstep:5 random_lockstep:6 random_lockstep:7 random_lockstep:8 \
         random_runctl:1 random_runctl:2 random_runctl:3 random_runctl:4 \
