@@ -91,6 +91,9 @@ the rows never read. The timed sweeps drain the reads before the stopped
 kernel resumes, and every image still held at the end of a test is read
 whole.
 
+The deliberate test bug ``--plant image-pc`` puts the expected PC one off,
+and ``preempt_refused`` then fails at the PC field of its only image.
+
 A host write to a shadow page takes effect in the cycle that its address and
 data are both taken, after the bundles issued before that cycle. A write
 taken in the issue cycle of a ``commit`` therefore lands before the apply.

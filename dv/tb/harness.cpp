@@ -623,6 +623,8 @@ bool Harness::compare_image(const ImageCheck& check) {
   }
   pds::Model::ContextImage image;
   if (!model_->context_image(check.slot, seen, image)) return fail(which + ": the model holds no saved state");
+  // deliberate test bug: the expected PC of the image is one off
+  if (options_.plant == "image-pc") image.bytes[40 * pds::Model::kContextRowBytes + 32] ^= 1;
   ++images_compared;
   image_words_read += words;
   if (words == check.reads.size() && !check.reads.empty()) {
