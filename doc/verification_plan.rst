@@ -87,8 +87,9 @@ accesses and are held while a write waits or a switch is in progress. When
 the slot is saved again first, only the words read by then are compared.
 Each read-back starts at another row after row 31, so the rows take turns
 over a test, and each run's summary line gives the images read whole and
-the rows never read. The timed sweeps drain the reads before the stopped
-kernel resumes, and every image still held at the end of a test is read
+the rows never read. The timed sweeps read a quarter of each image before
+the stopped kernel resumes, to keep their CPU time down, so that the rows
+take turns over a sweep. Every image still held at the end of a test is read
 whole.
 
 The deliberate test bug ``--plant image-pc`` puts the expected PC one off,

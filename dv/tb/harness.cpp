@@ -691,7 +691,7 @@ bool Harness::compare_image(const ImageCheck& check) {
 
 // A save whose incoming kernel has not issued yet (it halted first or was
 // aborted) is read once CTX_STATUS shows no switch in progress.
-bool Harness::drain_image_checks(uint64_t limit) {
+bool Harness::drain_image_checks(uint64_t limit, size_t words) {
   bool waiting = false;
   for (const ImageCheck& check : image_checks_) waiting = waiting || !check.started;
   if (waiting) {
@@ -703,10 +703,28 @@ bool Harness::drain_image_checks(uint64_t limit) {
     for (ImageCheck& check : image_checks_)
       if (!check.started) start_read_back(check);
   }
+  // Past the word budget the reads left are given up, as if the slot had
+  // been saved again, and the words read so far are compared.
+  auto answered = [&] {
+    size_t count = image_words_read;
+    for (const ImageCheck& check : image_checks_)
+      for (const auto& read : check.reads) count += read->complete && !check.overtaken_at;
+    return count;
+  };
+  size_t before = answered();
   draining_images_ = true;
-  bool drained = run_until([&] { return image_checks_.empty(); }, limit, "context image read-backs and the model's saves");
+  bool drained = run_until([&] { return image_checks_.empty() || answered() - before >= words; }, limit,
+                           "context image read-backs and the model's saves");
   draining_images_ = false;
-  return drained;
+  if (!drained || image_checks_.empty()) return drained;
+  for (ImageCheck& check : image_checks_) {
+    if (check.overtaken_at) continue;
+    check.overtaken_at = cycle_ + 1;
+    for (auto& read : check.reads)
+      if (!read->complete) read->aborted = true;
+  }
+  poll_image_checks();
+  return run_until([&] { return image_checks_.empty(); }, limit, "the model's saves");
 }
 
 bool Harness::finish_image_checks() {

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <cstddef>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -189,7 +190,8 @@ class Harness {
   // ten thousand cycles, so when the slot is saved again first only the
   // words read by then are compared. A test that needs quiet host traffic
   // drains the read-backs.
-  bool drain_image_checks(uint64_t limit = 400000);
+  // With a word budget, the words read past it are given up.
+  bool drain_image_checks(uint64_t limit = 400000, size_t words = SIZE_MAX);
   // At the end of a test: every save compared, or dropped by a reset.
   bool finish_image_checks();
   std::string image_report() const;

@@ -288,6 +288,7 @@ struct TimedAttempt {
 class TimedSweep {
  public:
   static constexpr unsigned kLeads = 7;
+  static constexpr size_t kImageWords = pds::Model::kContextRows * pds::Model::kContextRowBytes / 16;
 
   TimedSweep(Harness& h, KernelSwitch& kernel_switch, std::vector<TimedBody> bodies)
       : h_(h), switch_(kernel_switch), bodies_(std::move(bodies)) {
@@ -354,8 +355,10 @@ class TimedSweep {
       if (switch_.running() == 0) break;
       ++switches_;
       if (!expect_images(h_, 1, "while kernel A is stopped") || !take_switch_irq(h_, "after the switch to kernel B")) return false;
-      // the image reads would shift A's timing after its resume
-      if (!h_.drain_image_checks()) return false;
+      // The image reads would shift A's timing after its resume. A quarter
+      // of the image a run keeps the sweeps' CPU time down, and the rows
+      // take turns from run to run.
+      if (!h_.drain_image_checks(400000, kImageWords)) return false;
       if (!h_.start_kernel(0, 0)) return false;
     }
     h_.trace_issues = false;
