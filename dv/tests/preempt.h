@@ -355,9 +355,9 @@ class TimedSweep {
       if (switch_.running() == 0) break;
       ++switches_;
       if (!expect_images(h_, 1, "while kernel A is stopped") || !take_switch_irq(h_, "after the switch to kernel B")) return false;
-      // The image reads would shift A's timing after its resume. A quarter
-      // of the image a run keeps the sweeps' CPU time down, and the rows
-      // take turns from run to run.
+      // The image reads would shift A's timing after its resume. Only a
+      // quarter of each image is read, to keep the sweeps' CPU time down,
+      // and the rows take turns from run to run.
       if (!h_.drain_image_checks(400000, kImageWords)) return false;
       if (!h_.start_kernel(0, 0)) return false;
     }
