@@ -18,7 +18,7 @@ constexpr uint64_t kTakenCost = 4;
 constexpr uint64_t kSetupCost = 1;
 constexpr uint64_t kZeroCountSetupCost = 5;
 constexpr uint64_t kLoopEndCost = 0;
-constexpr uint64_t kByteStoreCost = 1;
+constexpr uint64_t kByteStoreCost = 3;
 
 constexpr uint32_t kVmData = 0x6000;
 

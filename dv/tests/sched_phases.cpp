@@ -39,12 +39,13 @@ std::vector<uint32_t> fast_lanes(unsigned column, unsigned row) {
   return lanes;
 }
 
-bool write_vectors(Harness& h, const std::vector<std::vector<uint32_t>>& vectors, unsigned data_vectors) {
+bool write_vectors(Harness& h, const std::vector<std::vector<uint32_t>>& vectors, unsigned data_vectors,
+                   uint32_t address = kInit) {
   std::vector<uint32_t> words;
   for (const auto& lanes : vectors)
     for (unsigned k = 0; k < 16; ++k) words.push_back(pack(lanes, k));
   for (unsigned k = 0; k < 16 * data_vectors; ++k) words.push_back(finite_half_pair(h));
-  return h.write_vm(kInit, words);
+  return h.write_vm(address, words);
 }
 
 // PREEMPTION WITH OPS IN BOTH PHASES
@@ -443,7 +444,7 @@ bool fill_drain_inputs(Harness& h, unsigned column) {
   vectors.push_back(fast_lanes(column, 151));
   vectors.push_back(fast_lanes(column, 0));
   vectors.push_back(fast_lanes(column, 1));
-  if (!write_vectors(h, vectors, 2)) return false;
+  if (!write_vectors(h, vectors, 2, kDrainInit)) return false;
   for (uint32_t k = 0; k < 0x4000; ++k) h.axi_image.write(kDrainDmaSource + k, static_cast<uint8_t>(h.rng()));
   return true;
 }

@@ -53,7 +53,7 @@ void poll_flag(Program& p, unsigned flag) {
   p.s0(lui(r20, kFlags)).end();
   uint32_t again = p.here();
   p.ls(lw(r1, r20, static_cast<int32_t>(4 * flag))).end();
-  pad(p, 3);
+  pad(p, 4);
   p.s0(branch(kBeq, r1, r0, static_cast<int32_t>(again) - static_cast<int32_t>(p.here()))).end();
 }
 
