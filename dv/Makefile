@@ -201,7 +201,8 @@ csr-sim:
 # test builds. Each run writes its own data file, and dv/cov/report.py merges and checks them.
 # The cover modules that are bound only in the top build are added where their unit is tested.
 COV       := build/cov
-COV_JOBS  ?= $(or $(BUILD_JOBS),2)
+# Under a make -j that hands out job slots each build takes one of them, so it compiles alone.
+COV_JOBS  ?= $(if $(findstring --jobserver,$(MAKEFLAGS)),1,$(or $(BUILD_JOBS),2))
 COV_FLAGS := --binary --assert --timing --timescale 1ns/1ps -Wno-fatal rtl/lint_waivers.vlt \
              --coverage-line --coverage-user --output-split-cfuncs 1000 -j $(COV_JOBS) \
              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"

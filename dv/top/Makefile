@@ -120,12 +120,26 @@ INCLUDES := $(addprefix -I$(abspath $(ROOT))/dv/,tb tests model asm gen)
 # Verilated code and the testbench are compiled at -O1 and the slow paths at -O0 to keep the
 # build inside the time budget of the test target. No -O goes into CFLAGS, because those
 # flags follow OPT_SLOW on the compile line and would override it.
-BUILD_JOBS ?= $(shell nproc)
-VL_ARGS := --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique \
-           -Wno-fatal --top-module pds_top rtl/lint_waivers.vlt \
-           -CFLAGS "-std=c++17 $(INCLUDES)" \
-           -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-           $(SV_SRCS) $(CPP_SRCS) -o $(TB_BIN)
+# Under a make -j that hands out job slots, Verilator only writes the C++ and the compile is
+# a sub-make that takes those slots, because a build with -j of its own would load more
+# cores than the caller was given. The simulator's build cannot be split, so it gets -j 1.
+IN_JOBSERVER := $(findstring --jobserver,$(MAKEFLAGS))
+BUILD_JOBS   ?= $(if $(IN_JOBSERVER),1,$(shell nproc))
+COMPILE_JOBS := $(if $(IN_JOBSERVER),,-j $(BUILD_JOBS))
+OPT_TEST     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VL_SOURCES := --cc --exe --assert --x-assign unique --x-initial unique \
+              -Wno-fatal --top-module pds_top rtl/lint_waivers.vlt \
+              -CFLAGS "-std=c++17 $(INCLUDES)" \
+              $(SV_SRCS) $(CPP_SRCS) -o $(TB_BIN)
+VL_ARGS := $(VL_SOURCES) --build -j $(BUILD_JOBS) -MAKEFLAGS "$(OPT_TEST)"
+
+# $(call vl_build,MDIR,LOG,EXTRA_ARGUMENTS,OPT_LEVELS), run from the repository root
+# Verilator joins its C++ files into as many as it has build jobs, one without -j, so the
+# number of files is set here to keep the compile parallel.
+vl_build = verilator $(VL_SOURCES) --output-groups 8 $(3) --Mdir $(1) > $(2) 2>&1 \
+  && $(MAKE) --no-print-directory -C $(1) -f V$(TOP_MODULE).mk $(COMPILE_JOBS) $(4) >> $(2) 2>&1 \
+  || { tail -n 40 $(2); exit 1; }
+TOP_MODULE := pds_top
 
 .PHONY: test test-sim test-sim-ci build build-sim build-trace
 
@@ -146,8 +160,7 @@ build: $(ROOT)/$(BUILD)/vl/$(TB_BIN)
 
 $(ROOT)/$(BUILD)/vl/$(TB_BIN): $(addprefix $(ROOT)/,$(SV_SRCS) $(CPP_SRCS)) $(HEADERS)
 	@mkdir -p $(ROOT)/$(BUILD)
-	@cd $(ROOT) && verilator $(VL_ARGS) --Mdir $(BUILD)/vl > $(BUILD)/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/build.log; exit 1; }
+	@cd $(ROOT) && $(call vl_build,$(BUILD)/vl,$(BUILD)/build.log,,$(OPT_TEST))
 
 build-sim:
 	@mkdir -p $(ROOT)/$(BUILD)
@@ -165,6 +178,8 @@ build-trace:
 # the compiler takes many minutes over it in one piece. The runs are those of the test target,
 # with the same verdicts and known issues, and each also writes its data file, listed in
 # data.list for dv/cov/report.py. CI takes its Verilator verdicts from here.
+# The fast paths stay at -O1, because -O2 made the build about 180 CPU seconds longer and the
+# runs no faster.
 COV := build/cov/top
 
 .PHONY: build-cov test-cov
@@ -173,8 +188,7 @@ build-cov: $(ROOT)/$(COV)/vl/$(TB_BIN)
 
 $(ROOT)/$(COV)/vl/$(TB_BIN): $(addprefix $(ROOT)/,$(SV_SRCS) $(CPP_SRCS)) $(HEADERS)
 	@mkdir -p $(ROOT)/$(COV)
-	@cd $(ROOT) && verilator $(VL_ARGS) --coverage-line --coverage-user --output-split-cfuncs 1000 --Mdir $(COV)/vl \
-	  > $(COV)/build.log 2>&1 || { tail -n 40 $(COV)/build.log; exit 1; }
+	@cd $(ROOT) && $(call vl_build,$(COV)/vl,$(COV)/build.log,--coverage-line --coverage-user --output-split-cfuncs 1000,$(OPT_TEST))
 
 test-cov: build-cov
 	@cd $(ROOT) && rm -f $(COV)/data.list && \
