@@ -353,11 +353,15 @@ formal-check: $(FORMAL_PROOFS)
 
 # CI
 # ci-CHECK runs one check under the job slots of the make that calls it, and leaves the check's
-# exit code and wall seconds in build/ci, so that one make -j runs every check of CI.
+# exit code, wall seconds and processor seconds (user and system, of the check and every
+# process it waited for) in build/ci, so that one make -j runs every check of CI.
+ci-%: SHELL := /bin/bash
 ci-%:
-	+@mkdir -p $(BUILD)/ci && rm -f $(BUILD)/ci/$*.status $(BUILD)/ci/$*.seconds; \
-	start=$$(date +%s); $(MAKE) --no-print-directory $*; status=$$?; \
+	+@mkdir -p $(BUILD)/ci && rm -f $(BUILD)/ci/$*.status $(BUILD)/ci/$*.seconds $(BUILD)/ci/$*.cpu; \
+	start=$$(date +%s); TIMEFORMAT='%U %S'; \
+	{ time $(MAKE) --no-print-directory $* 2>&3; } 3>&2 2> $(BUILD)/ci/$*.times; status=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(BUILD)/ci/$*.seconds; echo $$status > $(BUILD)/ci/$*.status; \
+	awk '{ printf "%d\n", $$1 + $$2 + 0.5 }' $(BUILD)/ci/$*.times > $(BUILD)/ci/$*.cpu; \
 	exit $$status
 
 clean:
