@@ -178,9 +178,11 @@ build-trace:
 # the compiler takes many minutes over it in one piece. The runs are those of the test target,
 # with the same verdicts and known issues, and each also writes its data file, listed in
 # data.list for dv/cov/report.py. CI takes its Verilator verdicts from here.
-# The fast paths stay at -O1, because -O2 made the build about 180 CPU seconds longer and the
-# runs no faster.
-COV := build/cov/top
+# The fast paths are compiled for size, as Verilator's own default is, because the model is too
+# large for the instruction cache. The runs took about 5 % less CPU time than at -O1, and at -O2
+# no less, for a build about a minute longer.
+COV     := build/cov/top
+OPT_COV := OPT_FAST=-Os OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 .PHONY: build-cov test-cov
 
@@ -188,7 +190,7 @@ build-cov: $(ROOT)/$(COV)/vl/$(TB_BIN)
 
 $(ROOT)/$(COV)/vl/$(TB_BIN): $(addprefix $(ROOT)/,$(SV_SRCS) $(CPP_SRCS)) $(HEADERS)
 	@mkdir -p $(ROOT)/$(COV)
-	@cd $(ROOT) && $(call vl_build,$(COV)/vl,$(COV)/build.log,--coverage-line --coverage-user --output-split-cfuncs 1000,$(OPT_TEST))
+	@cd $(ROOT) && $(call vl_build,$(COV)/vl,$(COV)/build.log,--coverage-line --coverage-user --output-split-cfuncs 1000,$(OPT_COV))
 
 test-cov: build-cov
 	@cd $(ROOT) && rm -f $(COV)/data.list && \
