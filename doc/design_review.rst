@@ -228,22 +228,17 @@ load-store change added DR18 to DR22.
        elements left to access, and at most eight ops accepted and not
        retired, which retire in issue order with their gathered data. Decode
        issues a scheduler op only when both have room.
-     - Top-level test ``preempt_sched_phases``: every other round of a loop
-       is preempted with a one-column gather, two scatters and a gather on
-       other columns, and three more one-column gathers issued, and the
-       resumed kernel is compared in lock-step and with an uninterrupted
-       model run. The test requires all seven ops accepted before the first
-       retires, the scatters' column writes done and at least two
-       one-column gathers with elements left. ``gather_retire_interlock``
-       reads the destination of a gather that waits, finished, behind a
-       one-column gather, in each slot and as a second write.
-       ``perf_switch_drain`` fills both phases at the request. On the RTL
-       of this branch, which holds four ops until they retire,
-       ``gather_retire_interlock`` passes with every reader 39 cycles after
-       the one-column gather, and ``preempt_sched_phases`` fails as a known
-       issue because the fifth op issues only after the first retires. The
-       SpMV figure and the unit tests of window full, queue full and reset
-       in both phases belong to the load-store work and have not run here.
+     - ``make perf-spmv`` (7.15 and 7.39 nonzeros a cycle, met). The
+       scheduler unit testbench (``make -C dv vlsu``): window full with the
+       queue not full, queue full, a write-back held off the port while
+       younger ops finish, a scatter and a gather on one address in each
+       phase, reset with ops in both phases and an access on every port in
+       the first cycle after reset, at read latencies of one and two
+       cycles. Top-level tests ``preempt_sched_phases`` (preemption with
+       seven ops accepted before the first retires, compared in lock-step
+       and with an uninterrupted model run), ``gather_retire_interlock`` (a
+       reader of a finished gather waiting to retire), ``sched_credit`` (a
+       ninth op waits on a full queue) and ``perf_switch_drain``.
    * - DR19
      - The load-store layout missed by 517 ps at the slow corner, because
        the arbiter's grant and column muxes drove the pins of 64 macros
@@ -252,12 +247,11 @@ load-store change added DR18 to DR22.
      - Every macro input comes from a bank request register of its own
        column. Every vector-memory latency grows by one cycle, and
        fixed-path loads take 5 bundles.
-     - The reference model and the random generator take 5 bundles for
-       fixed-path loads. The directed top-level tests that read a load at 4
-       bundles without meaning to test the latency now read it at 5, which
-       is legal under both latencies. The lock-step suite on the new
-       latency, ``make pnr-unit-vlsu`` and ``make equiv-unit-vlsu`` need
-       the RTL change and have not run here.
+     - The lock-step suite on the new latencies, with the reference model
+       and the random generator at 5 bundles for fixed-path loads, and the
+       load-store, CSR, DMA, host control and scalar unit tests on the new
+       timing. ``make pnr-unit-vlsu`` and ``make equiv-unit-vlsu`` have not
+       run on this RTL.
    * - DR20
      - The switch budget left out CSR line requests left partly granted by
        a JACC-mode kernel that stores a readout every cycle. Each takes the
@@ -267,18 +261,15 @@ load-store change added DR18 to DR22.
      - A preemption cancels every line request, partly granted ones
        included, and each queue refetches from its own position on resume.
        The budget is 254 cycles.
-     - ``perf_switch_drain`` (``make perf-switch``): a JACC-mode walk read
-       out by one ``jacc.rd`` and one store a bundle, four one-column
-       gathers and four ops on other columns in the scheduler and a host
-       DMA on every bank at the request. The test fails past 256 cycles or
-       when the request does not meet both phases full, and the resumed
-       walk is compared in lock-step and with an uninterrupted model run.
-       On the RTL of this branch the switch took 108 cycles, but the
-       request met only the ops that four places allow, so the run is a
-       known issue. ``preempt_walk_gathers`` stops the same kernel while
-       its first one-column gather runs. With seed 11 the switch never
-       reaches the other kernel's first bundle (a known issue), and seed 8
-       passes.
+     - ``perf_switch_drain`` (``make perf-switch``, 222 cycles): a JACC-mode
+       walk read out by one ``jacc.rd`` and one store a bundle, four
+       one-column gathers with elements left and four more ops in the
+       queue, and a host DMA on every bank at the request. The test fails
+       past 256 cycles or when the request does not meet both phases, and
+       the resumed walk is compared in lock-step and with an uninterrupted
+       model run. ``preempt_walk_gathers`` stops the same kernel while its
+       first one-column gather runs. With seed 8 the switch never reaches
+       the other kernel's first bundle, which is a known issue.
    * - DR21
      - A host byte write that locked its whole column while it read, merged
        and wrote back cost a hot column three or four scheduler cycles per
@@ -292,7 +283,9 @@ load-store change added DR18 to DR22.
        ``PREEMPT`` only after the drain, so a host byte write cannot wait in
        the arbiter during the drain. The test queues one just ahead of the
        ``PREEMPT`` write, where it waits on the column, and 16 behind it,
-       which land in the save and restore, and checks every byte.
+       which land in the save and restore, and checks every byte. The
+       load-store unit test runs host byte writes beside DMA writes and
+       scheduler stores on other rows of the held column.
    * - DR22
      - A fixed-path store or a context-engine write, which is never refused,
        could land on the element between the host's merge read and its
@@ -303,15 +296,17 @@ load-store change added DR18 to DR22.
        into the held copy under the host's bytes, so the outcome is the
        kernel's store followed by the host's. DMA and scheduler writes to
        the element wait.
-     - Top-level test ``element_hold``: host byte writes timed at every
-       cycle from 8 before to 8 after an ``sh``, a one-lane strided store
-       and a DMA beat on the same element, each element compared with the
-       two serial outcomes. ``element_hold_context`` sweeps a host byte
-       write over a preemption's save of the scalar-register row. On the
-       RTL of this branch ``element_hold`` passes. The RTL answers
-       ``PREEMPT`` after that save, and the slave serves one access at a
-       time, so every host byte write of ``element_hold_context`` landed
-       after the save and the run is a known issue.
+     - The load-store unit test meets a host byte write with a fixed-path
+       store and a context row at 0 to 3 cycles into the merge and with a
+       DMA beat and a scheduler store at 1 to 3 cycles, and compares memory
+       with the stated outcome. Top-level test ``element_hold`` times host
+       byte writes at every cycle from 8 before to 8 after an ``sh``, a
+       one-lane strided store and a DMA beat on the same element.
+       ``element_hold_context`` sweeps a host byte write over a
+       preemption's save, but the core answers ``PREEMPT`` after the save
+       of the scalar-register row and the slave serves one access at a
+       time, so no host byte write can meet that save at the top level. It
+       fails and is a known issue.
    * - R2-1
      - The CSR engine's three queues advance together. A kernel that gathers
        six chunks ahead of its first scatter fills the eight rows in flight

@@ -372,6 +372,8 @@ The misses are real paths, not unbuffered nets:
 
 The configuration keeps 50 % utilization for the unit. No routed netlist exists, so ``make equiv-unit-vlsu`` was not run.
 
+Since these runs the load-store unit has gained a bank request register in front of every macro pin, a host byte write that holds only its element, and a scheduler in two phases (a pick window of four ops and a retire queue of eight). Decode, host control and the DMA changed their interfaces with it. No synthesis, layout, port table or equivalence check has been run on that RTL, and the figures above are of the RTL before it.
+
 Equivalence
 -----------
 
