@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
 #include <string>
 #include <vector>
 
@@ -255,6 +256,10 @@ class Program {
   void bind(Label& label);
   void word(uint32_t raw);           // any word, unchecked
 
+  // A label that lives as long as the program, for code that binds a label
+  // and returns before finish() patches its uses.
+  Label& label() { return labels_.emplace_back(); }
+
   // Patches every label use. Throws std::runtime_error on an unbound label
   // or an offset that does not fit its field.
   void finish();
@@ -273,6 +278,7 @@ class Program {
   std::vector<uint32_t> words_;
   std::vector<uint32_t> starts_;
   std::vector<Use> uses_;
+  std::deque<Label> labels_;
 };
 
 // Mnemonic of an opcode in a slot, or nullptr where the code is undefined.

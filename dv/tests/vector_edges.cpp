@@ -1264,7 +1264,7 @@ void accumulator_tail(Program& p, const Accumulators& acc) {
   p.fma(imsu(0, v20, v20)).end();
   p.fma(imac(0, v21, v21)).end();
   p.fma(firseed(1, v20, kCoefficient)).end();
-  Label last;
+  Label& last = p.label();
   p.s0(loopi(0, kFirSteps, last)).end();
   p.bind(last);
   p.fma(fir(1, v20, v20, kCoefficient)).end();
