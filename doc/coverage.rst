@@ -84,8 +84,11 @@ Results
 -------
 
 The figures below are from ``make coverage`` in one full CI run on a clean
-clone, on an eight-core machine. Of the 162 top-level runs of the coverage
-build 160 passed, and the other two are the listed SpMV figures. Earlier CI
+clone, on six cores of an eight-core machine. Of the 174 top-level runs of
+the coverage build 170 passed and two are listed known issues. The other two,
+``vector_fma_edges`` seeds 1 and 2, aborted on a test bug (a loop label used
+after it had gone out of scope) and were run again in the same coverage
+build after the fix, and the report was made from that run's data files. Earlier CI
 runs with 98 and 84 top-level runs gave 99.4 percent of lines and 98.4 and
 98.3 percent of branches.
 
@@ -97,19 +100,19 @@ runs with 98 and 84 top-level runs gave 99.4 percent of lines and 98.4 and
      - percent
      - target
    * - lines
-     - 4889 of 4913
+     - 5029 of 5055
      - 99.5
      - 90
    * - branches
-     - 1490 of 1504
+     - 1536 of 1550
      - 99.1
      - 90
    * - cover points of the plan
-     - 29 of 30 items (408 of 410 covers), the other one a known issue
+     - 29 of 30 items (409 of 411 covers), the other one a known issue
      - 
      - all
 
-Two files are below 90 percent on their own:
+One file is below 90 percent on its own:
 
 .. list-table::
    :header-rows: 1
@@ -123,11 +126,6 @@ Two files are below 90 percent on their own:
      - 17 of 18 (94.4)
      - every arm of ``fp_cond`` and ``int_cond``, and the ``if`` of
        ``fp_cond_invalid``
-   * - ``rtl/vlsu/pds_vlsu_csrport.sv``
-     - 24 of 24 (100)
-     - 7 of 8 (87.5)
-     - the implied ``else`` of the saturating wait counter, a CSR read held
-       until the counter is full
 
 In ``pds_valu_cmp.sv`` even the ``CMP_EQ`` arm shows no count, although the
 compare ops are issued in both the unit and the top-level tests. The ALU unit
