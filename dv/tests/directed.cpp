@@ -23,6 +23,14 @@ void eager_host(Harness& h) {
   h.host.configure(eager);
 }
 
+AxiMemoryConfig always_ready_axi(unsigned read_latency) {
+  AxiMemoryConfig config;
+  config.ar_ready_percent = config.aw_ready_percent = config.w_ready_percent = 100;
+  config.r_valid_percent = config.b_valid_percent = 100;
+  config.read_latency_min = config.read_latency_max = read_latency;
+  return config;
+}
+
 void stage_descriptor(Program& p, const DmaDescriptor& d) {
   const uint32_t fields[7] = {d.axi_addr, d.vm_addr, d.row_len, d.rows, d.axi_pitch, d.vm_pitch, d.flags};
   for (unsigned field = 0; field < 7; ++field) p.s0(cfgi(5, field, fields[field])).end();

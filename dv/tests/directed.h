@@ -34,6 +34,10 @@ inline uint32_t channel_register(unsigned channel, uint32_t offset) { return kDm
 // Host master with no valid delay and ready always high.
 void eager_host(Harness& harness);
 
+// AXI memory ready on every channel and in every cycle, with a fixed read
+// latency and the default write latencies.
+AxiMemoryConfig always_ready_axi(unsigned read_latency);
+
 // Stages a descriptor for the kernel, one cfgi bundle a field.
 void stage_descriptor(pds::assembler::Program& program, const DmaDescriptor& descriptor);
 

@@ -236,11 +236,7 @@ bool dma_beats(Harness& h, Outcome& outcome, unsigned& near, std::map<int64_t, u
 bool element_hold(Harness& h) {
   h.lockstep_enabled = false;
   eager_host(h);
-  AxiMemoryConfig config;
-  config.ar_ready_percent = config.aw_ready_percent = config.w_ready_percent = 100;
-  config.r_valid_percent = config.b_valid_percent = 100;
-  config.read_latency_min = config.read_latency_max = 2;
-  h.axi.configure(config);
+  h.axi.configure(always_ready_axi(2));
 
   Outcome fixed, scheduled, dma;
   unsigned fixed_near = 0, scheduled_near = 0, dma_near = 0;

@@ -119,10 +119,7 @@ bool sweep(Harness& h, HostChecks& c, const Source& s, const char* test = "irq_c
 bool irq_clear_race(Harness& h) {
   h.lockstep_enabled = false;
   HostChecks c(h);
-  AxiMemoryConfig quick;
-  quick.ar_ready_percent = quick.aw_ready_percent = quick.w_ready_percent = 100;
-  quick.r_valid_percent = quick.b_valid_percent = 100;
-  quick.read_latency_min = quick.read_latency_max = 4;
+  AxiMemoryConfig quick = always_ready_axi(4);
   quick.write_latency_min = quick.write_latency_max = 2;
   h.axi.configure(quick);
   eager_host(h);
@@ -248,10 +245,7 @@ bool wait_idle(Harness& h, const std::string& what) {
 bool irq_clear_every_bit(Harness& h) {
   h.lockstep_enabled = false;
   HostChecks c(h);
-  AxiMemoryConfig quick;
-  quick.ar_ready_percent = quick.aw_ready_percent = quick.w_ready_percent = 100;
-  quick.r_valid_percent = quick.b_valid_percent = 100;
-  quick.read_latency_min = quick.read_latency_max = 4;
+  AxiMemoryConfig quick = always_ready_axi(4);
   quick.write_latency_min = quick.write_latency_max = 2;
   h.axi.configure(quick);
   h.axi.add_error_range(kAxiError, kAxiError + 0xFFF);

@@ -77,6 +77,17 @@ Outcome race(Harness& h, HostChecks& c, int offset, uint32_t go_pc) {
   return out;
 }
 
+// Quick AXI memory and host master, and the source bytes of the pushes.
+void prepare_race(Harness& h) {
+  h.axi.configure(always_ready_axi(3));
+  eager_host(h);
+  for (uint32_t k = 0; k < 0x300; ++k) {
+    uint8_t value = static_cast<uint8_t>(h.rng());
+    h.axi_image.write(kAxiSource + k, value);
+    h.reference_image.write(kAxiSource + k, value);
+  }
+}
+
 // A kernel push and a host push to one channel in one cycle are served
 // kernel first. Which of the two is first cannot be told at the ports when
 // they meet, so the sweep checks that exactly one of them takes the last
@@ -87,17 +98,7 @@ Outcome race(Harness& h, HostChecks& c, int offset, uint32_t go_pc) {
 bool push_race(Harness& h) {
   h.lockstep_enabled = false;
   HostChecks c(h);
-  AxiMemoryConfig quick;
-  quick.ar_ready_percent = quick.aw_ready_percent = quick.w_ready_percent = 100;
-  quick.r_valid_percent = quick.b_valid_percent = 100;
-  quick.read_latency_min = quick.read_latency_max = 3;
-  h.axi.configure(quick);
-  eager_host(h);
-  for (uint32_t k = 0; k < 0x300; ++k) {
-    uint8_t value = static_cast<uint8_t>(h.rng());
-    h.axi_image.write(kAxiSource + k, value);
-    h.reference_image.write(kAxiSource + k, value);
-  }
+  prepare_race(h);
   uint32_t go_pc = 0;
   if (!h.load_program(0, 0, racing_kernel(go_pc))) return false;
   c.expect_write(kRegEntry0, 0, kRespOkay, "ENTRY0");
@@ -220,17 +221,7 @@ int single_step(const std::string& pattern) {
 bool push_race_order(Harness& h) {
   h.lockstep_enabled = false;
   HostChecks c(h);
-  AxiMemoryConfig quick;
-  quick.ar_ready_percent = quick.aw_ready_percent = quick.w_ready_percent = 100;
-  quick.r_valid_percent = quick.b_valid_percent = 100;
-  quick.read_latency_min = quick.read_latency_max = 3;
-  h.axi.configure(quick);
-  eager_host(h);
-  for (uint32_t k = 0; k < 0x300; ++k) {
-    uint8_t value = static_cast<uint8_t>(h.rng());
-    h.axi_image.write(kAxiSource + k, value);
-    h.reference_image.write(kAxiSource + k, value);
-  }
+  prepare_race(h);
   uint32_t go_pc = 0, shared_go_pc = 0;
   if (!h.load_program(0, 0, racing_kernel(go_pc))) return false;
   if (!h.load_program(0, 0x200, racing_kernel(shared_go_pc, kVmShared))) return false;

@@ -467,11 +467,7 @@ struct DrainCase {
 
 bool drain_case(Harness& h, const DrainCase& c) {
   h.host.configure({0, 100});
-  AxiMemoryConfig config;
-  config.ar_ready_percent = config.aw_ready_percent = config.w_ready_percent = 100;
-  config.r_valid_percent = config.b_valid_percent = 100;
-  config.read_latency_min = config.read_latency_max = 2;
-  h.axi.configure(config);
+  h.axi.configure(always_ready_axi(2));
   h.set_base_core(false);
 
   const unsigned column = static_cast<unsigned>(h.rng() % 64);

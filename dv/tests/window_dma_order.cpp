@@ -109,10 +109,7 @@ bool trial(Harness& h, HostChecks& c, unsigned offset, bool write, uint8_t strob
 bool window_dma_order(Harness& h) {
   h.lockstep_enabled = false;
   HostChecks c(h);
-  AxiMemoryConfig quick;
-  quick.ar_ready_percent = quick.aw_ready_percent = quick.w_ready_percent = 100;
-  quick.r_valid_percent = quick.b_valid_percent = 100;
-  quick.read_latency_min = quick.read_latency_max = 3;
+  AxiMemoryConfig quick = always_ready_axi(3);
   quick.write_latency_min = quick.write_latency_max = 2;
   h.axi.configure(quick);
   eager_host(h);
