@@ -109,6 +109,11 @@ the interconnect, ``rst_ni`` may be asserted alone only while the DMA is idle
 must also reset the attached AXI path. The first transfer accepted after reset
 ends is handled normally, including one presented in the first cycle.
 
+``rst_ni`` may be asserted alone only while no host access is outstanding,
+because a reset drops a pending write or read response without its handshake
+and forgets an accepted write. A reset during a host access must also reset
+the attached AXI4-Lite path.
+
 Host address map
 ----------------
 
@@ -151,9 +156,10 @@ OKAY and returns 0. A write to the debug window is treated as an unmapped
 access instead.
 
 An unmapped address gives SLVERR, sets ``ERR_STATUS`` bit 2 and has no effect,
-also for a write with no strobe. Every offset of the DMA window that has no
-register in the DMA register tables is unmapped (for example 0x128 to 0x13C
-and 0x208 to 0x2FC).
+also for a write with no strobe. Every offset without a register, in any
+window, is unmapped (for example control offset 0x038, DMA offsets 0x128 to
+0x13C and 0x208 to 0x2FC, page offsets 0xF08 to 0xFFC, the pages of slots 2
+to 7 and debug offsets without a register, read while halted).
 
 Control and status registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -187,7 +193,8 @@ Control and status registers
      - ``STATUS``
      - RO
      - 0
-     - bit 0 running, bit 1 halted, bit 2 active slot, bit 3 faulted,
+     - bit 0 running (from the start until the kernel ends, also while
+       halted or faulted), bit 1 halted, bit 2 active slot, bit 3 faulted,
        bits 31:16 PC of the next bundle (word address)
    * - 0x010
      - ``ENTRY0``
@@ -203,10 +210,12 @@ Control and status registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - bit 0 done, bit 1 fault, bit 2 halted (breakpoint, step or halt
-       request), bit 3 host write refused, bit 4 DMA descriptor done, bit 5
-       DMA error, bit 6 DMA descriptor refused, bit 7 CSR walk error, bit 8
-       kernel switch done
+     - bit 0 done (set by every ``done``, also one that starts a queued
+       slot), bit 1 fault, bit 2 halted (breakpoint, step or halt request),
+       bit 3 a refused write to a program bank or a shadow page, or a group
+       refused as live when its page is applied, bit 4 DMA descriptor done,
+       bit 5 DMA error, bit 6 DMA descriptor refused, bit 7 CSR walk error,
+       bit 8 kernel switch done
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
@@ -229,7 +238,8 @@ Control and status registers
      - ``REFUSED_ADDR``
      - RO
      - 0
-     - byte address of the last refused host write
+     - byte address of the last refused write to a program bank or a shadow
+       page (a refused ``START``, ``NEXT`` or ``PREEMPT`` leaves it)
    * - 0x040
      - ``DBG_CTRL``
      - WO
@@ -241,11 +251,16 @@ Control and status registers
      - ``BP0`` to ``BP3``
      - RW
      - 0
-     - bit 31 enable, bits 12:0 bundle address
+     - bit 31 enable, bits 12:0 bundle address. A breakpoint halts the
+       core before the bundle at its address issues, with that address in
+       ``STATUS``. A resume or step from there issues the bundle.
 
-The core is idle when no kernel is running or halted. A fault leaves the core
-halted with ``STATUS.faulted`` set. It returns to idle when the host writes
-``DBG_CTRL`` bit 3 (abort), which is accepted only while halted.
+The core is idle when no kernel is running or halted and no kernel switch or
+start of a queued slot is in progress. ``STATUS`` bits 1:0 read 0 during
+those, and ``CTX_STATUS`` bit 2 shows a switch, but ``START`` is still
+refused. A fault leaves the core halted with ``STATUS.faulted`` set. It
+returns to idle when the host writes ``DBG_CTRL`` bit 3 (abort), which is
+accepted only while halted.
 
 The fault cause codes are those of the illegal-bundle table below.
 
@@ -289,7 +304,7 @@ While halted, the host reads ``0x01000 + 4*i`` for scalar register ``i``,
 ``0x01080 + 4*i`` for predicate register ``i``, ``0x010C0`` upwards for the
 loop state (per level: start, last, count, active, four words each) and
 ``0x01800 + 64*v + 4*w`` for word ``w`` of vector register ``v``. Reads while
-not halted answer SLVERR.
+not halted answer SLVERR and set no status bit, at any offset.
 
 DMA registers
 ~~~~~~~~~~~~~
@@ -338,7 +353,8 @@ Channel ``c`` has its registers at ``0x100 + 0x40*c``.
      - ``FLAGS``
      - RW
      - 0
-     - bit 0 direction (1 = vector memory to AXI), bit 1 fence
+     - bit 0 direction (1 = vector memory to AXI), bit 1 fence, bits 31:2
+       ignored
    * - 0x1C
      - ``PUSH``
      - WO
@@ -410,7 +426,8 @@ slot order: S0, S1, LS, FMA, ALU. A syllable may be followed by one 32-bit
 extension word, and a bundle holds at most two, so the longest bundle is
 seven words. The syllable with the end bit set is the last of its bundle.
 Absent slots do nothing. Bundles start at any word address and may straddle
-256-bit lines. PCs are word addresses inside the running kernel's bank.
+256-bit lines. PCs are word addresses inside the running kernel's bank. A
+bundle that runs past the end of its bank gives undefined results.
 
 .. list-table:: Syllable
    :header-rows: 1
@@ -476,7 +493,9 @@ including branches, loop set-up, ``done``, configuration writes and
 ``dma.go`` (whose result register is then not written).
 
 With an extension word, the word replaces the immediate, offset or count field:
-``imm``, ``off`` and ``count`` become the full 32-bit word.
+``imm``, ``off`` and ``count`` become the full 32-bit word. An extension word
+on a syllable that has no immediate, offset or count gives undefined results,
+except on ``cfgi``, which takes it as its value.
 
 Vector arguments (LS, FMA, ALU): ``pred`` 20:18, ``vd`` 17:13, ``va`` 12:8,
 ``vb`` 7:3, ``sub`` 2:0. LS memory ops use ``vd`` 17:13 (data or destination),
@@ -484,8 +503,9 @@ Vector arguments (LS, FMA, ALU): ``pred`` 20:18, ``vd`` 17:13, ``va`` 12:8,
 Every vector syllable is predicated. Lane ``i`` of a 16-bit op is written
 only where bit ``i`` of ``pred`` is set. For 32-bit elements, element ``j``
 is written where bit ``j`` is set (bits 0 to 15). ``p0`` reads all ones.
-Scalar results of vector slots (scalar loads, ``vext``, ``ptos``) are written
-only where bit 0 of ``pred`` is set.
+Scalar results of vector slots (scalar loads, ``vext``, ``ptos``) are written,
+and scalar stores (``sb``, ``sh``, ``sw``) store, only where bit 0 of ``pred``
+is set.
 
 Elements
 ~~~~~~~~
@@ -791,7 +811,8 @@ inactive. If no level loops, the matching levels become inactive and
 execution falls through. A taken branch in the last bundle of a body wins over
 the loop end, and the loop level keeps its state. A branch out of a loop body
 leaves the level active. Setting up a level that is active replaces it. A loop
-end costs no cycle. Loop state is architectural at the issue boundary, and
+set-up in the last bundle of an active level's body gives undefined results. A
+loop end costs no cycle. Loop state is architectural at the issue boundary, and
 every level is inactive when a kernel starts.
 
 Configuration
@@ -799,7 +820,8 @@ Configuration
 
 Kernel ``cfg`` ops write the active configuration in program order. After
 reset every field is zero, except the circular length B of each stream, which
-is 1. A written B of 0 gives undefined addresses.
+is 1. A written B of 0 gives undefined addresses. ``rdcfg`` returns a field as
+written, at the width of its context-image field, with the bits above zero.
 
 .. list-table::
    :header-rows: 1
@@ -838,7 +860,7 @@ is 1. A written B of 0 gives undefined addresses.
      - circular pointer in elements
    * -
      - 11
-     - read only: the byte address the next use returns
+     - read only: the byte address the next use returns, modulo 256 KiB
    * - 5 DMA staging
      - 0 to 6
      - the kernel's staged descriptor: AXI address, vector-memory address,
@@ -891,11 +913,15 @@ A circular stream keeps a pointer ``p`` in a buffer of ``B`` elements at
 one compare and subtract. The step is first reduced below ``B`` at
 configuration time (``L mod B``, computed by repeated subtraction), so any
 ``L`` is allowed, including one that does not divide ``B`` or exceeds it.
-The written pointer is reduced the same way, so a pointer at or above ``B``
-starts at ``p mod B``, and field 10 reads back the reduced value. A
-per-lane use (``vldc``) gives lane ``i`` the element at
-``(p + i*L) mod B``, from offsets computed serially after each configuration
-write, during which the stream is busy and decode holds its users.
+A write of any field restarts a circular stream at its written pointer,
+reduced the same way, so a pointer at or above ``B`` starts at ``p mod B``, and
+field 10 reads back the reduced value. A per-lane use (``vldc``) gives lane
+``i`` the element at ``(p + i*L) mod B``, from offsets computed serially after
+each configuration write, during which the stream is busy and decode holds its
+users.
+
+A use (``vld.s``, ``vst.s``, ``vldc``) steps its stream also when ``pred``
+enables no lane.
 
 LS ops
 ~~~~~~
@@ -911,7 +937,7 @@ LS ops
      - 0x01
      - 0
      - 64 bytes at rs + 2*imm8 (or + extension word in bytes); any 2-byte
-       alignment; latency 4
+       alignment
    * - ``vst vd, imm(rs)``
      - 0x02
      - 1
@@ -919,7 +945,7 @@ LS ops
    * - ``vld.s vd, stream``
      - 0x03
      - 0
-     - unit stride at the stream's address (stream in 12:11); latency 4
+     - unit stride at the stream's address (stream in 12:11)
    * - ``vst.s vd, stream``
      - 0x04
      - 1
@@ -951,7 +977,7 @@ LS ops
    * - ``lb lbu lh lhu lw rd, imm(rs)``
      - 0x10 to 0x14
      - 0
-     - scalar load at rs + imm8 bytes; latency 4
+     - scalar load at rs + imm8 bytes
    * - ``sb sh sw rt, imm(rs)``
      - 0x18 to 0x1A
      - 0
@@ -1119,7 +1145,8 @@ ALU ops
      - 0x10 to 0x13
      - 0
      - A
-     - pd = pa op pb; pd in 17:15, pa in 12:10, pb in 7:5; pred masks lanes
+     - pd = pa op pb, pandn = pa & ~pb; pd in 17:15, pa in 12:10, pb in
+       7:5; pred masks lanes
    * - ``pfroms``
      - 0x14
      - 0
@@ -1804,7 +1831,9 @@ the end of vector memory and also covers a context area gets code 3.
 
 A descriptor owns its window from acceptance until it finishes. A descriptor
 with the fence flag starts only when every descriptor accepted before it on
-any channel has finished.
+any channel has finished. A descriptor whose AXI bytes pass 2^32
+(``AXI_ADDR + (ROWS-1)*AXI_PITCH + ROW_LEN`` above 2^32) gives undefined
+results.
 
 An error response (SLVERR or DECERR) stops the channel: it starts no new
 burst, waits for its outstanding transactions, records ``ERR_ADDR``, sets
@@ -1851,9 +1880,9 @@ Accesses that meet
    * - ``PREEMPT`` while the running kernel executes ``done`` with a slot
        queued in ``NEXT``
      - whichever reaches the issue boundary first wins. When ``done``
-       issues first, the request is answered OKAY and the queued slot
-       starts as queued, as the ``PREEMPT`` register says. Otherwise a
-       preemption that finds the core switching or idle is refused
+       issues first, the request is answered OKAY without a switch or
+       refused, as the ``PREEMPT`` register says, and the queued slot
+       starts as queued
    * - DMA and the core on one bank
      - the core wins; the DMA is aged after 16 cycles and then served
    * - CSR line and a scheduler op on one bank
@@ -1906,7 +1935,8 @@ the reset value of its configuration field.
      - ``PAGE_CTRL``
      - RW
      - bit 0 armed. Writing bit 0 as one arms the page. Writing bit 1 as one
-       withdraws an armed page, and such a write never arms.
+       withdraws an armed page, and such a write never arms. A withdraw of a
+       page that is not armed, and an arm of an armed page, change nothing.
    * - 0xF04
      - ``PAGE_STATUS``
      - RO
@@ -2019,8 +2049,10 @@ fresh.
        finished, so no bundle of it issues after the response. A request
        that arrives after the kernel's ``done`` has issued is refused in the
        same way once the kernel has ended, unless a slot is queued in
-       ``NEXT``. With a slot queued it is answered OKAY, and the queued
-       slot starts as it would without the request.
+       ``NEXT``. From that ``done`` until the queued slot's first bundle
+       issues, a request is answered OKAY without a switch or refused
+       (SLVERR, ``ERR_STATUS`` bit 1). The queued slot starts as queued in
+       both cases.
    * - 0x034
      - ``CTX_STATUS``
      - RO
@@ -2254,8 +2286,8 @@ Errors
      - not issued, core halts, cause and PC, interrupt bit 1
    * - host write to running bank
      - refused, status bit, address latched, SLVERR, interrupt bit 3
-   * - unmapped host address, including an offset of the DMA window without
-       a register
+   * - unmapped host address, including an offset without a register in
+       any window
      - SLVERR, ``ERR_STATUS`` bit 2, no effect, also for a write with no
        strobe
    * - DMA error response
