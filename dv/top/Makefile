@@ -64,7 +64,8 @@ RUNS := main_path:1 \
         window_byte_merge:1 \
         gather_retire_interlock:1 gather_retire_interlock:2 preempt_sched_phases:1 preempt_sched_phases:2 \
         perf_switch_drain:1 preempt_walk_gathers:8 preempt_walk_gathers:11 element_hold:1 element_hold_context:1 \
-        walk_left_start_done:1 walk_left_start_abort:1 walk_left_next:1 walk_left_preempt:1
+        walk_left_start_done:1 walk_left_start_abort:1 walk_left_next:1 walk_left_preempt:1 \
+        dma_quiesce_writes:1
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
@@ -75,9 +76,11 @@ RUNS := main_path:1 \
 # row, so no host byte write in element_hold_context can meet that save.
 # The walk_left tests launch a kernel after one that ended, was aborted or
 # was stopped with a JACC-mode walk still sending rows, and the launch never
-# reaches the next kernel's first bundle.
+# reaches the next kernel's first bundle. In dma_quiesce_writes, write
+# bursts start after the response of the write that sets DMA_CTRL.QUIESCE.
 KNOWN_ISSUES := preempt_walk_gathers:8 element_hold_context \
-                walk_left_start_done walk_left_start_abort walk_left_next walk_left_preempt
+                walk_left_start_done walk_left_start_abort walk_left_next walk_left_preempt \
+                dma_quiesce_writes
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
