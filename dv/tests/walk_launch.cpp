@@ -1,4 +1,3 @@
-#include <algorithm>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -116,8 +115,8 @@ std::vector<uint32_t> build_checker() {
   return p.words();
 }
 
-// Kernel A reads the walk out block by block: csr.pop, the four parts of
-// shape 0 and their stores, placed by row number.
+// Kernel A reads the walk out one block every period bundles: csr.pop, the
+// four parts of shape 0 and their stores, placed by row number.
 R row_register(uint32_t b) { return R{static_cast<uint8_t>(10 + b % 8)}; }
 R address_register(uint32_t b) { return R{static_cast<uint8_t>(20 + b % 8)}; }
 V part_register(uint32_t b, unsigned part) { return V{static_cast<uint8_t>(8 + (b * kParts + part) % 8)}; }
