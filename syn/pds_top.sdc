@@ -22,7 +22,9 @@ set_output_delay -clock clk_i -max $output_max [all_outputs]
 set_output_delay -clock clk_i -min $output_min [all_outputs]
 
 # RESET
-# The reset net is not buffered before placement, so its fan-out would be timed as one
-# unbuffered wire. Only data pins are timed here, and a layout run must time the reset paths
-# again once the reset tree is built.
-set_false_path -from [get_ports rst_ni]
+# rst_ni is a synchronous input and is timed like the others, with 10 percent of the period
+# added to its late figure for the reset tree that layout builds across the core. The early
+# figure takes no allowance, because the nearest loads may sit close to the port.
+set reset_tree [expr {0.10 * $clock_period}]
+set_input_delay -clock clk_i -max [expr {$input_max + $reset_tree}] [get_ports rst_ni]
+set_input_delay -clock clk_i -min $input_min [get_ports rst_ni]

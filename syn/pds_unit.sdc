@@ -26,7 +26,9 @@ if {[llength $trace_ports] > 0} {
 }
 
 # RESET
-# The reset net is not buffered before placement, so its fan-out would be timed as one
-# unbuffered wire. Only data pins are timed here, and a layout run must time the reset paths
-# again once the reset tree is built.
-set_false_path -from [get_ports rst_ni]
+# rst_ni arrives as at the top, with the top's input delays and 10 percent of the period for
+# the reset tree added to the late figure.
+set reset_max [expr {0.20 * $clock_period + 0.10 * $clock_period}]
+set reset_min [expr {0.02 * $clock_period}]
+set_input_delay -clock clk_i -max $reset_max [get_ports rst_ni]
+set_input_delay -clock clk_i -min $reset_min [get_ports rst_ni]
