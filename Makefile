@@ -110,7 +110,7 @@ UNIT_SHELL    := $(LAYOUT_DIR)/unit_shell.py
 unit_shell_list = python3 $(UNIT_SHELL) $(SHIPPED_LIST) rtl/$(TOP).sv pds_$(1) $(2)/pds_$(1)_shell.sv && \
   printf '%s\n' $(SHIPPED_SOURCES) $(2)/pds_$(1)_shell.sv > $(2)/files.f
 
-.PHONY: pnr pnr-ports pnr-summary equiv gate gate-reset gate-main-path
+.PHONY: pnr pnr-ports pnr-reset pnr-summary equiv gate gate-reset gate-main-path
 
 # Every unit is run even after one fails, and the target fails at the end.
 pnr:
@@ -153,6 +153,15 @@ pnr-ports:
 	  || { tail -n 20 $(BUILD)/borders/ports.log; exit 1; }
 	@grep -E '^pds_[a-z]+:' $(BUILD)/borders/ports.log
 	@git rev-parse HEAD > $(BUILD)/borders/commit
+
+# Worst setup and hold path from rst_ni into every unit, on the netlist of make pnr-ports
+pnr-reset:
+	@test -f $(BUILD)/borders/$(TOP).v || { echo "no netlist $(BUILD)/borders/$(TOP).v (make pnr-ports)" >&2; exit 1; }
+	@PORT_LIBS="$(SLOW_LIBS)" PORT_NETLIST=$(BUILD)/borders/$(TOP).v PORT_TOP=$(TOP) PORT_SDC=$(SDC) \
+	  PORT_UNITS="$(UNIT_MODULES)" \
+	  sta -no_splash -exit $(LAYOUT_DIR)/reset_paths.tcl > $(BUILD)/borders/reset.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/borders/reset.log; exit 1; }
+	@grep -E '^reset pds_[a-z]+:' $(BUILD)/borders/reset.log
 
 # EQUIVALENCE
 # Each routed netlist of make pnr against its RTL, with the RAM macros compared at their pins
