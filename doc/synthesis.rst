@@ -21,11 +21,13 @@ input delay, max    600 ps                  600 ps
 input delay, min    60 ps                   0
 output delay, max   600 ps                  600 ps
 output delay, min   0                       0
+``rst_ni`` max      900 ps                  900 ps
+``rst_ni`` min      60 ps                   60 ps
 =================== ======================= =======================
 
-The timing exception of both constraints leaves out every path from ``rst_ni``. The reset net is not buffered before placement, so synthesis would time its whole fan-out as one wire, and only data pins are timed before placement. Layout must time the reset paths once the reset tree is built. Synthesis does not time hold, so the minimum delays take effect only in layout.
+The reset ``rst_ni`` is synchronous and is timed like the data inputs. Its maximum delay is the top's input delay plus 300 ps (10 % of the period), an allowance for the part of the reset tree that runs from the ``pds_top`` port to the units. Each unit's layout builds and times the rest of the tree inside the unit. The minimum delay takes no allowance, because the loads nearest the port see the early edge. The unit constraint gives ``rst_ni`` the top's figures, not the 0 ps minimum of the other unit ports, because the reset comes from the same port in every unit. Synthesis does not time hold, so the minimum delays take effect only in layout.
 
-The unit constraint has a second exception. It leaves out the paths to the trace ports (``trace.*``) of a unit. These ports feed the testbench monitor alone. They are not ports of ``pds_top``, where nothing loads them and synthesis removes their logic, and the layout port tables give them no delay for the same reason. With the 600 ps output delay the FMA slot's accumulator trace was the latest path of its unit run by the estimate (-246 ps in the first run M), and synthesis then builds the whole unit for a clock that this path sets.
+The unit constraint has one timing exception. It leaves out the paths to the trace ports (``trace.*``) of a unit. These ports feed the testbench monitor alone. They are not ports of ``pds_top``, where nothing loads them and synthesis removes their logic, and the layout port tables give them no delay for the same reason. With the 600 ps output delay the FMA slot's accumulator trace was the latest path of its unit run by the estimate (-246 ps in the first run M), and synthesis then builds the whole unit for a clock that this path sets.
 
 Slack figures
 -------------
@@ -203,7 +205,7 @@ Only the floating-point change of run M alters the specification's latency table
 
 - Host control. A host write to vector memory now finishes a cycle after its grant, like a read, so the grant no longer reaches the response registers. In run A that path was the worst of the design (``u_dma.u_rd.u_buffer.rd_idx_q`` to ``u_ctrl.rdata_q``, -707 ps). The zero read data of an error response is now applied at the port from the response register, so the DMA's error, which comes from its push check, no longer reaches ``rdata_q`` (run E -276 ps, run F -10 ps).
 - DMA, read engine. The vector-memory write request comes from two head registers behind the read-data buffer instead of the buffer's read mux, and a beat leaves the buffer by the registered fill of the head alone. The grant then moves only the head's read side, its fill count and the burst completion. A burst still completes when its last beat is granted, so completion still means that the data is in vector memory. Of the 200 worst endpoints of run A, 111 in the fetch unit and 24 in the host control started at the buffer's read pointer. With one head register (runs B to G) the grant still loaded it and popped the buffer, and in run F that was the latest register path of the design by the estimate (-317 ps, to ``u_dma.u_rd.u_buffer.count_q``). In run H the DMA's worst endpoint is at -347 ps by the report (run F -622 ps).
-- DMA, reset. The reset now gates only the AXI handshakes at the port, not their internal copies, and no longer gates the vector-memory request, which the host window's request never was. In run D ``rst_ni`` reached a channel's ``remain_q`` at -42 ps by the estimate, and in run F the timing of the whole named ``rst_ni`` through the request to the DMA read buffer (-379 ps). This let one granted beat of an aborted transfer be written in the reset cycle, so the vector-memory requests of the DMA, the host window and the context engine are gated by the reset again, and the reset paths are left out of the synthesis constraints instead (see Constraints). Runs G to L were made with the request ungated and with the reset timed.
+- DMA, reset. The reset now gates only the AXI handshakes at the port, not their internal copies, and no longer gates the vector-memory request, which the host window's request never was. In run D ``rst_ni`` reached a channel's ``remain_q`` at -42 ps by the estimate, and in run F the timing of the whole named ``rst_ni`` through the request to the DMA read buffer (-379 ps). This let one granted beat of an aborted transfer be written in the reset cycle, so the vector-memory requests of the DMA, the host window and the context engine are gated by the reset again. Runs G to L were made with the request ungated and with the reset timed. Runs M to O left every path from ``rst_ni`` out of the constraints, and the reset is now timed again (see Constraints and Reset paths).
 - FMA slot. E1 zeroes the multiplier input of a clamped product, whose sticky bit alone enters the E3 sum. The choice between the difference and its reverse, which hangs on the carry out of the difference, moved from E3 to E4. E4 now also normalizes, after the leading-zero count, with the left and right shifts side by side, because only one of them is ever non-zero. E5 holds only the rounding, the packing and the write to the register file. By the estimate the fp32 lane went from -11 ps (run D) to +28 ps (run E), and from run D on no register-file endpoint has its worst path in the FMA slot (run C, 14,331 failing endpoints, -602 ps).
 - Stream generators. The divisor of the circular-buffer set-up is shifted one place a cycle in a register, and its bits above the remainder decide the compare alone, so a step is one 32-bit subtraction (run B, -111 ps). They meet from run C.
 
@@ -245,7 +247,7 @@ pds_vrf    127,240 16,608    17,637     +465 ps  +758 ps   0           met
 Scalar slots and fetch
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Run L fails the report in the scalar slots (decode's issue registers to the register file, -76 ps) and in fetch (-80 ps). We changed both units for these paths and ran them alone, with ``make synth-unit-scalar`` and ``make synth-unit-fetch`` (fetch was added to ``SYNTH_UNITS`` for this). All runs below leave the reset paths out, as the constraints now do.
+Run L fails the report in the scalar slots (decode's issue registers to the register file, -76 ps) and in fetch (-80 ps). We changed both units for these paths and ran them alone, with ``make synth-unit-scalar`` and ``make synth-unit-fetch`` (fetch was added to ``SYNTH_UNITS`` for this). All runs below were made with the reset paths left out of the constraints.
 
 - Scalar slots. The ALU forms the sum and the difference side by side, so the op decode picks a result after the adders instead of choosing the adder's inputs, and the I-form ops reach their R-form code by clearing bit 4 rather than by a subtraction. The register file is now read through a function argument with constant indices, which the elaboration check asks for. A SAT proof (Yosys, run by hand) showed the new ALU equal to the old one.
 - Fetch. The tests of whether a bundle passes the end of its first line, and whether its fall-through PC is in the next line, are worked out for every length from the word offset alone, so the bundle length only selects a result. Both targets of a loop jump are formed before the length picks one, and the lines of the refill and the head-line pop come from line_a and line_b, not from the PC adder. An induction proof over every register (Yosys ``equiv_induct``, run by hand) showed the new fetch equal to the old one.
@@ -331,22 +333,47 @@ output, max      period less the earliest setup required time at the loads outsi
 output, min      the latest hold required time at those loads, negated
 ================ ===============================================================================
 
-The bits of a port share its worst figure. A port that the whole design leaves untimed (tied off, or read by nothing that is timed) gets 0 for both delays. The layout SDC has no timing exceptions. The tables were made on the RTL of commit ``6106aa5`` (20 minutes on two threads, 9 for synthesis and 11 for the timing). Against the tables before them, made on older RTL, a port's delay moved by up to 360 ps (up to 1.3 ns on some load-store ports), so the units were laid out again with them (Results names the three that were not). They leave out the wire between two units and the clock skew between them, so a joined layout still needs a timing of the whole.
+The bits of a port share its worst figure. A port that the whole design leaves untimed (tied off, or read by nothing that is timed) gets 0 for both delays. The layout SDC has no timing exceptions. The tables were made on commit ``42b40e4``, whose RTL is that of ``7015e9b``, with ``rst_ni`` timed (15 minutes on two threads, 4 for synthesis and 11 for the timing). The tables before them, made on the RTL of ``6106aa5`` while the constraints left the reset out, gave every unit's ``rst_ni`` 0 for both delays. The reset now arrives at 1,028 ps (max) and 151 to 153 ps (min) in twelve units, behind the buffers that synthesis put in ``pds_top``, and at 900 ps and 60 ps in the load-store unit, which it reaches unbuffered. The tables leave out the wire between two units and the clock skew between them, so a joined layout still needs a timing of the whole.
+
+Reset paths
+~~~~~~~~~~~
+
+``make pnr-reset`` times the netlist of ``make pnr-ports`` in OpenSTA, with the same constraints and corner, and reports the worst setup and hold path from the ``rst_ni`` port through each unit's own ``rst_ni``. It fails when a unit has no timed reset path. On commit ``42b40e4`` every unit meets:
+
+========== ========== ========
+Unit       Setup      Hold
+========== ========== ========
+pds_agu    +1,262 ps  +241 ps
+pds_decode +1,288 ps  +177 ps
+pds_ctx    +1,439 ps  +179 ps
+pds_ctrl   +545 ps    +248 ps
+pds_scalar +1,468 ps  +177 ps
+pds_dma    +440 ps    +193 ps
+pds_csr    +1,103 ps  +251 ps
+pds_jacc   +1,167 ps  +186 ps
+pds_fetch  +1,351 ps  +179 ps
+pds_vlsu   +382 ps    +111 ps
+pds_vrf    +1,331 ps  +178 ps
+pds_valu   +1,596 ps  +181 ps
+pds_vfma   +1,068 ps  +248 ps
+========== ========== ========
+
+The latest reset path ends at a bank request register of the load-store unit (``g_bank[15].u_bank.wdata_q``), after 40 cells inside the unit. The same endpoints fail the synthesis report of that run (160 endpoints, worst -109 ps in ``g_bank[10]``), whose wire loads by fan-out are pessimistic on the reset's wide nets. These figures rest on ideal wires and clock. Only a layout of the load-store unit with the present tables can show the reset paths after placement, and none has been run.
 
 Results
 ~~~~~~~
 
-Every unit not marked * was laid out with the port tables above, on the RTL of the commit given. Between those commits only host control (``0d0cffd``) and decode (``e5f95ea``) changed, and each of them was laid out on the commit that holds its change, so every row is on the unit's present RTL.
+The address generators and the DMA were laid out with the present port tables, in which ``rst_ni`` is timed. Every other unit not marked * was laid out with the tables made on ``6106aa5``, in which ``rst_ni`` had 0 for both delays, on the RTL of the commit given. Between those commits only host control (``0d0cffd``) and decode (``e5f95ea``) changed, and each of them was laid out on the commit that holds its change, so every row is on the unit's present RTL.
 
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
 Unit       Commit    Cells   Macros Area (um2) Setup WC  Hold WC Setup BC  Hold BC DRC Time     Threads Result
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
-pds_agu    9b98571   55,360  0      6,996      +705 ps   +21 ps  +1,438 ps +33 ps  0   6.8 min  2       pass
+pds_agu    127ded9   57,276  0      7,107      +578 ps   +42 ps  +1,307 ps +42 ps  0   1.6 min  2       pass
 pds_decode e5f95ea   10,301  0      1,197      +336 ps   +38 ps  +446 ps   +22 ps  0   9.0 min  2       pass
 pds_ctx    9b98571   5,764   0      685        +1,263 ps +54 ps  +1,399 ps +42 ps  0   0.9 min  2       pass
 pds_ctrl   0d0cffd   21,270  0      2,751      +798 ps   +53 ps  +944 ps   +35 ps  0   4.7 min  2       pass
 pds_scalar 9b98571   26,323  0      3,306      +263 ps   +29 ps  +694 ps   +24 ps  0   2.5 min  2       pass
-pds_dma    9b98571   56,419  0      7,952      +509 ps   +56 ps  +978 ps   +33 ps  0   6.7 min  2       pass
+pds_dma    127ded9   55,779  0      7,928      +397 ps   +63 ps  +453 ps   +28 ps  0   2.1 min  1       pass
 pds_csr    0d0cffd   173,909 0      23,981     +760 ps   +55 ps  +1,068 ps +27 ps  0   15.8 min 2       pass
 pds_jacc   6106aa5 * 225,925 0      29,037     +774 ps   +48 ps  +1,338 ps +21 ps  0   18.1 min 2       pass
 pds_fetch  9b98571   32,978  8      26,944     +663 ps   +83 ps  +974 ps   +37 ps  0   6.5 min  2       pass
@@ -356,11 +383,20 @@ pds_valu   6106aa5 * 271,330 0      34,563     +478 ps   +38 ps  +1,585 ps +12 p
 pds_vfma   e5f95ea   298,886 0      38,517     +290 ps   +44 ps  +1,622 ps +10 ps  0   44.9 min 2       pass
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
 
-The rows marked * were laid out on the same RTL of these units with the port tables made before the present ones, on an older RTL of the other units. Their runs with the present tables were started late and did not finish before these notes were written.
+The rows marked * were laid out on the same RTL of these units with the port tables made before those of ``6106aa5``, on an older RTL of the other units. Their runs with the ``6106aa5`` tables were started late and did not finish before these notes were written.
 
-Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow on two threads, on a machine loaded with other layout runs and simulations, so the times are long against a quiet machine.
+Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow on the threads given, on a machine loaded with other layout runs and simulations, so the times are long against a quiet machine.
 
 Every unit but the load-store unit passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner, with no port or endpoint left unconstrained. Hold and timing repair grew the FMA slot by a fifth, from 252,334 cells after synthesis to 298,886. Their hold at the fast corner is the smallest margin of the table (+10 ps in the FMA slot). The latest setup endpoint of the FMA slot is its accumulator trace port, which the port table gives no delay because ``pds_top`` has no such port.
+
+In the two layouts with the present tables the flow buffered ``rst_ni`` inside the unit and timed it with the other inputs. We read the worst paths from ``rst_ni`` out of the routed database in OpenROAD by hand (not a make target). In the DMA the latest is the reset-gated vector-memory request (``vm.req``), which is also the unit's worst setup endpoint.
+
+========== ========= ========= ========= =========
+Unit       Setup WC  Hold WC   Setup BC  Hold BC
+========== ========= ========= ========= =========
+pds_agu    +1,064 ps +101 ps   +1,534 ps +117 ps
+pds_dma    +397 ps   +75 ps    +453 ps   +92 ps
+========== ========= ========= ========= =========
 
 The load-store unit (``pds_vlsu``) failed after two attempts, and it is listed as a known issue with its best figure. Both attempts were made on this RTL, at 50 % utilization, on four threads, and with the port tables made before the present ones, which move some of its port delays by up to 1.3 ns. The first left the 64 vector-memory macros to the flow's macro placer (11 minutes on one thread) and was stopped by us after the clock tree's timing repair, at -517 ps setup at the slow corner (-282 ns total, 1,566 failing endpoints), because we expected a hand placement to do better. The second placed the macros by a script in two flanks, one bank to four adjacent columns, and reached -615 ps after the clock tree. Its global routing then failed on congestion: 28,996 nets had to cross the strip between the flanks, which holds 23,708 tracks, and half the die was over capacity. So -517 ps, before routing, is the best figure, and no figure after routing exists. An earlier attempt, at 40 % utilization on an older RTL, was stopped after global placement.
 
@@ -372,7 +408,7 @@ The misses are real paths, not unbuffered nets:
 
 The configuration keeps 50 % utilization for the unit. No routed netlist exists, so ``make equiv-unit-vlsu`` was not run.
 
-Since these runs the load-store unit has gained a bank request register in front of every macro pin, a host byte write that holds only its element, and a scheduler in two phases (a pick window of four ops and a retire queue of eight). Decode, host control and the DMA changed their interfaces with it. No synthesis, layout, port table or equivalence check has been run on that RTL, and the figures above are of the RTL before it.
+Since these runs the load-store unit has gained a bank request register in front of every macro pin, a host byte write that holds only its element, and a scheduler in two phases (a pick window of four ops and a retire queue of eight). Decode, host control and the DMA changed their interfaces with it. No synthesis of the unit alone, layout or equivalence check has been run on that RTL, and the figures above are of the RTL before it. The present port tables and reset paths (see Port delays) are of that RTL.
 
 Equivalence
 -----------
@@ -382,12 +418,12 @@ Equivalence
 ========== ========= ================== ===== ============
 Unit       Commit    x of the reference Time  Result
 ========== ========= ================== ===== ============
-pds_agu    9b98571   don't care         26 s  proved
+pds_agu    127ded9   don't care         12 s  proved
 pds_decode e5f95ea   don't care         45 s  proved
 pds_ctx    9b98571   don't care         2 s   proved
 pds_ctrl   0d0cffd   don't care         43 s  proved
 pds_scalar 9b98571   free               37 s  proved
-pds_dma    9b98571   don't care         108 s proved
+pds_dma    127ded9   don't care         20 s  proved
 pds_csr    0d0cffd   don't care         105 s proved
 pds_jacc   6106aa5 * don't care         220 s proved
 pds_fetch  9b98571   free               41 s  proved
@@ -411,7 +447,7 @@ Gate level
 
 We measured the build on one unit first. The address generator (``pds_agu``, 33,555 cells) took under a second to compile and run in the four-state simulator and 9 s to build two-state, so both checks were run on the whole netlist.
 
-We ran both checks on two netlists. The first is that of ``make pnr-ports`` on the RTL of ``6106aa5`` (1,599,181 cells, 207,654 registers, the units kept in place). The second is the flat netlist of run O (``GATE_NETLIST=build/synth/pds_top.v``), on the RTL with the host control changes but before the decode fix of a ``cfgi`` without its extension word in S1. Both times are on a machine loaded with layout runs.
+We ran both checks on two netlists. The first is that of ``make pnr-ports`` on the RTL of ``6106aa5`` (1,599,181 cells, 207,654 registers, the units kept in place). The second is the flat netlist of run O (``GATE_NETLIST=build/synth/pds_top.v``), on the RTL with the host control changes but before the decode fix of a ``cfgi`` without its extension word in S1. Both times are on a machine loaded with layout runs. Once the reset was timed, we ran ``make gate-reset`` again on the netlist of ``make pnr-ports`` on commit ``42b40e4`` (1,644,959 cells, 210,752 registers), and did not run ``gate-main-path`` on it.
 
 ============ ======================= ============================================ ==============================
 Netlist      Target                  Result                                       Time
@@ -420,6 +456,7 @@ pnr-ports    ``make gate-reset``     pass, every control output known after rese
 pnr-ports    ``make gate-main-path`` pass, 4,175 cycles, 96 bundles and 70 writes 5.6 min to build and run
 run O        ``make gate-reset``     pass, every control output known after reset not timed on its own
 run O        ``make gate-main-path`` pass, 4,175 cycles, 96 bundles and 70 writes 7.2 min to build and run
+42b40e4      ``make gate-reset``     pass, every control output known after reset not timed on its own
 ============ ======================= ============================================ ==============================
 
 A copy of the reset testbench that never asserts ``rst_ni`` failed, with the handshake outputs unknown, so the check can fail. No planted difference between the netlist and the RTL was run through ``gate-main-path``. The netlist drives the bus models there, so a netlist that moves wrong data also fails the test's own compares of the memories and of the AXI writes.

@@ -23,8 +23,9 @@ set_output_delay -clock clk_i -min $output_min [all_outputs]
 
 # RESET
 # rst_ni is a synchronous input and is timed like the others, with 10 percent of the period
-# added to its late figure for the reset tree that layout builds across the core. The early
-# figure takes no allowance, because the nearest loads may sit close to the port.
+# added to its late figure for the part of the reset tree that runs from the port to the units.
+# Each unit's layout builds and times its own part. The early figure takes no allowance,
+# because the nearest loads may sit close to the port.
 set reset_tree [expr {0.10 * $clock_period}]
 set_input_delay -clock clk_i -max [expr {$input_max + $reset_tree}] [get_ports rst_ni]
 set_input_delay -clock clk_i -min $input_min [get_ports rst_ni]
