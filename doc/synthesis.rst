@@ -358,7 +358,7 @@ pds_valu   +1,596 ps  +181 ps
 pds_vfma   +1,068 ps  +248 ps
 ========== ========== ========
 
-The latest reset path ends at a bank request register of the load-store unit (``g_bank[15].u_bank.wdata_q``), after 40 cells inside the unit. The same endpoints fail the synthesis report of that run (160 endpoints, worst -109 ps in ``g_bank[10]``), whose wire loads by fan-out are pessimistic on the reset's wide nets. These figures rest on ideal wires and clock. Only a layout of the load-store unit with the present tables can show the reset paths after placement, and none has been run.
+The latest reset path ends at a bank request register of the load-store unit (``g_bank[15].u_bank.wdata_q``), after 40 cells inside the unit. The synthesis report of that run, with wire loads by fan-out, fails 160 endpoints of this kind from ``rst_ni`` (bank request registers ``wdata_q``, worst -109 ps in ``g_bank[10]``). These figures rest on ideal wires and clock. Only a layout of the load-store unit with the present tables can show the reset paths after placement, and none has been run.
 
 Results
 ~~~~~~~
@@ -398,7 +398,7 @@ pds_agu    +1,064 ps +101 ps   +1,534 ps +117 ps
 pds_dma    +397 ps   +75 ps    +453 ps   +92 ps
 ========== ========= ========= ========= =========
 
-The load-store unit (``pds_vlsu``) failed after two attempts, and it is listed as a known issue with its best figure. Both attempts were made on this RTL, at 50 % utilization, on four threads, and with the port tables made before the present ones, which move some of its port delays by up to 1.3 ns. The first left the 64 vector-memory macros to the flow's macro placer (11 minutes on one thread) and was stopped by us after the clock tree's timing repair, at -517 ps setup at the slow corner (-282 ns total, 1,566 failing endpoints), because we expected a hand placement to do better. The second placed the macros by a script in two flanks, one bank to four adjacent columns, and reached -615 ps after the clock tree. Its global routing then failed on congestion: 28,996 nets had to cross the strip between the flanks, which holds 23,708 tracks, and half the die was over capacity. So -517 ps, before routing, is the best figure, and no figure after routing exists. An earlier attempt, at 40 % utilization on an older RTL, was stopped after global placement.
+The load-store unit (``pds_vlsu``) failed after two attempts, and it is listed as a known issue with its best figure. Both attempts were made on this RTL, at 50 % utilization, on four threads, and with the port tables made before those of ``6106aa5``, which move some of its port delays by up to 1.3 ns. The first left the 64 vector-memory macros to the flow's macro placer (11 minutes on one thread) and was stopped by us after the clock tree's timing repair, at -517 ps setup at the slow corner (-282 ns total, 1,566 failing endpoints), because we expected a hand placement to do better. The second placed the macros by a script in two flanks, one bank to four adjacent columns, and reached -615 ps after the clock tree. Its global routing then failed on congestion: 28,996 nets had to cross the strip between the flanks, which holds 23,708 tracks, and half the die was over capacity. So -517 ps, before routing, is the best figure, and no figure after routing exists. An earlier attempt, at 40 % utilization on an older RTL, was stopped after global placement.
 
 The misses are real paths, not unbuffered nets:
 
