@@ -60,9 +60,10 @@ L   K, context engine, switch, context ports       1,436,138 173,228   428,940  
 M   L, CSR line reads, run M timing changes        1,609,060 206,572   452,594    -274 ps  -493 ps -713,258 ps
 N   M, one-hot CSR bank rotation                   1,574,869 206,596   449,239    +55 ps   -181 ps -7,753 ps
 O   N, host window decode, shadow-page strobes     1,567,494 206,588   448,727    +23 ps   -239 ps -28,073 ps
+P   RTL of ``7015e9b``, ``rst_ni`` timed           1,605,931 209,462   452,622    +37 ps   -209 ps -84,568 ps
 === ============================================== ========= ========= ========== ======== ======= =============
 
-The clock is missed in runs A to H. Runs I to L meet it by the estimate, run M misses it in the CSR line reads (see Run M of the full design), run N meets it by 55 ps and misses the report by 181 ps (see Run N of the full design), and run O meets it by 23 ps and misses the report by 239 ps (see Run O of the full design). In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
+The clock is missed in runs A to H. Runs I to L meet it by the estimate, run M misses it in the CSR line reads (see Run M of the full design), run N meets it by 55 ps and misses the report by 181 ps (see Run N of the full design), and run O meets it by 23 ps and misses the report by 239 ps (see Run O of the full design). Run P was made on commit ``391416b`` with ``SYNTH_THREADS=2``, on the present RTL and with the reset timed. It meets the clock by 37 ps by the estimate, and its report's worst endpoint is in the ALU slot (-209 ps). Of its 23,405 endpoints reached from ``rst_ni``, 22 fail the report, all bank request registers of the load-store unit (``g_bank[8].u_bank.wdata_q``, worst -8 ps). In run A the latest path by the estimate ran from the load-store unit's fixed path (``u_vlsu.u_fixed.acc_q``) through the bank arbiter to the host control's read data (``u_ctrl.rdata_q``). From run B on it runs from the same register through the arbiter to a vector-memory macro pin, in run F to the DMA read buffer. The design's figure is the lower of that estimate and a timing of the whole with longer wires, which in run H names the ALU slot's segmented reduction (``u_valu.rd_seg_q`` to ``u_seg.scan_q``, -356 ps), while the arbiter path is at -329 ps.
 
 No change touched the arbiter, yet its path moved between -305 ps and -407 ps by the estimate from run to run (about 200 ps worse from run A to run B). We have not found why. Synthesis can move a path by several percent with any change of the text, so a difference of a few tens of picoseconds between two runs does not rank them.
 
