@@ -381,7 +381,10 @@ range makes the push fail with code 3.
      - ``DMA_STATUS``
      - RO
      - 0x00000001
-     - bit 0 IDLE: no AXI transaction outstanding and no burst being started
+     - bit 0 IDLE: no AXI transaction outstanding and no burst being started.
+       With QUIESCE set, IDLE reads 1 while a granted burst is still held
+       before its address is presented, and a reset then drops that burst
+       with its descriptor.
 
 A host push whose descriptor is refused answers SLVERR, as well as setting the
 result code and ``IRQ_STATUS`` bit 6.

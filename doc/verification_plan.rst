@@ -185,7 +185,8 @@ Tests
    * - DMA
      - unit
      - 2D shapes, 4 KiB crossings, backpressure, error responses,
-       ownership refusals against queued descriptors, fences, quiesce, reset
+       ownership refusals against queued descriptors, fences, quiesce of
+       reads and of a write with a granted burst held before its AW, reset
        in mid-transfer, first access after reset, and a dma.go after the
        kernel staging is saved, overwritten and restored, or cleared
    * - main path

@@ -205,10 +205,23 @@ module pds_dma_chk
     idle |-> !any_outstanding && !arvalid && !awvalid && !wvalid
   ) else $error("IDLE with AXI traffic outstanding");
 
+  // Only an address left waiting in the cycle before may be valid. A valid
+  // in the cycle after a handshake is a new burst.
   a_quiesce_no_new_read: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    quiesce && $past(quiesce) && $past(rst_ni) && !$past(arvalid) |-> !arvalid
+    quiesce && $past(quiesce) && $past(rst_ni) && !$past(arvalid && !arready) |-> !arvalid
   ) else $error("read burst started while quiesced");
+
+  a_quiesce_no_new_write: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    quiesce && $past(quiesce) && $past(rst_ni) && !$past(awvalid && !awready) |-> !awvalid
+  ) else $error("write burst started while quiesced");
+
+  // The reset procedure reads IDLE once, so under QUIESCE it must not fall again.
+  a_quiesce_idle_holds: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    quiesce && $past(quiesce && idle && rst_ni) |-> idle
+  ) else $error("IDLE fell while quiesced");
 
   // OWNERSHIP
   // Accepted windows of different channels never overlap.

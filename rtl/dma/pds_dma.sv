@@ -413,7 +413,8 @@ module pds_dma
 
   // BURST ARBITRATION
   // Reads and writes each go round-robin over the channels. QUIESCE stops
-  // new bursts here, after the channel has formed them.
+  // new grants here, and the write engine also holds back the AW of a burst
+  // granted before it.
   logic [DMA_CHANNELS-1:0] read_request;
   logic [DMA_CHANNELS-1:0] write_request;
   logic [DMA_CHANNELS-1:0] read_grant;
@@ -476,10 +477,12 @@ module pds_dma
   logic [DMA_CHANNELS-1:0] rd_done;
   logic [DMA_CHANNELS-1:0] rd_fail;
   logic [AXI_ADDR_W-1:0]   rd_fail_addr;
+  logic                    rd_idle;
   logic [DMA_CHANNELS-1:0] wr_done;
   logic [DMA_CHANNELS-1:0] wr_fail;
   logic [AXI_ADDR_W-1:0]   wr_fail_addr;
   logic                    wr_idle;
+  logic                    wr_quiet;
   logic                    vm_wr_valid;
   logic                    vm_wr_ready;
   vmaddr_t                 vm_wr_addr;
@@ -516,7 +519,8 @@ module pds_dma
     .vm_data_o       (vm_wr_data),
     .done_o          (rd_done),
     .fail_o          (rd_fail),
-    .fail_addr_o     (rd_fail_addr)
+    .fail_addr_o     (rd_fail_addr),
+    .idle_o          (rd_idle)
   );
 
   pds_dma_wr u_wr (
@@ -528,6 +532,7 @@ module pds_dma
     .load_axi_addr_i (ch_burst_axi_addr[write_pick]),
     .load_vm_addr_i  (ch_burst_vm_addr[write_pick]),
     .load_len_i      (ch_burst_len[write_pick]),
+    .hold_i          (quiesce_q),
     .vm_valid_o      (vm_rd_valid),
     .vm_ready_i      (vm_rd_ready),
     .vm_addr_o       (vm_rd_addr),
@@ -549,7 +554,8 @@ module pds_dma
     .done_o          (wr_done),
     .fail_o          (wr_fail),
     .fail_addr_o     (wr_fail_addr),
-    .idle_o          (wr_idle)
+    .idle_o          (wr_idle),
+    .quiet_o         (wr_quiet)
   );
 
   pds_dma_vm u_vm (
@@ -590,12 +596,17 @@ module pds_dma
   logic                         dma_idle;
   logic [DMA_CHANNELS-1:0][2:0] last_result_q;
 
+  // Under QUIESCE a granted write burst whose AW is held never completes, so
+  // IDLE then waits only for the bursts that can still finish.
   always_comb begin
     dma_idle = wr_idle;
     for (int c = 0; c < DMA_CHANNELS; c++) begin
       if (ch_outstanding[c] != '0) begin
         dma_idle = 1'b0;
       end
+    end
+    if (quiesce_q && rd_idle && wr_quiet) begin
+      dma_idle = 1'b1;
     end
   end
 

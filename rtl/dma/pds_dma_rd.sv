@@ -35,7 +35,8 @@ module pds_dma_rd
   // COMPLETION
   output logic [DMA_CHANNELS-1:0]      done_o,
   output logic [DMA_CHANNELS-1:0]      fail_o,
-  output logic [AXI_ADDR_W-1:0]        fail_addr_o
+  output logic [AXI_ADDR_W-1:0]        fail_addr_o,
+  output logic                         idle_o
 );
 
   localparam int unsigned INFO_W   = AXI_ADDR_W + VM_ADDR_W + 8;
@@ -216,8 +217,9 @@ module pds_dma_rd
   end
 
   assign fail_addr_o = r_axi_addr;
+  assign idle_o      = info_valid == '0 && !buf_valid && !head_valid;
 
   logic unused;
-  assign unused = ^{buf_count, m_axi_rlast, m_axi_rresp[0], m_axi_rid[AXI_ID_W-1:2], info_valid, r_len[7:4]};
+  assign unused = ^{buf_count, m_axi_rlast, m_axi_rresp[0], m_axi_rid[AXI_ID_W-1:2], r_len[7:4]};
 
 endmodule

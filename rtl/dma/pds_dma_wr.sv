@@ -12,6 +12,7 @@ module pds_dma_wr
   input  logic [AXI_ADDR_W-1:0]        load_axi_addr_i,
   input  vmaddr_t                      load_vm_addr_i,
   input  logic [7:0]                   load_len_i,
+  input  logic                         hold_i,          // QUIESCE
 
   // VECTOR-MEMORY READS
   output logic                         vm_valid_o,
@@ -39,13 +40,15 @@ module pds_dma_wr
   output logic [DMA_CHANNELS-1:0]      done_o,
   output logic [DMA_CHANNELS-1:0]      fail_o,
   output logic [AXI_ADDR_W-1:0]        fail_addr_o,
-  output logic                         idle_o
+  output logic                         idle_o,
+  output logic                         quiet_o
 );
 
   localparam int unsigned CMD_W      = 2 + AXI_ADDR_W + VM_ADDR_W + 8;
   localparam int unsigned AW_W       = 2 + AXI_ADDR_W + 8;
   localparam int unsigned DATA_DEPTH = 32;
   localparam int unsigned CREDIT_W   = 6;
+  localparam int unsigned OPEN_W     = 5;
 
   // COMMANDS
   logic                  cmd_valid;
@@ -86,7 +89,8 @@ module pds_dma_wr
   logic                  w_fire;
 
   assign burst_beats = CREDIT_W'(cmd_len[3:0]) + CREDIT_W'(1);
-  assign cmd_take    = cmd_valid && !reader_busy && aw_ready && order_ready
+  // Hold also stops new reads, so that once quiet the engine stays quiet.
+  assign cmd_take    = cmd_valid && !hold_i && !reader_busy && aw_ready && order_ready
                        && (reserved_q + burst_beats <= CREDIT_W'(DATA_DEPTH));
 
   always_ff @(posedge clk_i) begin
@@ -128,6 +132,8 @@ module pds_dma_wr
   logic [AW_W-1:0] aw_data;
   logic [2:0]      aw_count;
   logic [1:0]      aw_channel;
+  logic            aw_fire;
+  logic            aw_waiting_q;
 
   pds_fifo #(
     .WIDTH (AW_W),
@@ -140,12 +146,24 @@ module pds_dma_wr
     .in_ready_o  (aw_ready),
     .in_data_i   ({cmd_channel, cmd_axi_addr, cmd_len}),
     .out_valid_o (aw_valid),
-    .out_ready_i (m_axi_awready),
+    .out_ready_i (aw_fire),
     .out_data_o  (aw_data),
     .count_o     (aw_count)
   );
 
-  assign m_axi_awvalid = aw_valid && rst_ni;
+  // Hold keeps back every AW that is not already on the port. A granted
+  // burst can wait here with its data read, and one presented before the
+  // hold stays valid until it is taken.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aw_waiting_q <= 1'b0;
+    end else begin
+      aw_waiting_q <= m_axi_awvalid && !m_axi_awready;
+    end
+  end
+
+  assign m_axi_awvalid = aw_valid && (!hold_i || aw_waiting_q) && rst_ni;
+  assign aw_fire       = m_axi_awvalid && m_axi_awready;
   assign {aw_channel, m_axi_awaddr, m_axi_awlen} = aw_data;
   assign m_axi_awid    = AXI_ID_W'(aw_channel);
 
@@ -198,7 +216,7 @@ module pds_dma_wr
     if (!rst_ni) begin
       aw_ahead_q <= '0;
     end else begin
-      aw_ahead_q <= aw_ahead_q + 5'(m_axi_awvalid && m_axi_awready) - 5'(w_fire && m_axi_wlast);
+      aw_ahead_q <= aw_ahead_q + 5'(aw_fire) - 5'(w_fire && m_axi_wlast);
     end
   end
 
@@ -257,11 +275,28 @@ module pds_dma_wr
     fail_o[b_channel] = b_fire && m_axi_bresp[1];
   end
 
+  // OPEN BURSTS
+  // Bursts with AW taken and no B yet, at most four a channel.
+  logic [OPEN_W-1:0] open_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      open_q <= open_q + OPEN_W'(aw_fire) - OPEN_W'(b_fire);
+    end
+  end
+
+  // STATUS
+  // Quiet allows for held bursts, whose data may wait in the data FIFO, but
+  // not for a vector-memory read still on its way.
   assign fail_addr_o = b_addr[b_channel];
   assign idle_o      = !cmd_valid && !reader_busy && !aw_valid && !order_valid && reserved_q == '0;
+  assign quiet_o     = !m_axi_awvalid && open_q == '0 && !reader_busy
+                       && reserved_q == CREDIT_W'(data_count);
 
   logic unused;
-  assign unused = ^{cmd_count, aw_count, order_count, order_len[7:4], data_ready, data_count,
+  assign unused = ^{cmd_count, aw_count, order_count, order_len[7:4], data_ready,
                     m_axi_bresp[0], m_axi_bid[AXI_ID_W-1:2], b_info_valid, b_info_ready};
 
 endmodule

@@ -170,6 +170,9 @@ module tb_pds_dma;
   int unsigned  r_id;
   int unsigned  bursts_after_quiesce;
   bit           quiesce_watch;
+  bit           aw_quiesce_watch;
+  int unsigned  aw_after_quiesce;
+  logic         aw_waiting;
 
   function automatic void check_burst(string kind, logic [3:0] id, logic [31:0] addr, logic [7:0] len,
                                       logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
@@ -335,6 +338,17 @@ module tb_pds_dma;
       awready <= chance(aw_ready_pct);
       wready  <= chance(w_ready_pct);
     end
+  end
+
+  // AW PRESENTED UNDER QUIESCE
+  // An AW that was already waiting in the cycle before is not a new burst.
+  always @(posedge clk) begin
+    if (rst_n && aw_quiesce_watch && awvalid && !aw_waiting) begin
+      aw_after_quiesce++;
+      errors++;
+      $error("AW at %h presented while quiesced", awaddr);
+    end
+    aw_waiting <= rst_n && awvalid && !awready;
   end
 
   // VECTOR-MEMORY STAND-IN
@@ -1189,6 +1203,69 @@ module tb_pds_dma;
     check_memories("random traffic");
   endtask
 
+  // (c) quiesce a write to AXI 20 to 95 cycles after its push. The host
+  // push returns four cycles after the push itself. No AW may be presented
+  // from the cycle after the response of the QUIESCE write until it is
+  // cleared, and IDLE must still come.
+  localparam int unsigned QUIESCE_TRIALS = 16;
+
+  task automatic case_quiesce_write();
+    int unsigned n;
+    int unsigned held;
+    set_traffic(1'b0);
+    held = 0;
+    for (int trial = 0; trial < QUIESCE_TRIALS; trial++) begin
+      for (int unsigned line = 'h2000; line < 'h2100; line++) begin
+        vm_mem[line] = {32'(trial), 32'(line), draw(), draw()};
+        ref_vm[line] = vm_mem[line];
+        vm_dont_care.delete(14'(line));
+        vm_either.delete(14'(line));
+      end
+      make_desc(d1, 32'h0062_0000 + 32'(trial) * 32'h1000, 32'h0002_0000, 4096, 1, 4096, 4096, 1'b1, 1'b0);
+      host_push(0, d1, 1'b0, code);
+      if (code != DMA_OK) begin
+        errors++;
+        $error("(c) trial %0d: push refused with %0d", trial, code);
+      end
+      repeat (16 + draw() % 76) @(posedge clk);
+      #1;
+      reg_write(10'h100, 32'h1);
+      aw_quiesce_watch = 1'b1;
+
+      n = 0;
+      rdata = '0;
+      while (rdata[0] !== 1'b1 && n < 2000) begin
+        reg_read(10'h104, rdata);
+        if (rdata[0] === 1'b1 && axi_outstanding != 0) begin
+          errors++;
+          $error("(c) trial %0d: IDLE read with %0d AXI transactions outstanding", trial, axi_outstanding);
+        end
+        n++;
+      end
+      if (rdata[0] !== 1'b1) begin
+        errors++;
+        $error("(c) trial %0d: IDLE never read 1 while quiesced", trial);
+      end
+      if (u_dut.u_wr.cmd_valid || u_dut.u_wr.aw_valid) begin
+        held++;
+      end
+
+      repeat (200) @(posedge clk);
+      #1;
+      aw_quiesce_watch = 1'b0;
+      reg_write(10'h100, 32'h0);
+      wait_channel(0);
+      wait_all();
+      check_memories($sformatf("quiesced write %0d", trial));
+    end
+    $display("(c) %0d of %0d quiesced writes held a granted burst, %0d AW presented while quiesced",
+             held, QUIESCE_TRIALS, aw_after_quiesce);
+    if (held == 0) begin
+      errors++;
+      $error("(c) no trial held a granted write burst under quiesce");
+    end
+  endtask
+
   // (c) quiesce with four reads outstanding, wait for IDLE, then reset alone.
   task automatic case_quiesce();
     int unsigned n;
@@ -1570,6 +1647,7 @@ module tb_pds_dma;
     cfg.rd_field = '0;
     ctx_req = '0;
     quiesce_watch = 1'b0;
+    aw_quiesce_watch = 1'b0;
     for (int unsigned line = 0; line < VM_LINES; line++) begin
       vm_mem[line] = {4{32'(line) * 32'h9E37_79B1}};
       ref_vm[line] = vm_mem[line];
@@ -1590,6 +1668,7 @@ module tb_pds_dma;
     case_fence();
     case_errors();
     random_traffic();
+    case_quiesce_write();
     case_quiesce();
     case_context();
     case_reset();
