@@ -686,6 +686,7 @@ void Model::cfg_write(unsigned group, unsigned fieldno, uint32_t value) {
   } else if (group == 7 && fieldno <= 5 && !base_core_) {
     if (fieldno == 0) {
       uint32_t mode = value & 3;
+      walk_.mode_written = mode;
       walk_.mode = mode == 3 ? 0 : mode;
       walk_.running = walk_.written;
       walk_.started = walk_.mode != 0;
@@ -699,7 +700,7 @@ void Model::cfg_write(unsigned group, unsigned fieldno, uint32_t value) {
     }
     CsrDescriptor& d = walk_.written;
     uint32_t* f[6] = {nullptr, &d.rp_base, &d.col_base, &d.val_base, &d.first, &d.end};
-    *f[fieldno] = fieldno >= 4 ? value & 0xFFFF : value;
+    *f[fieldno] = value & (fieldno >= 4 ? 0xFFFF : 0x3FFFF);
   } else if (group == 8 && fieldno <= 1 && !base_core_) {
     if (fieldno == 0) {
       jacc_.shape = value & 3;
@@ -738,7 +739,7 @@ bool Model::cfg_read(unsigned group, unsigned fieldno, uint32_t& v) {
     v = slot_;
   } else if (group == 7 && !base_core_) {
     switch (fieldno) {
-      case 0: v = walk_.mode; break;
+      case 0: v = walk_.mode_written; break;
       case 1: v = walk_.written.rp_base; break;
       case 2: v = walk_.written.col_base; break;
       case 3: v = walk_.written.val_base; break;

@@ -131,6 +131,7 @@ struct CsrDescriptor {
 // nonzeros themselves are read from memory when a chunk is popped.
 struct CsrWalk {
   uint32_t mode = 0;           // 0 off, 1 SpMV, 2 JACC
+  uint32_t mode_written = 0;   // as read back, 3 kept
   CsrDescriptor written;       // as read back
   CsrDescriptor running;       // taken at the mode write, used by the walk
   bool started = false;

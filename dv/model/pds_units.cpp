@@ -821,7 +821,7 @@ bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, Conte
     pack.put(37, low + 54, 16, d.first & 0xFFFF, name + " FIRST");
     pack.put(37, low + 70, 16, d.end & 0xFFFF, name + " END");
   };
-  pack.put(37, 0, 2, w.mode, "walk mode");
+  pack.put(37, 0, 2, w.mode_written, "walk mode");
   descriptor(2, w.written, "written");
   bool active = pack.seen(37, 174, 1) != 0;
   if (!w.started) pack.zero(37, 174, 1, "walk active");

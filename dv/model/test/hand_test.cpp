@@ -874,6 +874,36 @@ void dma_push_cases() {
     check_eq(masks[4], 1u << 0 | 1u << 1, "dma push: a channel holding two may be full");
   }
 }
+// CONFIGURATION READ-BACK
+// Fields read back as written at their context-image widths.
+void readback_cases() {
+  Model m;
+  Program p;
+  p.s0(cfgi(7, 1, 0xFFFF7ABD)).end();
+  p.s0(cfgi(7, 2, 0x12345677)).end();
+  p.s0(cfgi(7, 3, 0x80040003)).end();
+  p.s0(cfgi(7, 4, 0xBEEF0009)).end();
+  p.s0(cfgi(7, 5, 0xCAFE0003)).end();
+  p.s0(cfgi(7, 0, 0xFFFFFFFF)).end();
+  for (unsigned f = 0; f <= 6; ++f) p.s0(rdcfg(R{static_cast<uint8_t>(1 + f)}, 7, f)).end();
+  p.s0(cfgi(8, 0, 0xFFFFFFFF)).end();
+  p.s0(rdcfg(r8, 8, 0)).end();
+  p.s0(cfgi(0, 0, 0xFFFFFFFD)).end();
+  p.s0(rdcfg(r9, 0, 0)).end();
+  nops(p, 2);
+  run(m, p);
+  check(m.program_errors().empty(), "read-back: no program errors", errors(m));
+  check_eq(m.sreg(1), 3, "read-back: walk mode 3 as written");
+  check_eq(m.sreg(2), 0x37ABD, "read-back: RP_BASE at 18 bits");
+  check_eq(m.sreg(3), 0x05677, "read-back: COL_BASE at 18 bits");
+  check_eq(m.sreg(4), 0x00003, "read-back: VAL_BASE at 18 bits");
+  check_eq(m.sreg(5), 9, "read-back: FIRST at 16 bits");
+  check_eq(m.sreg(6), 3, "read-back: END at 16 bits");
+  check_eq(m.sreg(7), 0, "read-back: walk status after mode 3");
+  check_eq(m.sreg(8), 3, "read-back: JACC block shape 3 as written");
+  check_eq(m.sreg(9), 5, "read-back: rounding mode 5 as written");
+}
+
 }  // namespace
 
 int main() {
@@ -891,6 +921,7 @@ int main() {
   start_cases();
   dma_error_cases();
   dma_push_cases();
+  readback_cases();
   std::printf("hand: %u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }
