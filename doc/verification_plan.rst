@@ -311,7 +311,12 @@ Tests
        a count of 0 restarted by a write, a circular stream whose step and
        pointer exceed B, CSR mode 3, the active slot from slot 1, and every
        rounding mode on fp32 adds that set them apart (codes 5 to 7 acting
-       as ties to even)
+       as ties to even). ``config_readback`` writes every writable field of
+       groups 0 to 5, 7 and 8 with values that set bits above its
+       context-image width, including CSR walk modes 1 to 3 on walks with
+       no rows and JACC block shape 3, and compares each ``rdcfg`` with the
+       model and with the field widths of the interface specification
+       ("Row packing")
    * - scalar illegal bundles
      - top
      - every S0-only op in S1, a false guard on one, destinations shared

@@ -37,7 +37,7 @@ RUNS := main_path:1 \
         issue_rate:1 \
         loop_nesting:1 loop_nesting:2 \
         scalar_corners_logic:1 scalar_corners_compare:1 scalar_corners_multiply:1 scalar_immediates:1 \
-        scalar_bypass:1 branch_edges:1 loop_edges:1 config_edges:1 rounding_modes:1 illegal_scalar:1 \
+        scalar_bypass:1 branch_edges:1 loop_edges:1 config_edges:1 config_readback:1 rounding_modes:1 illegal_scalar:1 \
         sched_credit:1 \
         preempt_random:1 preempt_random:2 preempt_random:3 preempt_random:4 \
         preempt_random:5 preempt_random:6 preempt_random:7 preempt_random:8 \
