@@ -5,7 +5,12 @@ We verify Pipestone-DSP against one bundle-level reference model written from
 the interface specification by engineers who did not read the RTL. The model
 executes each bundle atomically and checks the three latency rules, so a
 random program that breaks them is reported as a generator error rather than
-a design mismatch. The top-level testbench runs ``pds_top`` under Verilator
+a design mismatch. The FP status and the JACC status are not destinations
+under those rules. The model ORs an op's flags and a ``jacc.rd``'s no-block
+bit into them at the op's write point counted in issued bundles, after a
+``cfg`` write of the field in an earlier bundle, and an ``rdcfg`` before that
+point reads the status without them. Flags still pending at a preemption
+stay with the kernel's state and land after its resume. The top-level testbench runs ``pds_top`` under Verilator
 and under the simulator's Verilator front end from one C++ harness, with an
 AXI4 memory model (random latency, backpressure, error responses) and an
 AXI4-Lite host model.

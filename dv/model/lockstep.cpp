@@ -289,7 +289,13 @@ bool Lockstep::match(Record& rec, const Event& ev) {
         if (x.seen || w.kind != WriteKind::fpstatus) continue;
         x.seen = true;
         fp_seen_ = value;
-        if (w.value != value) return fail(&rec, w.op + " FP status", hex(w.value), hex(value));
+        // Flags whose write point is the first bundle after the write may
+        // be reported with it.
+        uint32_t upper = model_.fp_status_upper(w.visible_at);
+        if ((value & w.value) != w.value || (value & ~upper) != 0) {
+          return fail(&rec, w.op + " FP status", w.value == upper ? hex(w.value) : "between " + hex(w.value) + " and " + hex(upper),
+                      hex(value));
+        }
         return true;
       }
       // The core reports the FP status that a commit's page writes with the

@@ -15,8 +15,7 @@ namespace {
 enum SlotIndex : unsigned { kS0 = 0, kS1 = 1, kLs = 2, kFma = 3, kAlu = 4 };
 enum PortClass : unsigned { kVector = 0, kScalar = 1, kPredicate = 2 };
 
-constexpr unsigned kKeyS = 0, kKeyV = 32, kKeyP = 64, kKeyAcc = 72, kKeyCarry = 74, kKeyFlags = 75,
-                   kKeyJaccStatus = 76;
+constexpr unsigned kKeyS = 0, kKeyV = 32, kKeyP = 64, kKeyAcc = 72, kKeyCarry = 74;
 
 // latencies in bundles
 constexpr unsigned kLatSalu = 1, kLatSmul = 3, kLatLoad = 5, kLatDmaGo = 4, kLatFma = 6;
@@ -181,6 +180,7 @@ void Model::reset() {
   bundle_ = 0;
   errors_.clear();
   flag_events_.clear();
+  fp_pending_.clear();
   ready_.fill(0);
   landing_.fill(0);
   written_.fill(false);
@@ -432,18 +432,11 @@ class Model::Bundle {
     });
   }
 
-  void flag_writer(unsigned latency) { flag_lands_ = std::max(flag_lands_, n_ + latency); }
-
   void record_landings() {
     for (const auto& [key, lands] : landings_) {
       m_.written_[key] = true;
       m_.landing_[key] = lands;
       m_.ready_[key] = lands;
-    }
-    if (flag_lands_) {
-      m_.written_[kKeyFlags] = true;
-      m_.ready_[kKeyFlags] = std::max(m_.ready_[kKeyFlags], flag_lands_);
-      m_.landing_[kKeyFlags] = std::max(m_.landing_[kKeyFlags], flag_lands_);
     }
   }
 
@@ -511,8 +504,9 @@ class Model::Bundle {
   void raise(uint32_t flags, unsigned latency) {
     r_.flags.push_back({n_ + latency, flags});
     if (!flags) return;
-    m_.flag_events_.push_back({n_ + latency, false, flags});
-    commits_.push_back([this, flags] { m_.fp_status_ |= flags; });
+    uint64_t lands = n_ + latency;
+    m_.flag_events_.push_back({lands, false, flags});
+    commits_.push_back([this, lands, flags] { m_.fp_pending_.push_back({lands, flags}); });
   }
   // byte-wise store; bytes of one op are grouped into one write
   void store_bytes(uint32_t address, const std::vector<std::pair<uint32_t, uint8_t>>& bytes,
@@ -593,7 +587,6 @@ class Model::Bundle {
   const char* op_ = "";
   std::vector<std::function<void()>> commits_;
   std::vector<std::pair<unsigned, uint64_t>> landings_;
-  uint64_t flag_lands_ = 0;
 
   // control results
   bool commit_page = false;
@@ -659,6 +652,7 @@ void Model::cfg_write(unsigned group, unsigned fieldno, uint32_t value) {
   if (group == 0 && fieldno == 0) {
     rmode_ = value & 7;
   } else if (group == 0 && fieldno == 1) {
+    fp_status_land(bundle_);
     fp_status_ = value & 0xF;
   } else if (group >= 1 && group <= 4 && fieldno <= 10) {
     Stream& st = streams_[group - 1];
@@ -713,7 +707,10 @@ void Model::cfg_write(unsigned group, unsigned fieldno, uint32_t value) {
 bool Model::cfg_read(unsigned group, unsigned fieldno, uint32_t& v) {
   v = 0;
   if (group == 0 && fieldno == 0) v = rmode_;
-  else if (group == 0 && fieldno == 1) v = fp_status_;
+  else if (group == 0 && fieldno == 1) {
+    fp_status_land(bundle_);
+    v = fp_status_;
+  }
   else if (group >= 1 && group <= 4) {
     const Stream& st = streams_[group - 1];
     switch (fieldno) {
@@ -806,8 +803,14 @@ StepResult Model::step() {
     stopped_ = true;
     fault_ = d.cause;
     fault_pc_ = pc_;
+    fp_status_land(UINT64_MAX);
+    jacc_status_land(UINT64_MAX);
     return r;
   }
+
+  // STATUS EVENTS DUE BEFORE THIS BUNDLE
+  fp_status_land(bundle_);
+  jacc_status_land(bundle_);
 
   Bundle b(*this, r);
   row_chunk_popped_ = false;
@@ -929,8 +932,6 @@ StepResult Model::step() {
       if (op == 0x34 || op == 0x35) {
         unsigned group = bits(a, 12, 5), fieldno = bits(a, 2, 5);
         uint32_t value = op == 0x34 ? b.s(rs1) : s.ext;
-        if (group == 0 && fieldno == 1) b.reserve(kKeyFlags, kLatSalu, s.slot, -1, "FP status");
-        if (group == 8 && fieldno == 1 && !base_core_) b.reserve(kKeyJaccStatus, kLatSalu, s.slot, -1, "JACC status");
         if (!go) continue;
         if (group == 0 && fieldno == 1) {
           uint32_t flags = value & 0xF;
@@ -948,8 +949,6 @@ StepResult Model::step() {
       }
       if (op == 0x36) {
         unsigned group = bits(a, 12, 5), fieldno = bits(a, 2, 5), dest = bits(a, 7, 5);
-        if (group == 0 && fieldno == 1) b.touch(kKeyFlags, "FP status");
-        if (group == 8 && fieldno == 1 && !base_core_) b.touch(kKeyJaccStatus, "JACC status");
         if (dest) b.reserve(kKeyS + dest, kLatSalu, s.slot, kScalar, "rd");
         if (!go) continue;
         uint32_t v = 0;
@@ -1180,7 +1179,6 @@ StepResult Model::step() {
         const VReg& y = b.v(vb);
         VReg z = is_fma_family(op) ? b.v(vd) : VReg{};
         b.reserve(kKeyV + vd, kLatFma, kFma, kVector, "vd");
-        b.flag_writer(kLatFma);
         unsigned base = op & 7;   // 1 fma 2 fms 3 fnma 4 fnms 5 mul 6 add 7 sub
         VReg out{};
         uint32_t flags = 0;
@@ -1209,7 +1207,6 @@ StepResult Model::step() {
       if (op == 0x10) {
         const VReg& x = b.v(va);
         b.reserve(kKeyV + vd, kLatFma, kFma, kVector, "vd");
-        b.flag_writer(kLatFma);
         VReg out{};
         uint32_t flags = 0;
         for (unsigned j = 0; j < 16; ++j)
@@ -1307,7 +1304,6 @@ StepResult Model::step() {
     if (op == 0x3B) {
       const unsigned latency = 6;
       b.reserve(kKeyV + vd, latency, kAlu, kVector, "vd");
-      b.flag_writer(latency);
       VReg out{};
       uint32_t flags = 0;
       bool any = false;
@@ -1315,7 +1311,6 @@ StepResult Model::step() {
         b.commits_.push_back([this] { jacc_release(); });
       }
       if (!jacc_.readout_full) {
-        b.reserve(kKeyJaccStatus, latency, kAlu, -1, "JACC status");
         jacc_.status_events.push_back({bundle_ + latency, 1});
       }
       b.write_v(Port::alu, vd, out, wide_lanes(pred), latency);
@@ -1418,7 +1413,6 @@ StepResult Model::step() {
       bool single = op == 0x19 || op == 0x1B;
       bool fp = op <= 0x19;
       if (pd) b.reserve(kKeyP + pd, lat, kAlu, kPredicate, "pd");
-      if (fp) b.flag_writer(lat);
       uint32_t result = 0, flags = 0;
       unsigned count = single ? 16 : 32;
       uint32_t en = single ? (pred & 0xFFFF) : pred;
@@ -1452,7 +1446,6 @@ StepResult Model::step() {
       if (op <= 0x1F) y = b.v(vb);
       b.reserve(kKeyV + vd, lat, kAlu, kVector, "vd");
       bool fp = op == 0x1C || op == 0x1D;
-      if (fp) b.flag_writer(lat);
       const softfp::Format& f = wide ? softfp::kSingle : softfp::kHalf;
       uint32_t flags = 0;
       uint32_t sign = wide ? 0x80000000u : 0x8000u;
@@ -1476,7 +1469,6 @@ StepResult Model::step() {
     if (op == 0x22) {
       const VReg& x = b.v(va);
       b.reserve(kKeyV + vd, lat, kAlu, kVector, "vd");
-      b.flag_writer(lat);
       VReg out{};
       uint32_t flags = 0;
       uint32_t en = 0;
@@ -1550,7 +1542,6 @@ StepResult Model::step() {
       unsigned type = sub & 3;
       bool w32 = type == 1 || type == 3;
       bool fp = type >= 2;
-      if (fp) b.flag_writer(lat);
       const softfp::Format& f = w32 ? softfp::kSingle : softfp::kHalf;
       unsigned count = w32 ? 16 : 32;
       auto combine = [&](uint32_t lo, uint32_t hi, uint32_t& flags) -> uint32_t {
@@ -1744,6 +1735,8 @@ StepResult Model::step() {
   ++bundle_;
   if (b.done) {
     stopped_ = true;
+    fp_status_land(UINT64_MAX);
+    jacc_status_land(UINT64_MAX);
     if (next_queued_ && !base_core_) {
       next_queued_ = false;
       begin_kernel(next_slot_, false);
@@ -1921,36 +1914,34 @@ void Model::complete_dma() {
 uint32_t Model::fp_status_landed(uint64_t bundle) const {
   // replacing writes land in program order, so the last one before the
   // bundle is the base and later sticky ORs add to it
-  uint32_t value = 0;
-  uint64_t base_at = 0;
-  bool have_base = false;
+  const FlagEvent* base = nullptr;
   for (const FlagEvent& e : flag_events_)
-    if (e.replace && e.lands <= bundle && (!have_base || e.lands >= base_at)) {
-      value = e.value;
-      base_at = e.lands;
-      have_base = true;
-    }
+    if (e.replace && e.lands <= bundle && (!base || e.lands >= base->lands)) base = &e;
+  uint32_t value = base ? base->value : 0;
   for (const FlagEvent& e : flag_events_)
-    if (!e.replace && e.lands <= bundle && (!have_base || e.lands > base_at)) value |= e.value;
+    if (!e.replace && e.lands <= bundle && or_after(e, base)) value |= e.value;
   return value;
 }
 
 uint32_t Model::fp_status_upper(uint64_t bundle) const {
-  uint32_t value = 0;
-  uint64_t base_at = 0;
-  bool have_base = false;
+  const FlagEvent* base = nullptr;
   for (const FlagEvent& e : flag_events_)
-    if (e.replace && e.lands <= bundle && (!have_base || e.lands >= base_at)) {
-      value = e.value;
-      base_at = e.lands;
-      have_base = true;
-    }
+    if (e.replace && e.lands <= bundle && (!base || e.lands >= base->lands)) base = &e;
+  uint32_t value = base ? base->value : 0;
   uint64_t next_base = UINT64_MAX;
   for (const FlagEvent& e : flag_events_)
     if (e.replace && e.lands > bundle) next_base = std::min(next_base, e.lands);
   for (const FlagEvent& e : flag_events_)
-    if (!e.replace && (!have_base || e.lands > base_at) && e.lands < next_base) value |= e.value;
+    if (!e.replace && or_after(e, base) && e.lands < next_base) value |= e.value;
   return value;
+}
+
+// An OR landing at the same bundle as a cfg write comes after it, because
+// the write acts in its issue bundle and the OR at the write point. Only a
+// kernel's start or resume goes after the ORs landing with it.
+bool Model::or_after(const FlagEvent& event, const FlagEvent* base) {
+  if (!base) return true;
+  return event.lands > base->lands || (event.lands == base->lands && !base->start);
 }
 
 std::string format_vreg(const VReg& value) {

@@ -415,6 +415,7 @@ class Model {
                  bool& undefined_values);
   void jacc_release();
   void jacc_status_land(uint64_t bundle);
+  void fp_status_land(uint64_t bundle);
 
   // KERNEL SWITCHING
   struct Context;
@@ -483,13 +484,20 @@ class Model {
     uint64_t lands;
     bool replace;
     uint32_t value;
+    bool start = false;        // a kernel's start or resume, before any OR landing with it
   };
   std::vector<FlagEvent> flag_events_;
+  static bool or_after(const FlagEvent& event, const FlagEvent* base);
+  struct PendingFlags {
+    uint64_t lands;
+    uint32_t bits;
+  };
+  std::vector<PendingFlags> fp_pending_;   // flags of issued ops not yet at their write point
 
   // LATENCY TRACKING
   // keys: scalar 0-31, vector 32-63, predicate 64-71, accumulators 72-73,
-  // segmented carry 74, FP status 75, JACC status 76
-  static constexpr unsigned kKeys = 77;
+  // segmented carry 74
+  static constexpr unsigned kKeys = 75;
   std::array<uint64_t, kKeys> ready_{};
   std::array<uint64_t, kKeys> landing_{};
   std::array<bool, kKeys> written_{};

@@ -326,6 +326,14 @@ void Model::jacc_status_land(uint64_t bundle) {
                events.end());
 }
 
+// Flags of FP ops reach the FP status at the write point of their op.
+void Model::fp_status_land(uint64_t bundle) {
+  for (const PendingFlags& p : fp_pending_)
+    if (p.lands <= bundle) fp_status_ |= p.bits;
+  fp_pending_.erase(std::remove_if(fp_pending_.begin(), fp_pending_.end(), [&](const PendingFlags& p) { return p.lands <= bundle; }),
+                    fp_pending_.end());
+}
+
 void Model::jacc_release() {
   jacc_.readout_full = false;
   if (jacc_.closed.empty()) return;
@@ -465,7 +473,7 @@ void Model::apply_page(unsigned slot, bool at_commit) {
       unsigned f = k % 11;
       if (!(page.field_written[g] >> f & 1)) continue;
       if (g == 7 && f == 0) jacc_stop_walk("a shadow page write of the walk mode");
-      if (g == 0 && f == 1) flag_events_.push_back({lands, true, page.field[g][f] & 0xF});
+      if (g == 0 && f == 1) flag_events_.push_back({lands, true, page.field[g][f] & 0xF, !at_commit});
       cfg_write(g, f, page.field[g][f]);
     }
   }
@@ -484,6 +492,7 @@ struct Model::Context {
   std::array<uint32_t, kNumPregs> preg;
   std::array<AccReg, 2> acc;
   uint32_t fp_status;
+  std::vector<PendingFlags> fp_pending;   // bundles left to the write point, as are the JACC events
   uint32_t rmode;
   std::array<LoopLevel, kNumLoops> loops;
   std::array<Stream, kNumStreams> streams;
@@ -507,6 +516,8 @@ void Model::save_context(Context& context) const {
   context.preg = preg_;
   context.acc = acc_;
   context.fp_status = fp_status_;
+  context.fp_pending = fp_pending_;
+  for (PendingFlags& p : context.fp_pending) p.lands -= bundle_;
   context.rmode = rmode_;
   context.loops = loops_;
   context.streams = streams_;
@@ -517,6 +528,7 @@ void Model::save_context(Context& context) const {
   context.carry_type = carry_type_;
   context.walk = walk_;
   context.jacc = jacc_;
+  for (Jacc::StatusEvent& e : context.jacc.status_events) e.lands -= bundle_;
   context.pc = pc_;
   context.written = written_;
   context.sreg_defined = sreg_defined_;
@@ -530,6 +542,8 @@ void Model::load_context(const Context& context) {
   preg_ = context.preg;
   acc_ = context.acc;
   fp_status_ = context.fp_status;
+  fp_pending_ = context.fp_pending;
+  for (PendingFlags& p : fp_pending_) p.lands += bundle_;
   rmode_ = context.rmode;
   loops_ = context.loops;
   streams_ = context.streams;
@@ -540,6 +554,7 @@ void Model::load_context(const Context& context) {
   carry_type_ = context.carry_type;
   walk_ = context.walk;
   jacc_ = context.jacc;
+  for (Jacc::StatusEvent& e : jacc_.status_events) e.lands += bundle_;
   pc_ = context.pc;
   written_ = context.written;
   sreg_defined_ = context.sreg_defined;
@@ -560,6 +575,7 @@ void Model::fresh_state() {
 
 // Every issued op finishes before a switch, so every result has landed.
 void Model::settle_latencies() {
+  fp_status_land(UINT64_MAX);
   jacc_status_land(UINT64_MAX);
   for (unsigned k = 0; k < kKeys; ++k) {
     ready_[k] = std::min(ready_[k], bundle_);
@@ -586,7 +602,8 @@ void Model::begin_kernel(unsigned slot, bool fresh) {
     pc_ = entry_[slot];
   }
   apply_page(slot, false);
-  flag_events_.push_back({bundle_, true, fp_status_});
+  flag_events_.push_back({bundle_, true, fp_status_, true});
+  for (const PendingFlags& p : fp_pending_) flag_events_.push_back({p.lands, false, p.bits});
   stopped_ = false;
   fault_ = Fault::none;
 }
@@ -616,9 +633,19 @@ bool Model::queue_next(unsigned slot, bool queued) {
 // model holds its bytes as undefined.
 bool Model::preempt() {
   if (stopped_ || base_core_) return false;
-  settle_latencies();
+
+  // Status events are counted in issued bundles, so those past the stop
+  // are saved with the image and land after the resume.
+  fp_status_land(bundle_);
+  jacc_status_land(bundle_);
   image_[slot_] = std::make_shared<Context>();
   save_context(*image_[slot_]);
+  fp_pending_.clear();
+  jacc_.status_events.clear();
+  flag_events_.erase(std::remove_if(flag_events_.begin(), flag_events_.end(),
+                                    [&](const FlagEvent& e) { return !e.replace && e.lands > bundle_; }),
+                     flag_events_.end());
+  settle_latencies();
   image_valid_[slot_] = true;
   ++saves_[slot_];
   uint32_t area = kContextBase + kContextBytes * slot_;

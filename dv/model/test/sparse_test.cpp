@@ -709,22 +709,21 @@ void jacc_special_cases() {
     check_eq(m.sreg(6), 2, "jacc no-block landing: replaced by a later write");
   }
   {
+    // status read and written before the write point, both legal
     Model m;
     Program p;
     p.alu(jacc_rd(v20, 0)).end();
     nops(p, 2);
     p.s0(rdcfg(r5, 8, 1)).end();
+    p.s0(cfgi(8, 1, 2)).end();
+    p.s0(rdcfg(r6, 8, 1)).end();
+    p.s0(rdcfg(r7, 8, 1)).end();
+    nops(p, 2);
     run(m, p);
-    check(has_rule(m, 1), "jacc no-block landing: status read before the write point is flagged");
-  }
-  {
-    Model m;
-    Program p;
-    p.alu(jacc_rd(v20, 0)).end();
-    nops(p, 4);
-    p.s0(cfgi(8, 1, 0)).end();
-    run(m, p);
-    check(has_rule(m, 2), "jacc no-block landing: status write before the write point is flagged");
+    check(m.program_errors().empty(), "jacc no-block landing: early read and write legal", first_error(m));
+    check_eq(m.sreg(5), 0, "jacc no-block landing: clear before the write point");
+    check_eq(m.sreg(6), 2, "jacc no-block landing: written value before the write point");
+    check_eq(m.sreg(7), 3, "jacc no-block landing: ORed over the earlier write");
   }
   {
     // a readout that finds a block writes no status
