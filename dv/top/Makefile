@@ -63,7 +63,8 @@ RUNS := main_path:1 \
         stream_wide_fields:1 column_stores:1 ls_extension_offsets:1 odd_address_sums:1 \
         window_byte_merge:1 \
         gather_retire_interlock:1 gather_retire_interlock:2 preempt_sched_phases:1 preempt_sched_phases:2 \
-        perf_switch_drain:1 preempt_walk_gathers:8 preempt_walk_gathers:11 element_hold:1 element_hold_context:1
+        perf_switch_drain:1 preempt_walk_gathers:8 preempt_walk_gathers:11 element_hold:1 element_hold_context:1 \
+        fp_status_hold:1 jacc_status_hold:1 fp_status_preempt:1
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
@@ -72,7 +73,10 @@ RUNS := main_path:1 \
 # gather running, and the switch never reaches the other kernel's first
 # bundle. The core answers PREEMPT only after the save of the scalar-register
 # row, so no host byte write in element_hold_context can meet that save.
-KNOWN_ISSUES := preempt_walk_gathers:8 element_hold_context
+# The three status tests fail because FP flags and the JACC no-block bit reach
+# their status in a fixed cycle after issue, not at the write point counted in
+# bundles, when a vsync holds issue or a preemption stops it.
+KNOWN_ISSUES := preempt_walk_gathers:8 element_hold_context fp_status_hold jacc_status_hold fp_status_preempt
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
