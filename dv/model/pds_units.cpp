@@ -793,7 +793,11 @@ bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, Conte
   pack.put(31, 558, 2, j.shape & 3, "JACC block shape");
   pack.put(31, 560, 1, j.status & 1, "JACC no-block status");
   pack.put(31, 561, 1, j.status >> 1 & 1, "JACC overflow status");
-  pack.zero(31, 562, 1024 - 562, "row 31 above the JACC state");
+  uint32_t no_block_pending = 0;
+  for (const Jacc::StatusEvent& e : j.status_events)
+    if (e.lands >= 1 && e.lands <= 5 && (e.bits & 1)) no_block_pending |= 1u << (e.lands - 1);
+  pack.put(31, 562, 5, no_block_pending, "JACC no-block bits pending");
+  pack.zero(31, 567, 1024 - 567, "row 31 above the JACC state");
 
   // INT16 ACCUMULATORS
   for (unsigned e = 0; e < 2 * kLanes; ++e) {
@@ -918,7 +922,13 @@ bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, Conte
   pack.put(40, 672, 3, c.rmode & 7, "rounding mode");
   pack.zero(40, 675, 704 - 675, "row 40 bits 703:675");
   pack.put(40, 704, 4, c.fp_status & 0xF, "FP status");
-  pack.zero(40, 708, 1024 - 708, "row 40 above the FP status");
+  pack.zero(40, 708, 768 - 708, "row 40 bits 767:708");
+  std::array<uint32_t, 16> pending{};
+  for (const PendingFlags& p : c.fp_pending)
+    if (p.lands >= 1 && p.lands <= 15) pending[p.lands] |= p.bits & 0xF;
+  for (unsigned entry = 1; entry <= 15; ++entry)
+    pack.put(40, 764 + 4 * entry, 4, pending[entry], named("FP flags pending for bundle ", entry));
+  pack.zero(40, 828, 1024 - 828, "row 40 above the pending FP flags");
   return true;
 }
 

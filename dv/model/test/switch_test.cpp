@@ -717,12 +717,97 @@ void lockstep_cases() {
 
 }  // namespace
 
+// STATUS EVENTS PENDING AT A STOP
+uint64_t image_bits(const Model& m, unsigned slot, unsigned row, unsigned low, unsigned width) {
+  Model::ContextImage image;
+  std::vector<uint8_t> seen(Model::kContextRows * Model::kContextRowBytes);
+  if (!m.context_image(slot, seen, image)) return ~uint64_t(0);
+  uint64_t value = 0;
+  for (unsigned b = 0; b < width; ++b) {
+    size_t position = static_cast<size_t>(row) * 1024 + low + b;
+    value |= static_cast<uint64_t>(image.bytes[position / 8] >> (position % 8) & 1u) << b;
+  }
+  return value;
+}
+
+void status_pending_cases() {
+  VReg largest{}, two{};
+  for (unsigned lane = 0; lane < kLanes; ++lane) {
+    largest[2 * lane] = 0xFF;
+    largest[2 * lane + 1] = 0x7B;
+    two[2 * lane + 1] = 0x40;
+  }
+
+  // fmul.h overflows at bundle 1 and the FP status is written at bundle 4
+  unsigned mismatches = 0;
+  std::string first;
+  for (uint64_t at = 0; at <= 16; ++at) {
+    Model m;
+    Program a, b;
+    a.s0(cfgi(0, 1, 0)).end();
+    a.fma(fmul_h(v10, v1, v2)).end();
+    nops(a, 2);
+    a.s0(cfgi(0, 1, 8)).end();
+    nops(a, 8);
+    a.s0(rdcfg(r5, 0, 1)).end();
+    a.s0(done()).end();
+    b.s0(done()).end();
+    load(m, 0, a);
+    load(m, 1, b);
+    m.start_kernel(0, true);
+    m.set_vreg(1, largest);
+    m.set_vreg(2, two);
+    for (uint64_t i = 0; i < at && !m.stopped(); ++i) m.step();
+    if (m.stopped()) break;
+    m.preempt();
+    if (at == 2) {
+      check_eq(image_bits(m, 0, 40, 704, 4), 0, "pending flags: FP status saved without the fmul.h flags");
+      check_eq(image_bits(m, 0, 40, 764 + 4 * 5, 4), 5, "pending flags: fmul.h flags in entry 5");
+      check_eq(image_bits(m, 0, 40, 768, 60) & ~(uint64_t(0xF) << 16), 0, "pending flags: other entries clear");
+    }
+    run_to_stop(m);
+    m.start_kernel(0, false);
+    run_to_stop(m);
+    if (m.sreg(5) != 0xD || !m.program_errors().empty()) {
+      ++mismatches;
+      if (first.empty()) first = "stop before bundle " + std::to_string(at) + ": r5 " + std::to_string(m.sreg(5)) + " " + first_error(m);
+    }
+  }
+  check(mismatches == 0, "pending flags: status 0xd at every stop", first);
+
+  // a jacc.rd with no block at bundle 0, stopped after it, and a status write at bundle 2
+  {
+    Model m;
+    Program a, b;
+    a.alu(jacc_rd(v11, 0)).end();
+    a.s0(nop()).end();
+    a.s0(cfgi(8, 1, 2)).end();
+    nops(a, 6);
+    a.s0(rdcfg(r5, 8, 1)).end();
+    a.s0(done()).end();
+    b.s0(done()).end();
+    load(m, 0, a);
+    load(m, 1, b);
+    m.start_kernel(0, true);
+    m.step();
+    m.preempt();
+    check_eq(image_bits(m, 0, 31, 560, 1), 0, "pending no-block: status saved clear");
+    check_eq(image_bits(m, 0, 31, 562, 5), 1u << 4, "pending no-block: set at the fifth bundle after the resume");
+    run_to_stop(m);
+    m.start_kernel(0, false);
+    run_to_stop(m);
+    check_eq(m.sreg(5), 3, "pending no-block: kept over the write after the resume");
+    check(m.program_errors().empty(), "pending no-block: legal program", first_error(m));
+  }
+}
+
 int main() {
   page_cases();
   live_cases();
   commit_cases();
   start_cases();
   preemption_cases();
+  status_pending_cases();
   staging_cases();
   lockstep_cases();
   std::printf("switch: %u passed, %u failed\n", passed, failed);
