@@ -43,7 +43,8 @@ and every bit they leave unlisted must read as zero:
 - vector, scalar and predicate registers (by lane or bit) written since the
   slot's fresh start or reset, r0 and p0 as zero;
 - both JACC banks, the readout register (zeros while empty), the rows in
-  the open block, the closed, full, shape, NaN and status bits;
+  the open block, the closed, full, shape, NaN and status bits, and the
+  no-block bits still pending at the stop;
 - the INT16 accumulators;
 - each stream's base, counts, strides, step and pointer as written, B, its
   circular, configured and exhausted flags, and for an affine stream its
@@ -51,7 +52,7 @@ and every bit they leave unlisted must read as zero:
 - the CSR descriptor as written, the running copy, the JACC-mode bit and
   the queue positions;
 - the DMA staging descriptor, the ALU carry, the PC, the loop levels and the
-  rounding mode and FP status.
+  rounding mode, the FP status and the FP flags still pending at the stop.
 
 The specification leaves these open, so they are not compared:
 
