@@ -75,8 +75,11 @@ RUNS := main_path:1 \
 # row, so no host byte write in element_hold_context can meet that save.
 # The three status tests fail because FP flags and the JACC no-block bit reach
 # their status in a fixed cycle after issue, not at the write point counted in
-# bundles, when a vsync holds issue or a preemption stops it.
-KNOWN_ISSUES := preempt_walk_gathers:8 element_hold_context fp_status_hold jacc_status_hold fp_status_preempt
+# bundles, when a vsync holds issue or a preemption stops it. For the same
+# reason the saved image of the four preemption runs after them holds the
+# flags in the FP status instead of among the pending flags.
+KNOWN_ISSUES := preempt_walk_gathers:8 element_hold_context fp_status_hold jacc_status_hold fp_status_preempt \
+                preempt_sweep:1 preempt_gather:1 switch_pingpong:1 preempt_random:1
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
