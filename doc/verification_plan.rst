@@ -5,7 +5,12 @@ We verify Pipestone-DSP against one bundle-level reference model written from
 the interface specification by engineers who did not read the RTL. The model
 executes each bundle atomically and checks the three latency rules, so a
 random program that breaks them is reported as a generator error rather than
-a design mismatch. The top-level testbench runs ``pds_top`` under Verilator
+a design mismatch. The FP status and the JACC status are not destinations
+under those rules. The model ORs an op's flags and a ``jacc.rd``'s no-block
+bit into them at the op's write point counted in issued bundles, after a
+``cfg`` write of the field in an earlier bundle, and an ``rdcfg`` before that
+point reads the status without them. Flags still pending at a preemption
+stay with the kernel's state and land after its resume. The top-level testbench runs ``pds_top`` under Verilator
 and under the simulator's Verilator front end from one C++ harness, with an
 AXI4 memory model (random latency, backpressure, error responses) and an
 AXI4-Lite host model.
@@ -38,7 +43,8 @@ and every bit they leave unlisted must read as zero:
 - vector, scalar and predicate registers (by lane or bit) written since the
   slot's fresh start or reset, r0 and p0 as zero;
 - both JACC banks, the readout register (zeros while empty), the rows in
-  the open block, the closed, full, shape, NaN and status bits;
+  the open block, the closed, full, shape, NaN and status bits, and the
+  no-block bits still pending at the stop;
 - the INT16 accumulators;
 - each stream's base, counts, strides, step and pointer as written, B, its
   circular, configured and exhausted flags, and for an affine stream its
@@ -46,7 +52,7 @@ and every bit they leave unlisted must read as zero:
 - the CSR descriptor as written, the running copy, the JACC-mode bit and
   the queue positions;
 - the DMA staging descriptor, the ALU carry, the PC, the loop levels and the
-  rounding mode and FP status.
+  rounding mode, the FP status and the FP flags still pending at the stop.
 
 The specification leaves these open, so they are not compared:
 

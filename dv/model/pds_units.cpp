@@ -326,6 +326,14 @@ void Model::jacc_status_land(uint64_t bundle) {
                events.end());
 }
 
+// Flags of FP ops reach the FP status at the write point of their op.
+void Model::fp_status_land(uint64_t bundle) {
+  for (const PendingFlags& p : fp_pending_)
+    if (p.lands <= bundle) fp_status_ |= p.bits;
+  fp_pending_.erase(std::remove_if(fp_pending_.begin(), fp_pending_.end(), [&](const PendingFlags& p) { return p.lands <= bundle; }),
+                    fp_pending_.end());
+}
+
 void Model::jacc_release() {
   jacc_.readout_full = false;
   if (jacc_.closed.empty()) return;
@@ -465,7 +473,7 @@ void Model::apply_page(unsigned slot, bool at_commit) {
       unsigned f = k % 11;
       if (!(page.field_written[g] >> f & 1)) continue;
       if (g == 7 && f == 0) jacc_stop_walk("a shadow page write of the walk mode");
-      if (g == 0 && f == 1) flag_events_.push_back({lands, true, page.field[g][f] & 0xF});
+      if (g == 0 && f == 1) flag_events_.push_back({lands, true, page.field[g][f] & 0xF, !at_commit});
       cfg_write(g, f, page.field[g][f]);
     }
   }
@@ -484,6 +492,7 @@ struct Model::Context {
   std::array<uint32_t, kNumPregs> preg;
   std::array<AccReg, 2> acc;
   uint32_t fp_status;
+  std::vector<PendingFlags> fp_pending;   // bundles left to the write point, as are the JACC events
   uint32_t rmode;
   std::array<LoopLevel, kNumLoops> loops;
   std::array<Stream, kNumStreams> streams;
@@ -507,6 +516,8 @@ void Model::save_context(Context& context) const {
   context.preg = preg_;
   context.acc = acc_;
   context.fp_status = fp_status_;
+  context.fp_pending = fp_pending_;
+  for (PendingFlags& p : context.fp_pending) p.lands -= bundle_;
   context.rmode = rmode_;
   context.loops = loops_;
   context.streams = streams_;
@@ -517,6 +528,7 @@ void Model::save_context(Context& context) const {
   context.carry_type = carry_type_;
   context.walk = walk_;
   context.jacc = jacc_;
+  for (Jacc::StatusEvent& e : context.jacc.status_events) e.lands -= bundle_;
   context.pc = pc_;
   context.written = written_;
   context.sreg_defined = sreg_defined_;
@@ -530,6 +542,8 @@ void Model::load_context(const Context& context) {
   preg_ = context.preg;
   acc_ = context.acc;
   fp_status_ = context.fp_status;
+  fp_pending_ = context.fp_pending;
+  for (PendingFlags& p : fp_pending_) p.lands += bundle_;
   rmode_ = context.rmode;
   loops_ = context.loops;
   streams_ = context.streams;
@@ -540,6 +554,7 @@ void Model::load_context(const Context& context) {
   carry_type_ = context.carry_type;
   walk_ = context.walk;
   jacc_ = context.jacc;
+  for (Jacc::StatusEvent& e : jacc_.status_events) e.lands += bundle_;
   pc_ = context.pc;
   written_ = context.written;
   sreg_defined_ = context.sreg_defined;
@@ -560,6 +575,7 @@ void Model::fresh_state() {
 
 // Every issued op finishes before a switch, so every result has landed.
 void Model::settle_latencies() {
+  fp_status_land(UINT64_MAX);
   jacc_status_land(UINT64_MAX);
   for (unsigned k = 0; k < kKeys; ++k) {
     ready_[k] = std::min(ready_[k], bundle_);
@@ -586,7 +602,8 @@ void Model::begin_kernel(unsigned slot, bool fresh) {
     pc_ = entry_[slot];
   }
   apply_page(slot, false);
-  flag_events_.push_back({bundle_, true, fp_status_});
+  flag_events_.push_back({bundle_, true, fp_status_, true});
+  for (const PendingFlags& p : fp_pending_) flag_events_.push_back({p.lands, false, p.bits});
   stopped_ = false;
   fault_ = Fault::none;
 }
@@ -616,9 +633,19 @@ bool Model::queue_next(unsigned slot, bool queued) {
 // model holds its bytes as undefined.
 bool Model::preempt() {
   if (stopped_ || base_core_) return false;
-  settle_latencies();
+
+  // Status events are counted in issued bundles, so those past the stop
+  // are saved with the image and land after the resume.
+  fp_status_land(bundle_);
+  jacc_status_land(bundle_);
   image_[slot_] = std::make_shared<Context>();
   save_context(*image_[slot_]);
+  fp_pending_.clear();
+  jacc_.status_events.clear();
+  flag_events_.erase(std::remove_if(flag_events_.begin(), flag_events_.end(),
+                                    [&](const FlagEvent& e) { return !e.replace && e.lands > bundle_; }),
+                     flag_events_.end());
+  settle_latencies();
   image_valid_[slot_] = true;
   ++saves_[slot_];
   uint32_t area = kContextBase + kContextBytes * slot_;
@@ -766,7 +793,11 @@ bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, Conte
   pack.put(31, 558, 2, j.shape & 3, "JACC block shape");
   pack.put(31, 560, 1, j.status & 1, "JACC no-block status");
   pack.put(31, 561, 1, j.status >> 1 & 1, "JACC overflow status");
-  pack.zero(31, 562, 1024 - 562, "row 31 above the JACC state");
+  uint32_t no_block_pending = 0;
+  for (const Jacc::StatusEvent& e : j.status_events)
+    if (e.lands >= 1 && e.lands <= 5 && (e.bits & 1)) no_block_pending |= 1u << (e.lands - 1);
+  pack.put(31, 562, 5, no_block_pending, "JACC no-block bits pending");
+  pack.zero(31, 567, 1024 - 567, "row 31 above the JACC state");
 
   // INT16 ACCUMULATORS
   for (unsigned e = 0; e < 2 * kLanes; ++e) {
@@ -891,7 +922,13 @@ bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, Conte
   pack.put(40, 672, 3, c.rmode & 7, "rounding mode");
   pack.zero(40, 675, 704 - 675, "row 40 bits 703:675");
   pack.put(40, 704, 4, c.fp_status & 0xF, "FP status");
-  pack.zero(40, 708, 1024 - 708, "row 40 above the FP status");
+  pack.zero(40, 708, 768 - 708, "row 40 bits 767:708");
+  std::array<uint32_t, 16> pending{};
+  for (const PendingFlags& p : c.fp_pending)
+    if (p.lands >= 1 && p.lands <= 15) pending[p.lands] |= p.bits & 0xF;
+  for (unsigned entry = 1; entry <= 15; ++entry)
+    pack.put(40, 764 + 4 * entry, 4, pending[entry], named("FP flags pending for bundle ", entry));
+  pack.zero(40, 828, 1024 - 828, "row 40 above the pending FP flags");
   return true;
 }
 

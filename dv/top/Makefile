@@ -65,7 +65,8 @@ RUNS := main_path:1 \
         gather_retire_interlock:1 gather_retire_interlock:2 preempt_sched_phases:1 preempt_sched_phases:2 \
         perf_switch_drain:1 preempt_walk_gathers:8 preempt_walk_gathers:11 element_hold:1 element_hold_context:1 \
         walk_left_start_done:1 walk_left_start_abort:1 walk_left_next:1 walk_left_preempt:1 \
-        dma_quiesce_writes:1
+        dma_quiesce_writes:1 \
+        fp_status_hold:1 jacc_status_hold:1 fp_status_preempt:1
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
@@ -78,9 +79,15 @@ RUNS := main_path:1 \
 # was stopped with a JACC-mode walk still sending rows, and the launch never
 # reaches the next kernel's first bundle. In dma_quiesce_writes, write
 # bursts start after the response of the write that sets DMA_CTRL.QUIESCE.
+# The three status tests fail because FP flags and the JACC no-block bit reach
+# their status in a fixed cycle after issue, not at the write point counted in
+# bundles, when a vsync holds issue or a preemption stops it. For the same
+# reason the saved image of the four preemption runs after them holds the
+# flags in the FP status instead of among the pending flags.
 KNOWN_ISSUES := preempt_walk_gathers:8 element_hold_context \
                 walk_left_start_done walk_left_start_abort walk_left_next walk_left_preempt \
-                dma_quiesce_writes
+                dma_quiesce_writes fp_status_hold jacc_status_hold fp_status_preempt \
+                preempt_sweep:1 preempt_gather:1 switch_pingpong:1 preempt_random:1
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
