@@ -500,7 +500,10 @@ Latency rules
 Latencies are counted in issued bundles. An op issued in bundle ``n`` with
 latency ``L`` makes its result visible to bundles ``n+L`` and later. Hardware
 checks none of the three rules below; the reference model flags a program
-that breaks one, and such a program has undefined results.
+that breaks one, and such a program has undefined results. The FP status and
+the JACC status are not destinations under these rules. Reads and writes of
+those fields near a flag-raising op are defined in "Floating-point rules" and
+"Jacobian accumulation".
 
 1. No bundle from ``n+1`` to ``n+L-1`` reads the destination of the op.
 2. No later op writes the same destination so that it would land at or
@@ -1065,7 +1068,17 @@ Floating-point rules (FMA and ALU)
 - An exact zero sum has sign positive except toward minus infinity, where it
   is negative; ``x + x`` keeps the sign of ``x``.
 - Flags of enabled lanes only are ORed into the FP status at the op's write
-  point.
+  point. For an op of bundle ``n`` with latency ``L`` this is the issue of
+  bundle ``n+L-1``, after a ``cfg`` write of the field in that bundle. A
+  write of the field in bundle ``n+L-1`` or earlier therefore keeps the
+  flags, a write in bundle ``n+L`` or later replaces them, and a ``rdcfg`` of
+  the field sees them from bundle ``n+L`` on. Holds, halts and stops do not
+  move the write point, because it is counted in issued bundles.
+- Flags still pending when issue stops for a preemption are saved in the
+  context image and are ORed in at their write point after the resume.
+- While the core is halted, pending flags wait for their bundles to issue
+  after the resume or a step. The host cannot read the active field, and the
+  field of the shadow page reads the page's own value.
 
 ALU ops
 ~~~~~~~
@@ -1621,8 +1634,13 @@ differences below.
 
 A block of more than 65536 rows sets the sticky overflow bit of the JACC
 status when its 65537th row is taken, and reads out undefined values. The
-no-block bit is set at the write point of its ``jacc.rd``. A status event in
-the cycle of a ``cfg`` write of the status field is kept in the written value.
+no-block bit is set at the write point of its ``jacc.rd``, which for a
+``jacc.rd`` of bundle ``n`` is the issue of bundle ``n+5``, after a ``cfg``
+write of the status field in that bundle. As with the FP status, holds and
+halts do not move it, and a no-block bit still pending when issue stops for a
+preemption is saved in the context image and set at its write point after the
+resume. An overflow event in the cycle of a ``cfg`` write of the status field
+is kept in the written value.
 
 Vector memory
 -------------
@@ -2068,7 +2086,8 @@ zero.
    * - 16 to 31
      - 0x0800
      - JACC: both banks, the readout register and the JACC control state
-       (open bank, rows in each bank, readout register state, shape, status)
+       (open bank, rows in each bank, readout register state, shape, status,
+       pending no-block bits)
    * - 32 to 34
      - 0x1000
      - INT16 accumulators 0 and 1 (32 lanes of 40 bits each)
@@ -2089,7 +2108,7 @@ zero.
      - 0x1400
      - predicate register p(i) in bits 32i+31:32i (p0 zero), the PC in bits
        287:256, loop level l in bits 128l+415:128l+288, the rounding mode and
-       FP status in bits 735:672
+       FP status in bits 735:672, pending FP flags in bits 827:768
 
 A switch saves the 41 rows of the running slot and then restores the 41 rows
 of the other slot, or clears the state of a fresh start, so it moves 82 rows
@@ -2137,6 +2156,9 @@ row 31:
      - block shape (group 8) as written
    * - 560, 561
      - sticky no-block and overflow status
+   * - 561+j, j = 1 to 5
+     - a no-block bit pending at the stop, set when the ``j``-th bundle after
+       the resume issues
 
 Each stream takes half a row (stream 0 the low half of row 35, stream 1 its
 high half, streams 2 and 3 likewise in row 36). Word ``w`` of a half is bits
@@ -2239,7 +2261,12 @@ Row 40, beside the predicate registers and the PC, holds loop level ``l`` at
 ``b = 288 + 128l``: the count in bits ``b+31:b``, the start in ``b+44:b+32``,
 the last bundle in ``b+60:b+48`` and the active flag in bit ``b+64``. The
 rounding mode as written is in bits 674:672 and the FP status in bits 707:704
-(inexact, underflow, overflow, invalid from the low bit up).
+(inexact, underflow, overflow, invalid from the low bit up). The flags pending
+at the stop are in bits ``4j+767:4j+764`` for ``j`` = 1 to 15, in the same bit
+order. Entry ``j`` holds the flags that are ORed in when the ``j``-th bundle
+after the resume issues, after that bundle's own ``cfg`` write of the field.
+Flags of ops with one write point share an entry. A fresh start has no
+pending flags or no-block bits.
 
 
 Errors
