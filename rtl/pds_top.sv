@@ -94,7 +94,7 @@ module pds_top
   pds_sreg_wr_if     sreg_wr_ls ();
   pds_sreg_wr_if     sreg_wr_alu ();
   pds_fflags_if      fflags_fma ();
-  pds_fflags_if      fflags_alu ();
+  pds_fflags_if #(.SOURCES(ALU_FLAG_SOURCES)) fflags_alu ();
   pds_cfg_if         cfg_agu ();
   pds_cfg_if         cfg_dma ();
   pds_cfg_if         cfg_csr ();

@@ -20,6 +20,8 @@ module pds_scalar_chk
   input logic             fp_flags_write,
   input fflags_t          fpstat_q,
   input fflags_t          fpstat_next,
+  input logic  [ALU_FLAG_SOURCES:0] report_en,
+  input tag_t  [ALU_FLAG_SOURCES:0] report_left,
   input rmode_e           rmode_o,
   input logic             ctx_sreg_wr,
   input logic             ctx_fp_wr
@@ -63,6 +65,14 @@ module pds_scalar_chk
     !fp_flags_write |-> (fpstat_next & fpstat_q) == fpstat_q
   ) else $error("FP flag cleared without a cfg write");
 
+  // A report is never late in bundles, and never earlier than the longest latency allows.
+  for (genvar source = 0; source <= ALU_FLAG_SOURCES; source++) begin : g_report
+    a_report_in_window: assert property (
+      @(posedge clk_i) disable iff (!rst_ni)
+      report_en[source] |-> report_left[source] < tag_t'(MAX_LAT)
+    ) else $error("flag source %0d reports %0d bundles before its write point", source, report_left[source]);
+  end
+
   a_rmode_legal: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     rmode_o inside {RM_RNE, RM_RTZ, RM_RDN, RM_RUP, RM_RMM}
@@ -101,6 +111,8 @@ bind pds_scalar pds_scalar_chk u_pds_scalar_chk (
   .fp_flags_write   (fp_flags_write),
   .fpstat_q         (fpstat_q),
   .fpstat_next      (fpstat_next),
+  .report_en        (report_en),
+  .report_left      (report_left),
   .rmode_o          (rmode_o),
   .ctx_sreg_wr      (ctx_sreg_wr),
   .ctx_fp_wr        (ctx_fp_wr)

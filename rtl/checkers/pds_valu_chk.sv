@@ -113,7 +113,7 @@ bind pds_valu pds_valu_chk u_pds_valu_chk (
   .b_code    (b_code_q),
   .c_valid   (c_valid_q[1]),
   .seg_write (u_seg.wr_en_o),
-  .fflags_en (fflags.en),
+  .fflags_en (|fflags.en),
   .issue_valid (op.valid),
   .issue_code (op.op),
   .issue_sub (op.sub),

@@ -8,6 +8,7 @@ interface pds_cfg_if;
   logic [4:0]  wr_field;
   word_t       wr_data;
   tag_t        wr_tag;
+  logic        bundle;       // a bundle is in its execute cycle, with its tag on wr_tag
 
   // READ (combinational, execute cycle of rdcfg)
   logic [4:0]  rd_group;
@@ -20,6 +21,7 @@ interface pds_cfg_if;
     output wr_field,
     output wr_data,
     output wr_tag,
+    output bundle,
     output rd_group,
     output rd_field,
     input  rd_data
@@ -32,6 +34,7 @@ interface pds_cfg_if;
     input  wr_field,
     input  wr_data,
     input  wr_tag,
+    input  bundle,
     input  rd_group,
     input  rd_field,
     output rd_data

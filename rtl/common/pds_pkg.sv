@@ -367,6 +367,9 @@ package pds_pkg;
   localparam int unsigned LAT_CSRPOP  = 1;
   localparam int unsigned LAT_JACCRD  = 6;
   localparam int unsigned MAX_LAT     = 16;
+
+  // ALU flag sources, each reported on its own: segmented, jacc.rd, conversions, class B
+  localparam int unsigned ALU_FLAG_SOURCES = 4;
   localparam int unsigned BRANCH_PENALTY = 4;  // cycles of a taken branch
 
   // ---------------------------------------------------------------------------

@@ -5,6 +5,7 @@ interface pds_sissue_if;
   // ISSUE (registered at the end of DE, valid in the execute cycle)
   sop_t        s0;
   sop_t        s1;
+  logic        bundle;       // a bundle is in its execute cycle, with its tag on s0.tag
 
   // BRANCH RESOLUTION (same execute cycle)
   logic        br_valid;     // S0 held a branch or jump whose guard was true and which is taken
@@ -24,6 +25,7 @@ interface pds_sissue_if;
   modport decode (
     output s0,
     output s1,
+    output bundle,
     input  br_valid,
     input  br_target,
     input  loop_valid,
@@ -38,6 +40,7 @@ interface pds_sissue_if;
   modport scalar (
     input  s0,
     input  s1,
+    input  bundle,
     output br_valid,
     output br_target,
     output loop_valid,

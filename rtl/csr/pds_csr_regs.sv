@@ -269,6 +269,6 @@ module pds_csr_regs
   assign idle_o  = !active_q;
 
   logic unused;
-  assign unused = ^{cfg.wr_tag, field_value};
+  assign unused = ^{cfg.wr_tag, cfg.bundle, field_value};
 
 endmodule

@@ -425,6 +425,7 @@ module pds_decode
   // ISSUE REGISTERS
   // ---------------------------------------------------------------------------
   tag_t                     tag_q;
+  logic                     issue_q;
   sop_t                     s0_q;
   sop_t                     s1_q;
   vop_t                     ls_q;
@@ -459,6 +460,7 @@ module pds_decode
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tag_q     <= '0;
+      issue_q   <= 1'b0;
       s0_q      <= '0;
       s1_q      <= '0;
       ls_q      <= '0;
@@ -470,6 +472,7 @@ module pds_decode
     end else begin
       hold_q    <= hold_issue;
       resolve_q <= issue && dec_control;
+      issue_q   <= issue;
       s0_q      <= s0_issue;
       s1_q      <= s1_issue;
       ls_q      <= ls_issue;
@@ -488,6 +491,7 @@ module pds_decode
 
   assign sissue.s0        = s0_q;
   assign sissue.s1        = s1_q;
+  assign sissue.bundle    = issue_q;
   assign vissue_ls.op     = ls_q;
   assign vissue_fma.op    = fma_q;
   assign vissue_alu.op    = alu_q;

@@ -49,8 +49,10 @@ module pds_scalar
 
   // Context row 40 holds the FP control group in bits 735:672: the rounding
   // mode field as written in the low three bits, the FP status in bits 35:32.
-  localparam int unsigned CTX_RMODE_LSB = CTX_CORE_FP_LSB;
-  localparam int unsigned CTX_FLAGS_LSB = CTX_CORE_FP_LSB + 32;
+  // The pending flags follow from bit 768, four bits an entry.
+  localparam int unsigned CTX_RMODE_LSB   = CTX_CORE_FP_LSB;
+  localparam int unsigned CTX_FLAGS_LSB   = CTX_CORE_FP_LSB + 32;
+  localparam int unsigned CTX_PENDING_LSB = CTX_CORE_FP_LSB + 96;
 
   // CONTEXT REQUESTS
   logic ctx_sreg_wr;
@@ -283,24 +285,28 @@ module pds_scalar
   assign cfg_agu.wr_field = s0.rs2;
   assign cfg_agu.wr_data  = cfg_value;
   assign cfg_agu.wr_tag   = s0.tag;
+  assign cfg_agu.bundle   = sissue.bundle;
 
   assign cfg_dma.wr_en    = cfg_write && (s0.rd == CFG_GRP_DMA);
   assign cfg_dma.wr_group = s0.rd;
   assign cfg_dma.wr_field = s0.rs2;
   assign cfg_dma.wr_data  = cfg_value;
   assign cfg_dma.wr_tag   = s0.tag;
+  assign cfg_dma.bundle   = sissue.bundle;
 
   assign cfg_csr.wr_en    = cfg_write && (s0.rd == CFG_GRP_CSR);
   assign cfg_csr.wr_group = s0.rd;
   assign cfg_csr.wr_field = s0.rs2;
   assign cfg_csr.wr_data  = cfg_value;
   assign cfg_csr.wr_tag   = s0.tag;
+  assign cfg_csr.bundle   = sissue.bundle;
 
   assign cfg_jacc.wr_en    = cfg_write && (s0.rd == CFG_GRP_JACC);
   assign cfg_jacc.wr_group = s0.rd;
   assign cfg_jacc.wr_field = s0.rs2;
   assign cfg_jacc.wr_data  = cfg_value;
   assign cfg_jacc.wr_tag   = s0.tag;
+  assign cfg_jacc.bundle   = sissue.bundle;
 
   // A shadow page load of group 0 writes its marked fields as these cfg writes do.
   logic  fp_rmode_load;
@@ -333,36 +339,142 @@ module pds_scalar
   assign rmode_o = (rmode_q > RM_RMM) ? RM_RNE : rmode_e'(rmode_q);
 
   // FP STATUS
-  fflags_t fpstat_q;
-  fflags_t fpstat_next;
-  fflags_t fpstat_base;
-  fflags_t fflags_report;
-  tag_t    fpstat_tag;
+  // Slots report flags a fixed number of cycles after issue, which is early
+  // in bundles after a hold, a halt or a stop. Each report waits in the
+  // pending entry of the bundles left to its write point and lands when that
+  // bundle reaches execute, after the bundle's own cfg write of the field.
+  localparam int unsigned FLAG_SOURCES = 1 + ALU_FLAG_SOURCES;
+  localparam int unsigned PENDING      = MAX_LAT - 1;
 
-  assign fpstat_base   = fp_flags_write ? fflags_t'(fp_flags_value) : fpstat_q;
-  assign fflags_report = (fflags_fma.en ? fflags_fma.flags : '0)
-                       | (fflags_alu.en ? fflags_alu.flags : '0);
-  assign fpstat_next   = fpstat_base | fflags_report;
+  logic    [FLAG_SOURCES-1:0] report_en;
+  fflags_t [FLAG_SOURCES-1:0] report_flags;
+  tag_t    [FLAG_SOURCES-1:0] report_tag;
+  tag_t    [FLAG_SOURCES-1:0] report_left;
 
-  always_comb begin
-    if (fp_flags_write) begin
-      fpstat_tag = s0.tag;
-    end else if (fflags_fma.en) begin
-      fpstat_tag = fflags_fma.tag;
-    end else begin
-      fpstat_tag = fflags_alu.tag;
+  fflags_t             fpstat_q;
+  fflags_t             fpstat_next;
+  fflags_t             fpstat_base;
+  fflags_t             landing;
+  tag_t                landing_tag;
+  tag_t                fpstat_tag;
+  tag_t                last_tag_q;       // the last bundle that reached execute
+  tag_t                now_tag;
+  logic                ended_q;          // done has executed, no bundle follows
+  logic                flush;
+  fflags_t [PENDING:1] pending_q;
+  tag_t    [PENDING:1] pending_tag_q;
+  fflags_t [PENDING:1] pending_next;
+  tag_t    [PENDING:1] pending_tag_next;
+
+  assign now_tag = sissue.bundle ? s0.tag : last_tag_q;
+
+  for (genvar source = 0; source < FLAG_SOURCES; source++) begin : g_report
+    if (source == 0) begin : g_fma
+      assign report_en[source]    = fflags_fma.en[0];
+      assign report_flags[source] = fflags_fma.flags[0];
+      assign report_tag[source]   = fflags_fma.tag[0];
+      assign report_left[source]  = fflags_fma.point[0] - now_tag;
+    end else begin : g_alu
+      assign report_en[source]    = fflags_alu.en[source-1];
+      assign report_flags[source] = fflags_alu.flags[source-1];
+      assign report_tag[source]   = fflags_alu.tag[source-1];
+      assign report_left[source]  = fflags_alu.point[source-1] - now_tag;
     end
   end
+
+  // After done no bundle of the kernel follows, so every flag lands at once.
+  assign flush = sissue.done || ended_q;
+
+  always_comb begin
+    landing          = '0;
+    landing_tag      = s0.tag;
+    pending_next     = pending_q;
+    pending_tag_next = pending_tag_q;
+
+    // shift at each bundle
+    if (sissue.bundle) begin
+      landing     = pending_q[1];
+      landing_tag = pending_tag_q[1];
+      for (int unsigned entry = 1; entry < PENDING; entry++) begin
+        pending_next[entry]     = pending_q[entry+1];
+        pending_tag_next[entry] = pending_tag_q[entry+1];
+      end
+      pending_next[PENDING] = '0;
+    end
+
+    if (flush) begin
+      for (int unsigned entry = 1; entry <= PENDING; entry++) begin
+        if (pending_next[entry] != '0) begin
+          landing     = landing | pending_next[entry];
+          landing_tag = pending_tag_next[entry];
+        end
+      end
+      pending_next = '0;
+    end
+
+    // new reports
+    for (int unsigned source = 0; source < FLAG_SOURCES; source++) begin
+      if (report_en[source] && report_flags[source] != '0) begin
+        if (flush || report_left[source] == '0) begin
+          landing     = landing | report_flags[source];
+          landing_tag = report_tag[source];
+        end else begin
+          for (int unsigned entry = 1; entry <= PENDING; entry++) begin
+            if (report_left[source] == tag_t'(entry)) begin
+              pending_next[entry]     = pending_next[entry] | report_flags[source];
+              pending_tag_next[entry] = report_tag[source];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign fpstat_base = fp_flags_write ? fflags_t'(fp_flags_value) : fpstat_q;
+  assign fpstat_next = fpstat_base | landing;
+  assign fpstat_tag  = fp_flags_write ? s0.tag : landing_tag;
 
   // A restore or a clear sets the status without a trace write, because the
   // kernel that sees it starts with that status as its own.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || ctx_req_i.clear) begin
-      fpstat_q <= '0;
+      fpstat_q  <= '0;
+      pending_q <= '0;
+      ended_q   <= 1'b0;
     end else if (ctx_fp_wr) begin
       fpstat_q <= fflags_t'(ctx_req_i.data[CTX_FLAGS_LSB +: FLAGS_W]);
+      for (int unsigned entry = 1; entry <= PENDING; entry++) begin
+        pending_q[entry] <= fflags_t'(ctx_req_i.data[CTX_PENDING_LSB + FLAGS_W*(entry-1) +: FLAGS_W]);
+      end
+      ended_q <= 1'b0;
     end else begin
-      fpstat_q <= fpstat_next;
+      fpstat_q  <= fpstat_next;
+      pending_q <= pending_next;
+      if (sissue.done) begin
+        ended_q <= 1'b1;
+      end else if (sissue.bundle) begin
+        ended_q <= 1'b0;
+      end
+    end
+  end
+
+  // Tags feed the trace only. The op of a restored entry has no tag in this
+  // run, so the entry takes the tag of the bundle it lands with.
+  always_ff @(posedge clk_i) begin
+    if (ctx_fp_wr) begin
+      for (int unsigned entry = 1; entry <= PENDING; entry++) begin
+        pending_tag_q[entry] <= now_tag + tag_t'(entry);
+      end
+    end else begin
+      pending_tag_q <= pending_tag_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_tag_q <= '0;
+    end else if (sissue.bundle) begin
+      last_tag_q <= s0.tag;
     end
   end
 
@@ -581,6 +693,9 @@ module pds_scalar
     if (ctx_fp_rd_q) begin
       ctx_row[CTX_RMODE_LSB +: RM_W]    = rmode_q;
       ctx_row[CTX_FLAGS_LSB +: FLAGS_W] = fpstat_q;
+      for (int unsigned entry = 1; entry <= PENDING; entry++) begin
+        ctx_row[CTX_PENDING_LSB + FLAGS_W*(entry-1) +: FLAGS_W] = pending_q[entry];
+      end
     end
   end
 

@@ -457,8 +457,13 @@ module pds_valu
   end
 
   // FLAGS
-  // Ops of different register classes can land in one cycle, so their flags
-  // are ORed and the report takes the tag of the youngest op (the shortest latency).
+  // Ops that report in one cycle can have different write points after a
+  // hold, so each source reports on its own with the op's tag.
+  localparam int unsigned SRC_SEG  = 0;
+  localparam int unsigned SRC_JACC = 1;
+  localparam int unsigned SRC_CVT  = 2;
+  localparam int unsigned SRC_B    = 3;
+
   fflags_t b_flags;
 
   always_comb begin
@@ -466,31 +471,25 @@ module pds_valu
     b_flags.nv = b_invalid_q;
   end
 
-  always_comb begin
-    fflags.en    = 1'b0;
-    fflags.flags = '0;
-    fflags.tag   = b_tag_q;
-    if (seg_flags_en) begin
-      fflags.en    = 1'b1;
-      fflags.flags = seg_flags;
-      fflags.tag   = seg_wr_tag;
-    end
-    if (jacc.res_valid) begin
-      fflags.en    = 1'b1;
-      fflags.flags = fflags.flags | jacc.res_flags;
-      fflags.tag   = jacc.res_tag;
-    end
-    if (c_valid_q[1]) begin
-      fflags.en    = 1'b1;
-      fflags.flags = fflags.flags | cvt_flags;
-      fflags.tag   = c_tag_q[1];
-    end
-    if (b_valid_q && raises_flags(b_code_q)) begin
-      fflags.en    = 1'b1;
-      fflags.flags = fflags.flags | b_flags;
-      fflags.tag   = b_tag_q;
-    end
-  end
+  assign fflags.en[SRC_SEG]    = seg_flags_en;
+  assign fflags.flags[SRC_SEG] = seg_flags;
+  assign fflags.tag[SRC_SEG]   = seg_wr_tag;
+  assign fflags.point[SRC_SEG] = seg_wr_tag + tag_t'(LAT_SEG - 1);
+
+  assign fflags.en[SRC_JACC]    = jacc.res_valid;
+  assign fflags.flags[SRC_JACC] = jacc.res_flags;
+  assign fflags.tag[SRC_JACC]   = jacc.res_tag;
+  assign fflags.point[SRC_JACC] = jacc.res_tag + tag_t'(LAT_JACCRD - 1);
+
+  assign fflags.en[SRC_CVT]    = c_valid_q[1];
+  assign fflags.flags[SRC_CVT] = cvt_flags;
+  assign fflags.tag[SRC_CVT]   = c_tag_q[1];
+  assign fflags.point[SRC_CVT] = c_tag_q[1] + tag_t'(LAT_VALU_C - 1);
+
+  assign fflags.en[SRC_B]    = b_valid_q && raises_flags(b_code_q);
+  assign fflags.flags[SRC_B] = b_flags;
+  assign fflags.tag[SRC_B]   = b_tag_q;
+  assign fflags.point[SRC_B] = b_tag_q + tag_t'(LAT_VALU_B - 1);
 
   // CONTEXT PORT
   logic     ctx_carry_rd_q;

@@ -406,6 +406,7 @@ module pds_vfma
   assign fflags.en    = s4_stage.valid && (s4_stage.ctrl.fp16 || s4_stage.ctrl.fp32);
   assign fflags.flags = flags_or;
   assign fflags.tag   = s4_stage.tag;
+  assign fflags.point = s4_stage.tag + tag_t'(LAT_VFMA - 1);
 
   // ACCUMULATOR TRACE
   assign trace.acc_we      = e5_acc_write;
