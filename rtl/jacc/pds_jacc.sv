@@ -93,25 +93,68 @@ module pds_jacc
   assign shape_value  = load.load[0] ? load.data[0][F_SHAPE] : cfg.wr_data;
   assign status_value = load.load[0] ? load.data[0][F_STATUS] : cfg.wr_data;
 
-  // A status event in the cycle of a status write is kept, so no event is lost.
+  // NO-BLOCK WRITE POINT
+  // The readout reports a jacc.rd a fixed number of cycles after issue, which
+  // is early in bundles after a hold or a stop. The bit waits in the pending
+  // entry of the bundles left and lands when that bundle reaches execute,
+  // after the bundle's own status write.
+  tag_t                  last_tag_q;
+  tag_t                  no_block_left;
+  logic [NB_PENDING:1]   no_block_pending_q;
+  logic [NB_PENDING:1]   no_block_pending_next;
+  logic                  no_block_land;
+
+  assign no_block_left = op.res_tag + tag_t'(LAT_JACCRD - 1) - (cfg.bundle ? cfg.wr_tag : last_tag_q);
+
+  always_comb begin
+    no_block_land         = 1'b0;
+    no_block_pending_next = no_block_pending_q;
+    if (cfg.bundle) begin
+      no_block_land         = no_block_pending_q[1];
+      no_block_pending_next = {1'b0, no_block_pending_q[NB_PENDING:2]};
+    end
+    if (no_block_event) begin
+      if (no_block_left == '0) begin
+        no_block_land = 1'b1;
+      end
+      for (int unsigned entry = 1; entry <= NB_PENDING; entry++) begin
+        if (no_block_left == tag_t'(entry)) begin
+          no_block_pending_next[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_tag_q <= '0;
+    end else if (cfg.bundle) begin
+      last_tag_q <= cfg.wr_tag;
+    end
+  end
+
+  // An overflow event in the cycle of a status write is kept, so no event is lost.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || ctx_clear) begin
-      shape_q    <= SHAPE_FULL;
-      no_block_q <= 1'b0;
-      overflow_q <= 1'b0;
+      shape_q            <= SHAPE_FULL;
+      no_block_q         <= 1'b0;
+      overflow_q         <= 1'b0;
+      no_block_pending_q <= '0;
     end else if (ctl_load) begin
-      shape_q    <= ctl_in.shape;
-      no_block_q <= ctl_in.no_block;
-      overflow_q <= ctl_in.overflow;
+      shape_q            <= ctl_in.shape;
+      no_block_q         <= ctl_in.no_block;
+      overflow_q         <= ctl_in.overflow;
+      no_block_pending_q <= ctl_in.no_block_pending;
     end else begin
+      no_block_pending_q <= no_block_pending_next;
       if (shape_write) begin
         shape_q <= shape_value[SHAPE_W-1:0];
       end
       if (status_write) begin
-        no_block_q <= status_value[0] || no_block_event;
+        no_block_q <= status_value[0] || no_block_land;
         overflow_q <= status_value[1] || overflow_event;
       end else begin
-        no_block_q <= no_block_q || no_block_event;
+        no_block_q <= no_block_q || no_block_land;
         overflow_q <= overflow_q || overflow_event;
       end
     end
@@ -480,6 +523,7 @@ module pds_jacc
     ctl_now.shape      = shape_q;
     ctl_now.no_block   = no_block_q;
     ctl_now.overflow   = overflow_q;
+    ctl_now.no_block_pending = no_block_pending_q;
   end
 
   // The engine reads only after idle_o, so the carries are zero and only the sums are saved.

@@ -121,14 +121,16 @@ package pds_jacc_pkg;
   // CONTEXT IMAGE (rows CTX_ROW_JACC to CTX_ROW_JACC + 15, as one 16384-bit image)
   // Slot n holds the 97-bit sum at image bits 97n + 96 to 97n: bank 0 in
   // slots 0 to 53, bank 1 in slots 54 to 107 and the readout register in slots
-  // 108 to 161. The control state follows at CTX_CTL_LSB, bits 561:512 of the
+  // 108 to 161. The control state follows at CTX_CTL_LSB, bits 566:512 of the
   // last row, and every other bit is zero.
   localparam int unsigned CTX_ROWS    = 16;
+  localparam int unsigned NB_PENDING  = 5;    // bundles from a jacc.rd report to its write point, at most
   localparam int unsigned CTX_IMAGE_W = CTX_ROWS * 1024;
   localparam int unsigned CTX_SLOTS   = 3 * ACCS;
   localparam int unsigned CTX_CTL_LSB = 15 * 1024 + 512;
 
   typedef struct packed {
+    logic [NB_PENDING:1] no_block_pending;  // 566:562, bit j lands with the j-th bundle after the resume
     logic               overflow;     // 561, group 8 status
     logic               no_block;     // 560
     logic [SHAPE_W-1:0] shape;        // 559:558, group 8 shape field as written
