@@ -136,14 +136,14 @@ module pds_jacc
   // An overflow event in the cycle of a status write is kept, so no event is lost.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || ctx_clear) begin
-      shape_q            <= SHAPE_FULL;
-      no_block_q         <= 1'b0;
-      overflow_q         <= 1'b0;
+      shape_q    <= SHAPE_FULL;
+      no_block_q <= 1'b0;
+      overflow_q <= 1'b0;
       no_block_pending_q <= '0;
     end else if (ctl_load) begin
-      shape_q            <= ctl_in.shape;
-      no_block_q         <= ctl_in.no_block;
-      overflow_q         <= ctl_in.overflow;
+      shape_q    <= ctl_in.shape;
+      no_block_q <= ctl_in.no_block;
+      overflow_q <= ctl_in.overflow;
       no_block_pending_q <= ctl_in.no_block_pending;
     end else begin
       no_block_pending_q <= no_block_pending_next;
