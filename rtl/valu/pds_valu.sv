@@ -471,25 +471,35 @@ module pds_valu
     b_flags.nv = b_invalid_q;
   end
 
-  assign fflags.en[SRC_SEG]    = seg_flags_en;
-  assign fflags.flags[SRC_SEG] = seg_flags;
-  assign fflags.tag[SRC_SEG]   = seg_wr_tag;
-  assign fflags.point[SRC_SEG] = seg_wr_tag + tag_t'(LAT_SEG - 1);
-
-  assign fflags.en[SRC_JACC]    = jacc.res_valid;
-  assign fflags.flags[SRC_JACC] = jacc.res_flags;
+  assign fflags.tag[SRC_SEG]    = seg_wr_tag;
   assign fflags.tag[SRC_JACC]   = jacc.res_tag;
+  assign fflags.tag[SRC_CVT]    = c_tag_q[1];
+  assign fflags.tag[SRC_B]      = b_tag_q;
+  assign fflags.point[SRC_SEG]  = seg_wr_tag + tag_t'(LAT_SEG - 1);
   assign fflags.point[SRC_JACC] = jacc.res_tag + tag_t'(LAT_JACCRD - 1);
+  assign fflags.point[SRC_CVT]  = c_tag_q[1] + tag_t'(LAT_VALU_C - 1);
+  assign fflags.point[SRC_B]    = b_tag_q + tag_t'(LAT_VALU_B - 1);
 
-  assign fflags.en[SRC_CVT]    = c_valid_q[1];
-  assign fflags.flags[SRC_CVT] = cvt_flags;
-  assign fflags.tag[SRC_CVT]   = c_tag_q[1];
-  assign fflags.point[SRC_CVT] = c_tag_q[1] + tag_t'(LAT_VALU_C - 1);
-
-  assign fflags.en[SRC_B]    = b_valid_q && raises_flags(b_code_q);
-  assign fflags.flags[SRC_B] = b_flags;
-  assign fflags.tag[SRC_B]   = b_tag_q;
-  assign fflags.point[SRC_B] = b_tag_q + tag_t'(LAT_VALU_B - 1);
+  always_comb begin
+    fflags.en    = '0;
+    fflags.flags = '0;
+    if (seg_flags_en) begin
+      fflags.en[SRC_SEG]    = 1'b1;
+      fflags.flags[SRC_SEG] = seg_flags;
+    end
+    if (jacc.res_valid) begin
+      fflags.en[SRC_JACC]    = 1'b1;
+      fflags.flags[SRC_JACC] = jacc.res_flags;
+    end
+    if (c_valid_q[1]) begin
+      fflags.en[SRC_CVT]    = 1'b1;
+      fflags.flags[SRC_CVT] = cvt_flags;
+    end
+    if (b_valid_q && raises_flags(b_code_q)) begin
+      fflags.en[SRC_B]    = 1'b1;
+      fflags.flags[SRC_B] = b_flags;
+    end
+  end
 
   // CONTEXT PORT
   logic     ctx_carry_rd_q;
