@@ -11,6 +11,9 @@ module tb_pds_scalar;
   localparam int unsigned PORT_ALU    = 3;
   localparam int unsigned RMODE_LSB   = CTX_CORE_FP_LSB;
   localparam int unsigned FLAGS_LSB   = CTX_CORE_FP_LSB + 32;
+  localparam int unsigned PENDING_LSB = CTX_CORE_FP_LSB + 96;
+  localparam int unsigned PENDING     = MAX_LAT - 1;
+  localparam int unsigned SOURCES     = 1 + ALU_FLAG_SOURCES;
   localparam int unsigned ROW_SREG    = int'(CTX_ROW_SREG);
   localparam int unsigned ROW_CORE    = int'(CTX_ROW_CORE);
   localparam int unsigned LS_LOAD_LAT = 5;
@@ -43,7 +46,7 @@ module tb_pds_scalar;
   pds_sreg_wr_if swr_ls ();
   pds_sreg_wr_if swr_alu ();
   pds_fflags_if  fflags_fma ();
-  pds_fflags_if  fflags_alu ();
+  pds_fflags_if #(.SOURCES(ALU_FLAG_SOURCES)) fflags_alu ();
   pds_cfg_if     cfg_agu ();
   pds_cfg_if     cfg_dma ();
   pds_cfg_if     cfg_csr ();
@@ -169,6 +172,21 @@ module tb_pds_scalar;
   logic [2:0]  rm;
   logic [3:0]  flags;
   logic [3:0]  flags_before;
+
+  // flags waiting for their write point, by the bundle at whose issue they land
+  logic [3:0]  flag_pending [longint];
+  longint      report_point [$];
+  logic [3:0]  report_value [$];
+  bit          ended;            // done has issued and no bundle followed yet
+  bit          issued;           // a bundle has issued since reset
+  int unsigned flag_landings;
+  typedef struct {
+    longint      at;
+    int unsigned source;
+    longint      op_bundle;
+    logic [3:0]  value;
+  } report_t;
+  report_t     report_q [$];
 
   bit          land_bundle_used [PORTS][longint];
   bit          land_cycle_used [PORTS][longint];
@@ -401,6 +419,11 @@ module tb_pds_scalar;
 
   function automatic void expect_fp(logic [3:0] value);
     fp_expect_t want;
+    // a cfg write and flags landing in one cycle give one report
+    if (fp_q.size() > 0 && fp_q[fp_q.size()-1].first == cycle) begin
+      fp_q[fp_q.size()-1].value = value;
+      return;
+    end
     want.value = value;
     want.first = cycle;
     want.last  = cycle + 1;
@@ -535,10 +558,15 @@ module tb_pds_scalar;
     swr_alu.addr     = ridx_t'(draw());
     swr_ls.data      = draw();
     swr_alu.data     = draw();
-    fflags_fma.en    = 1'b0;
-    fflags_alu.en    = 1'b0;
+    sissue.bundle    = 1'b0;
+    fflags_fma.en    = '0;
+    fflags_alu.en    = '0;
     fflags_fma.flags = fflags_t'(draw());
-    fflags_alu.flags = fflags_t'(draw());
+    fflags_alu.flags = 16'(draw());
+    fflags_fma.point = tag_t'(draw());
+    fflags_alu.point = {4{tag_t'(draw())}};
+    report_point.delete();
+    report_value.delete();
     load_fp.load     = '0;
     load_fp.field_en = '0;
     ctx_req          = '0;
@@ -585,6 +613,14 @@ module tb_pds_scalar;
           swr_alu.tag  = drive_q[k].tag;
         end
         drive_q.delete(k);
+      end
+    end
+
+    // flag reports of directed ops due now
+    for (int k = report_q.size() - 1; k >= 0; k--) begin
+      if (report_q[k].at == cycle) begin
+        drive_report(report_q[k].source, report_q[k].op_bundle, report_q[k].value);
+        report_q.delete(k);
       end
     end
 
@@ -737,6 +773,9 @@ module tb_pds_scalar;
     end else if (row == ROW_CORE) begin
       value[RMODE_LSB +: 3] = rm;
       value[FLAGS_LSB +: 4] = flags;
+      for (int unsigned entry = 1; entry <= PENDING; entry++) begin
+        if (flag_pending.exists(bundle - 1 + entry)) value[PENDING_LSB + 4*(entry-1) +: 4] = flag_pending[bundle - 1 + entry];
+      end
     end
     return value;
   endfunction
@@ -811,13 +850,18 @@ module tb_pds_scalar;
     end else if (row == ROW_CORE) begin
       rm    = data[RMODE_LSB +: 3];
       flags = data[FLAGS_LSB +: 4];
+      flag_pending.delete();
+      for (int unsigned entry = 1; entry <= PENDING; entry++) begin
+        if (data[PENDING_LSB + 4*(entry-1) +: 4] != '0) flag_pending[bundle - 1 + entry] = data[PENDING_LSB + 4*(entry-1) +: 4];
+      end
+      ended = 1'b0;
     end
   endfunction
 
   function automatic void perform(act_e kind);
     case (kind)
       ACT_ISSUE: issue_now(act_s0, act_s1, act_ls, act_valu, act_flags);
-      ACT_STALL: sticky_flags(15);
+      ACT_STALL: sticky_flags(15, 1'b0);
       ACT_PAGE:  page_load();
       ACT_CTX_READ: begin
         ctx_req.rd      = 1'b1;
@@ -837,6 +881,8 @@ module tb_pds_scalar;
         ctx_req.clear = 1'b1;
         rm            = 3'(RM_RNE);
         flags         = '0;
+        flag_pending.delete();
+        ended         = 1'b0;
         rm_written    = 1'b1;
         for (int i = 1; i < NUM_SREGS; i++) known[i] = 1'b0;
       end
@@ -844,6 +890,10 @@ module tb_pds_scalar;
         rst_n       = 1'b0;
         rm          = 3'(RM_RNE);
         flags       = '0;
+        flag_pending.delete();
+        report_q.delete();
+        ended       = 1'b0;
+        issued      = 1'b0;
         rm_written  = 1'b1;
         quiet_until = cycle + MAX_LAT;
         pending_q.delete();
@@ -865,6 +915,7 @@ module tb_pds_scalar;
       end
       default: ;
     endcase
+    if (kind != ACT_ISSUE && kind != ACT_RESET) land_flags(1'b0, 1'b0);
   endfunction
 
   always begin
@@ -888,7 +939,8 @@ module tb_pds_scalar;
     ridx_t a;
     ridx_t b;
     next = pc + pc_t'(1 + draw() % MAX_BUNDLE_WORDS);
-    if (flag_percent > 0) sticky_flags(flag_percent);
+    sissue.bundle = 1'b1;
+    if (flag_percent > 0) sticky_flags(flag_percent, 1'b1);
 
     // self-check of the stimulus against the latency rules
     sources(s0, a, b);
@@ -913,6 +965,8 @@ module tb_pds_scalar;
     else if (s0.valid && (is_branch(s0.op) || s0.op inside {S_JAL, S_JR, S_LOOP, S_LOOPI, S_DONE})) gap_after = 1;
     else if (commit_pending) gap_after = 1 + draw() % 3;
 
+    land_flags(1'b1, e_done);
+    issued = 1'b1;
     bundle++;
     pc = e_br ? e_target : next;
   endfunction
@@ -983,25 +1037,82 @@ module tb_pds_scalar;
     tick(ACT_STALL);
   endtask
 
-  function automatic void sticky_flags(int unsigned percent);
-    logic [3:0] raised;
-    raised = '0;
-    if (chance(percent)) begin
-      fflags_fma.en    = 1'b1;
-      fflags_fma.flags = fflags_t'(draw());
-      fflags_fma.tag   = tag_t'(bundle - 1);
-      raised |= fflags_fma.flags;
+  function automatic int unsigned source_latency(int unsigned source);
+    case (source)
+      0:       return LAT_VFMA;
+      1:       return LAT_SEG;
+      2:       return LAT_JACCRD;
+      3:       return LAT_VALU_C;
+      default: return LAT_VALU_B;
+    endcase
+  endfunction
+
+  // Drives one report of an op of the bundle given and notes its write point.
+  function automatic void drive_report(int unsigned source, longint op_bundle, logic [3:0] value);
+    longint point;
+    point = op_bundle + source_latency(source) - 1;
+    if (source == 0) begin
+      fflags_fma.en[0]    = 1'b1;
+      fflags_fma.flags[0] = value;
+      fflags_fma.tag[0]   = tag_t'(op_bundle);
+      fflags_fma.point[0] = tag_t'(point);
+    end else begin
+      fflags_alu.en[source-1]    = 1'b1;
+      fflags_alu.flags[source-1] = value;
+      fflags_alu.tag[source-1]   = tag_t'(op_bundle);
+      fflags_alu.point[source-1] = tag_t'(point);
     end
-    if (chance(percent)) begin
-      fflags_alu.en    = 1'b1;
-      fflags_alu.flags = fflags_t'(draw());
-      fflags_alu.tag   = tag_t'(bundle - 1);
-      raised |= fflags_alu.flags;
+    report_point.push_back(point);
+    report_value.push_back(value);
+  endfunction
+
+  // Random reports of ops whose write point is at most their latency away. In a
+  // cycle without issue the write point still lies ahead, as a slot never reports late.
+  function automatic void sticky_flags(int unsigned percent, bit issuing);
+    longint now;
+    now = issuing ? bundle : bundle - 1;
+    if (!issued) return;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      if (chance(percent)) begin
+        int unsigned lat;
+        int unsigned left;
+        lat  = source_latency(source);
+        left = issuing ? draw() % lat : 1 + draw() % (lat - 1);
+        if (now + left - (lat - 1) >= 0) drive_report(source, now + left - (lat - 1), 4'(draw()));
+      end
     end
-    if ((flags | raised) != flags) begin
-      flags = flags | raised;
+  endfunction
+
+  // Flags land when their bundle issues, after its own cfg write, and all at once after done.
+  function automatic void land_flags(bit issuing, bit done_now);
+    logic [3:0] landing;
+    bit         flush;
+    flush   = ended || done_now;
+    landing = '0;
+    if (issuing && flag_pending.exists(bundle)) begin
+      landing |= flag_pending[bundle];
+      flag_pending.delete(bundle);
+    end
+    foreach (report_point[k]) begin
+      if (report_value[k] == '0) continue;
+      if (flush || (issuing && report_point[k] == bundle)) begin
+        landing |= report_value[k];
+      end else begin
+        if (!flag_pending.exists(report_point[k])) flag_pending[report_point[k]] = '0;
+        flag_pending[report_point[k]] |= report_value[k];
+      end
+    end
+    if (flush) begin
+      foreach (flag_pending[b]) landing |= flag_pending[b];
+      flag_pending.delete();
+    end
+    if (landing != '0) flag_landings++;
+    if ((flags | landing) != flags) begin
+      flags = flags | landing;
       expect_fp(flags);
     end
+    if (done_now) ended = 1'b1;
+    else if (issuing) ended = 1'b0;
   endfunction
 
   // Drains every op in flight and the flag reports.
@@ -1164,11 +1275,11 @@ module tb_pds_scalar;
     ls = '0;
     valu = '0;
     if (chance(92)) begin
-      s0 = random_syl(1'b1, taken, fp_busy, slow_ok);
+      s0 = random_syl(1'b1, taken, 1'b0, slow_ok);
       if (destination(s0) != 0) taken.push_back(destination(s0));
     end
     if (chance(85)) begin
-      s1 = random_syl(1'b0, taken, fp_busy, slow_ok);
+      s1 = random_syl(1'b0, taken, 1'b0, slow_ok);
       if (destination(s1) != 0) taken.push_back(destination(s1));
     end
     if (chance(15)) begin
@@ -1304,6 +1415,57 @@ module tb_pds_scalar;
     end
   endtask
 
+  // FLAGS ACROSS HOLDS
+  // An op's flags against a write of the field and a read of it placed at each
+  // bundle up to the write point and past it, with idle cycles at one point
+  // between. The read value follows the write point in bundles, whatever the cycles.
+  function automatic syl_t flags_write(word_t value);
+    return make_syl(S_CFGI, {4'h0, CFG_GRP_FP, 5'd0, CFG_FP_FLAGS, 2'd0}, 1'b1, value);
+  endfunction
+
+  function automatic syl_t flags_read(ridx_t rd);
+    return make_syl(S_RDCFG, {4'h0, CFG_GRP_FP, rd, CFG_FP_FLAGS, 2'd0}, 1'b0, '0);
+  endfunction
+
+  task automatic directed_flag_holds();
+    int unsigned holds [2] = '{1, 4};
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      int unsigned lat;
+      lat = source_latency(source);
+      for (int unsigned write_at = 1; write_at <= lat; write_at++) begin
+        for (int unsigned hold_at = 1; hold_at < lat; hold_at++) begin
+          foreach (holds[h]) begin
+            logic [3:0] raised;
+            logic [3:0] want;
+            raised = 4'(1 + draw() % 15);
+
+            settle(5'd20, 1, PORT_S0);
+            issue(flags_write(32'h0), '0, '0, '0);
+            empty_bundle();
+
+            // the op, reporting a fixed number of cycles after its issue
+            empty_bundle();
+            report_q.push_back('{at: cycle + lat - 1, source: source, op_bundle: bundle - 1, value: raised});
+
+            for (int unsigned b = 1; b <= lat; b++) begin
+              if (b == hold_at) repeat (holds[h]) tick(ACT_IDLE);
+              if (b == write_at) issue(flags_write(32'h8), '0, '0, '0);
+              else issue(flags_read(5'd20), '0, '0, '0);
+            end
+            issue(flags_read(5'd20), '0, '0, '0);
+
+            // the write keeps the flags only when it comes before the write point
+            want = (write_at < lat) ? (4'h8 | raised) : 4'h8;
+            checks++;
+            if (flags !== want) mismatch($sformatf("flags after a write at +%0d and a hold at +%0d: model %h, want %h",
+                                                   write_at, hold_at, flags, want));
+          end
+        end
+      end
+    end
+    drain();
+  endtask
+
   // CONTEXT ROWS
   task automatic ctx_read_all();
     for (int unsigned row = 0; row < CTX_IMAGE_ROWS; row++) begin
@@ -1334,6 +1496,7 @@ module tb_pds_scalar;
       end else if (act_row == ROW_CORE) begin
         act_data[RMODE_LSB +: 3] = core_row[RMODE_LSB +: 3];
         act_data[FLAGS_LSB +: 4] = core_row[FLAGS_LSB +: 4];
+        act_data[PENDING_LSB +: 4*PENDING] = core_row[PENDING_LSB +: 4*PENDING];
       end
       tick(ACT_CTX_WRITE);
     end
@@ -1433,6 +1596,8 @@ module tb_pds_scalar;
     directed_control();
     drain();
     check_drained();
+    directed_flag_holds();
+    check_drained();
 
     for (int unsigned round = 0; round < rounds; round++) begin
       run_random(1500);
@@ -1488,6 +1653,7 @@ module tb_pds_scalar;
       $display("tb_pds_scalar bypass reads of class %0d at distance 0, 1, 2: %0d %0d %0d", c, distance_n[c][0],
                distance_n[c][1], distance_n[c][2]);
     end
+    $display("tb_pds_scalar flag landings %0d", flag_landings);
     $display("tb_pds_scalar checks %0d errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("PASS");
     else $display("FAIL");
