@@ -105,7 +105,15 @@ module tb_pds_jacc;
   assign cfg.rd_group = pds_pkg::CFG_GRP_JACC;
   assign cfg.rd_field = 5'd1;
   assign cfg.wr_group = pds_pkg::CFG_GRP_JACC;
-  assign cfg.wr_tag   = '0;
+
+  // Every cycle out of reset is a bundle, so each no-block bit lands with its result.
+  tag_t bundle_tag = '0;
+
+  always @(posedge clk) begin
+    cfg.bundle <= rst_n;
+    cfg.wr_tag <= bundle_tag;
+    if (rst_n) bundle_tag <= bundle_tag + 1'b1;
+  end
 
   // STATE
   int unsigned errors;
@@ -302,7 +310,7 @@ module tb_pds_jacc;
               op.rmode    <= rmode_e'(cur.rmode[2:0]);
               op.elem_en  <= cur.elem;
               op.vd       <= ridx_t'(pc);
-              op.tag      <= tag_t'(pc);
+              op.tag      <= bundle_tag;
               pending.push_back('{expect_idx: 32'(cur.expect_idx), group: 32'(cur.group), part: 32'(cur.part)});
               issue = 1'b1;
             end
