@@ -22,6 +22,8 @@ FP16_MIN_SUB = 0x0001
 # Program kinds, as in the testbench
 (K_ROW, K_SWAP, K_RD, K_SHAPE, K_STATUS_WR, K_STATUS_CHK, K_WALK, K_WAIT_WALK,
  K_RESET, K_CHECK_HOLD, K_MARK_START, K_MARK_END, K_CHECK_OPEN, K_CTX) = range(1, 15)
+K_HOLD = 0
+RD_POINT = 5  # bundles from a jacc.rd to the issue at which its no-block bit is set
 CTX_SAVE, CTX_CLEAR, CTX_RESTORE = range(3)
 K_END = 0xF
 
@@ -392,6 +394,29 @@ def scenario_no_block(p):
     p.check_status()
 
 
+def scenario_no_block_holds(p):
+    """A jacc.rd that finds no block, then a status write a few bundles later, with cycles
+    of no issue before or after the write. The bit is set at the issue of bundle rd + 5,
+    after a write in that bundle, so a write up to there keeps it and a later one replaces it."""
+    for hold in (1, 3, 6):
+        for write_gap in range(RD_POINT + 1):
+            for hold_first in (True, False):
+                found_none = not p.model.closed
+                p.rd(0)
+                if hold_first:
+                    p.op(K_HOLD, count=hold)
+                value = p.rng.randrange(4)
+                p.op(K_STATUS_WR, gap=write_gap, data=value)
+                if not hold_first:
+                    p.op(K_HOLD, count=hold)
+                kept = found_none and 1 + write_gap <= RD_POINT
+                p.model.no_block = bool(value & 1) or kept
+                p.model.overflow = bool(value & 2)
+                p.op(K_STATUS_CHK, gap=RD_POINT + 1,
+                     data=(int(p.model.overflow) << 1) | int(p.model.no_block))
+                p.write_status(0)
+
+
 def scenario_extremes(p):
     rng = p.rng
     biggest = [FP16_MAX] * ENTRIES
@@ -739,6 +764,7 @@ def main():
     p = Program(rng)
     if args.suite == "unit":
         scenario_no_block(p)
+        scenario_no_block_holds(p)
         scenario_extremes(p)
         scenario_nonfinite(p)
         scenario_random_alu(p, 60)

@@ -59,6 +59,7 @@ module tb_pds_jacc;
   localparam logic [3:0] K_MARK_END   = 4'd12;
   localparam logic [3:0] K_CHECK_OPEN = 4'd13;
   localparam logic [3:0] K_CTX        = 4'd14;   // part 0 save, 1 clear, 2 restore; group is the image
+  localparam logic [3:0] K_HOLD       = 4'd0;    // count cycles in which no bundle issues
   localparam logic [3:0] K_END        = 4'hF;
 
   prog_t   prog_mem   [MAX_OPS];
@@ -106,14 +107,10 @@ module tb_pds_jacc;
   assign cfg.rd_field = 5'd1;
   assign cfg.wr_group = pds_pkg::CFG_GRP_JACC;
 
-  // Every cycle out of reset is a bundle, so each no-block bit lands with its result.
-  tag_t bundle_tag = '0;
-
-  always @(posedge clk) begin
-    cfg.bundle <= rst_n;
-    cfg.wr_tag <= bundle_tag;
-    if (rst_n) bundle_tag <= bundle_tag + 1'b1;
-  end
+  // Every cycle out of reset is a bundle except the cycles of a hold, so outside holds
+  // each no-block bit lands with its result.
+  tag_t        bundle_tag = '0;
+  int unsigned hold_left  = 0;
 
   // STATE
   int unsigned errors;
@@ -238,6 +235,7 @@ module tb_pds_jacc;
   always @(posedge clk) begin
     prog_t cur;
     logic  issue;
+    logic  no_bundle;
     logic  csr_taken;
     cycle++;
 
@@ -266,7 +264,8 @@ module tb_pds_jacc;
     end
 
     idle_ops();
-    issue = 1'b0;
+    issue     = 1'b0;
+    no_bundle = 1'b0;
     cur   = prog_mem[pc];
 
     if (in_reset) begin
@@ -290,7 +289,10 @@ module tb_pds_jacc;
         gap_left   = 32'(cur.gap);
         gap_loaded = 1'b1;
       end
-      if (gap_left != 0) begin
+      if (hold_left != 0) begin
+        hold_left--;
+        no_bundle = 1'b1;
+      end else if (gap_left != 0) begin
         gap_left--;
       end else begin
         case (cur.kind)
@@ -441,6 +443,11 @@ module tb_pds_jacc;
               issue = 1'b1;
             end
           end
+          K_HOLD: begin
+            hold_left = 32'(cur.count) - 1;
+            no_bundle = 1'b1;
+            issue = 1'b1;
+          end
           K_END: begin
             if (pending.size() == 0 && !op.rd_valid && walk_left == 0) done = 1'b1;
           end
@@ -477,6 +484,11 @@ module tb_pds_jacc;
       rows.row       <= csr_mem[csr_next].row;
       rows.block_end <= csr_mem[csr_next].block_end[0];
     end
+
+    // the ops driven now reach JACC in the next cycle, with this bundle flag
+    cfg.bundle <= rst_n && !in_reset && !no_bundle;
+    cfg.wr_tag <= bundle_tag;
+    if (rst_n && !in_reset && !no_bundle) bundle_tag <= bundle_tag + 1'b1;
 
     if (cycle - last_progress > WATCHDOG) begin
       $display("FAIL watchdog: no progress for %0d cycles at program record %0d", WATCHDOG, pc);
