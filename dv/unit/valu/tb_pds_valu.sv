@@ -23,7 +23,7 @@ module tb_pds_valu;
   pds_vrf_wr_if   vrf_wr ();
   pds_preg_wr_if  preg_wr ();
   pds_sreg_wr_if  sreg_wr ();
-  pds_fflags_if   fflags ();
+  pds_fflags_if #(.SOURCES(ALU_FLAG_SOURCES)) fflags ();
   pds_jacc_op_if  jacc ();
   ctx_req_t       ctx_req;
   ctx_row_t       ctx_rdata;
@@ -322,14 +322,40 @@ module tb_pds_valu;
         int e;
         e = which[3];
         checked++;
-        if (!fflags.en) fail($sformatf("flags missing, tag %0d", ev_tag[e]));
-        else if (fflags.tag != ev_tag[e] || fflags.flags != ev_data[e][3:0])
-          fail($sformatf("flags %b, expected %b, tag %0d", fflags.flags, ev_data[e][3:0], ev_tag[e]));
-      end else if (fflags.en) begin
-        fail($sformatf("unexpected flags, tag %0d", fflags.tag));
+        if (fflags.en == '0) begin
+          fail($sformatf("flags missing, tag %0d", ev_tag[e]));
+        end else begin
+          fflags_t merged;
+          bit      tag_seen;
+          merged   = '0;
+          tag_seen = 1'b0;
+          for (int unsigned source = 0; source < ALU_FLAG_SOURCES; source++) begin
+            if (fflags.en[source]) begin
+              merged = merged | fflags.flags[source];
+              if (fflags.tag[source] == ev_tag[e]) tag_seen = 1'b1;
+              if (fflags.point[source] - fflags.tag[source] != tag_t'(source_latency(source) - 1))
+                fail($sformatf("flag source %0d write point %0d for tag %0d", source, fflags.point[source],
+                               fflags.tag[source]));
+            end
+          end
+          if (!tag_seen || merged != ev_data[e][3:0])
+            fail($sformatf("flags %b, expected %b, tag %0d", merged, ev_data[e][3:0], ev_tag[e]));
+        end
+      end else if (fflags.en != '0) begin
+        fail($sformatf("unexpected flags, tag %0d", fflags.tag[0]));
       end
     end
   end
+
+  // segmented, jacc.rd, conversions, class B, in the slot's source order
+  function automatic int unsigned source_latency(int unsigned source);
+    case (source)
+      0:       return LAT_SEG;
+      1:       return LAT_JACCRD;
+      2:       return LAT_VALU_C;
+      default: return LAT_VALU_B;
+    endcase
+  endfunction
 
   always @(posedge clk) begin
     ctx_read_q[0] <= (ctx_current >= 0 && ctx_kind[ctx_current] == CTX_RD) ? ctx_current : -1;
