@@ -5,6 +5,8 @@ module tb_pds_regs;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned RMODE_LSB   = CTX_CORE_FP_LSB;        // rounding mode field, 3 bits
   localparam int unsigned FLAGS_LSB   = CTX_CORE_FP_LSB + 32;   // FP status, 4 bits
+  localparam int unsigned PENDING_LSB = CTX_CORE_FP_LSB + 96;   // pending flags, 15 entries of 4 bits
+  localparam int unsigned PENDING_W   = 4 * (MAX_LAT - 1);
   localparam int unsigned ROW_SREG    = int'(CTX_ROW_SREG);
   localparam int unsigned ROW_CORE    = int'(CTX_ROW_CORE);
 
@@ -69,7 +71,7 @@ module tb_pds_regs;
   pds_sreg_wr_if swr_ls ();
   pds_sreg_wr_if swr_alu ();
   pds_fflags_if  fflags_fma ();
-  pds_fflags_if  fflags_alu ();
+  pds_fflags_if #(.SOURCES(ALU_FLAG_SOURCES)) fflags_alu ();
   pds_cfg_if     cfg_agu ();
   pds_cfg_if     cfg_dma ();
   pds_cfg_if     cfg_csr ();
@@ -135,6 +137,7 @@ module tb_pds_regs;
   word_t       sshadow [NUM_SREGS];
   logic [2:0]  rm_shadow;
   fflags_t     fs_shadow;
+  logic [PENDING_W-1:0] pending_shadow;   // no bundle issues here, so restored entries stay
 
   int unsigned errors;
   int unsigned checks;
@@ -185,6 +188,7 @@ module tb_pds_regs;
     end else if (row == ROW_CORE) begin
       value[RMODE_LSB +: 3] = rm_shadow;
       value[FLAGS_LSB +: 4] = fs_shadow;
+      value[PENDING_LSB +: PENDING_W] = pending_shadow;
     end
     return value;
   endfunction
@@ -200,6 +204,7 @@ module tb_pds_regs;
       for (int i = 1; i < NUM_PREGS; i++) pshadow[i] = value[32*i +: 32];
       rm_shadow = value[RMODE_LSB +: 3];
       fs_shadow = value[FLAGS_LSB +: 4];
+      pending_shadow = value[PENDING_LSB +: PENDING_W];
     end
   endfunction
 
@@ -231,8 +236,9 @@ module tb_pds_regs;
     swr_ls.en      = 1'b0;
     swr_alu.en     = 1'b0;
     fflags_fma.en  = 1'b0;
-    fflags_alu.en  = 1'b0;
+    fflags_alu.en  = '0;
     load_fp.load   = '0;
+    sissue.bundle  = 1'b0;
     sissue.s0      = '0;
     sissue.s1      = '0;
     ctx_req        = '0;
@@ -301,8 +307,11 @@ module tb_pds_regs;
     rm_shadow           = rm;
     next_cycle();
     idle_ports();
+    // No bundle issues here, so a report whose write point is tag 0 lands at once.
     fflags_fma.en    = 1'b1;
     fflags_fma.flags = flags;
+    fflags_fma.tag   = '0;
+    fflags_fma.point = '0;
     fs_shadow        = fs_shadow | flags;
     next_cycle();
     idle_ports();
@@ -347,6 +356,7 @@ module tb_pds_regs;
     if (trace.fpstat_we !== 1'b0) mismatch("FP status trace write after a clear", 1024'(trace.fpstat_we), '0);
     rm_shadow = RM_RNE;
     fs_shadow = '0;
+    pending_shadow = '0;
   endtask
 
   // SAVE AND CHECK EVERY ROW
@@ -510,6 +520,7 @@ module tb_pds_regs;
     rst_n = 1'b1;
     rm_shadow = RM_RNE;
     fs_shadow = '0;
+    pending_shadow = '0;
     next_cycle();
 
     // save a full state, disturb it, restore it
