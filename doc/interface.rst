@@ -1076,6 +1076,9 @@ Floating-point rules (FMA and ALU)
   move the write point, because it is counted in issued bundles.
 - Flags still pending when issue stops for a preemption are saved in the
   context image and are ORed in at their write point after the resume.
+- Flags whose write point lies after the kernel's ``done`` are ORed in when
+  the ``done`` bundle issues, or as soon as the op reports them, because no
+  later bundle of the kernel issues.
 - While the core is halted, pending flags wait for their bundles to issue
   after the resume or a step. The host cannot read the active field, and the
   field of the shadow page reads the page's own value.
