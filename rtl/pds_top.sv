@@ -171,6 +171,7 @@ module pds_top
   logic              switch_hold;
   logic              csr_quiet;
   logic              jacc_idle;
+  logic              jacc_flush;
   logic              ctx_save;
   logic              ctx_restore;
   logic              ctx_clear;
@@ -236,6 +237,7 @@ module pds_top
     .csr_quiet_i    (csr_quiet),
     .jacc_idle_i    (jacc_idle),
     .switch_hold_o  (switch_hold),
+    .jacc_flush_o   (jacc_flush),
     .ctx_save_o     (ctx_save),
     .ctx_restore_o  (ctx_restore),
     .ctx_clear_o    (ctx_clear),
@@ -394,6 +396,7 @@ module pds_top
     .load           (load_jacc.target),
     .ctx_req_i      (ctx_req),
     .ctx_rdata_o    (ctx_rdata_jacc),
+    .flush_i        (jacc_flush),
     .idle_o         (jacc_idle)
   );
 

@@ -47,6 +47,7 @@ module pds_ctrl
   input  logic                   csr_quiet_i,
   input  logic                   jacc_idle_i,
   output logic                   switch_hold_o,
+  output logic                   jacc_flush_o,
 
   // CONTEXT ENGINE
   output logic                   ctx_save_o,
@@ -292,6 +293,7 @@ module pds_ctrl
     .csr_quiet_i    (csr_quiet_i),
     .jacc_idle_i    (jacc_idle_i),
     .switch_hold_o  (switch_hold_o),
+    .jacc_flush_o   (jacc_flush_o),
     .ctx_save_o     (ctx_save_o),
     .ctx_restore_o  (ctx_restore_o),
     .ctx_clear_o    (ctx_clear_o),

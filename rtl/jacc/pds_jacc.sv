@@ -12,6 +12,7 @@ module pds_jacc
   pds_cfg_load_if.target     load,      // shadow page of group 8
   input  ctx_req_t           ctx_req_i,
   output ctx_row_t           ctx_rdata_o,
+  input  logic               flush_i,   // launch after an end or abort, rows and queued ops dropped
   output logic               idle_o     // no row or op in the pipeline and the banks hold plain sums
 );
 
@@ -156,7 +157,7 @@ module pds_jacc
   ) u_alu_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
+    .flush_i     (flush_i),
     .in_valid_i  (alu_push),
     .in_ready_o  (alu_push_ready),
     .in_data_i   (alu_in),
@@ -167,7 +168,7 @@ module pds_jacc
   );
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || flush_i) begin
       swaps_queued_q <= '0;
     end else begin
       swaps_queued_q <= swaps_queued_q + OP_CNT_W'(alu_push && op.swap_valid)
@@ -265,7 +266,7 @@ module pds_jacc
   assign advance = !hold;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || flush_i) begin
       in_q    <= '0;
       mul_q   <= '0;
       align_q <= '0;
