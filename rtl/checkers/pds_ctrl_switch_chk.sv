@@ -17,6 +17,7 @@ module pds_ctrl_switch_chk
   input logic                  csr_quiet,
   input logic                  jacc_idle,
   input logic                  switch_hold,
+  input logic                  draining,
   input logic                  ctx_save,
   input logic                  busy,
   input logic                  busy_slot,
@@ -71,6 +72,28 @@ module pds_ctrl_switch_chk
   end
 
   // DRAIN AND HOLD
+  // The 256-cycle switch limit less the fixed steps of the worst case (2 to stop
+  // issue, 1 for the bank request register, 45 each for the save and the
+  // restore, 6 to the first bundle) leaves 157 cycles from the stop to the end
+  // of the drain. A launch that is not a switch is held to the same bound.
+  localparam int unsigned DRAIN_LIMIT = 157;
+  localparam int unsigned DRAIN_W     = $clog2(DRAIN_LIMIT + 2);
+
+  logic [DRAIN_W-1:0] drain_cycles;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !draining) begin
+      drain_cycles <= '0;
+    end else if (drain_cycles <= DRAIN_W'(DRAIN_LIMIT)) begin
+      drain_cycles <= drain_cycles + DRAIN_W'(1);
+    end
+  end
+
+  a_drain_bounded: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    draining |-> drain_cycles < DRAIN_W'(DRAIN_LIMIT)
+  ) else $error("launch drain longer than %0d cycles", DRAIN_LIMIT);
+
   a_save_after_quiet: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     ctx_save |-> after_stop && quiet_seen && csr_quiet && jacc_idle
@@ -141,6 +164,7 @@ bind pds_ctrl_switch pds_ctrl_switch_chk u_pds_ctrl_switch_chk (
   .csr_quiet   (csr_quiet_i),
   .jacc_idle   (jacc_idle_i),
   .switch_hold (switch_hold_o),
+  .draining    (state_q == SW_DRAIN),
   .ctx_save    (ctx_save_o),
   .busy        (busy_o),
   .busy_slot   (busy_slot_o),
