@@ -22,7 +22,7 @@ FP16_MIN_SUB = 0x0001
 # Program kinds, as in the testbench
 (K_ROW, K_SWAP, K_RD, K_SHAPE, K_STATUS_WR, K_STATUS_CHK, K_WALK, K_WAIT_WALK,
  K_RESET, K_CHECK_HOLD, K_MARK_START, K_MARK_END, K_CHECK_OPEN, K_CTX) = range(1, 15)
-CTX_SAVE, CTX_CLEAR, CTX_RESTORE = range(3)
+CTX_SAVE, CTX_CLEAR, CTX_RESTORE, CTX_FLUSH = range(4)
 K_END = 0xF
 
 PROG_FIELDS = [("kind", 4), ("gap", 8), ("part", 4), ("rmode", 4), ("elem", 16), ("group", 16),
@@ -332,6 +332,14 @@ class Program:
         self.model = copy.deepcopy(self.images[image])
         self.model.rounding_checks = checks
         self.op(K_CTX, part=CTX_RESTORE, group=image)
+
+    # A launch drops what the ended kernel left in JACC, then clears or restores it.
+    def launch(self, image=None):
+        self.op(K_CTX, part=CTX_FLUSH)
+        if image is None:
+            self.ctx_clear()
+        else:
+            self.ctx_restore(image)
 
     def check_open_walk(self):
         self.op(K_CHECK_OPEN, gap=8, data=int(self.model.open.walk))
@@ -683,6 +691,46 @@ def scenario_fresh_after_save(p):
     p.shape(0)
 
 
+def scenario_launch_flush(p):
+    """Launches after a kernel that ended with its walk held at the row input, none of its
+    blocks read, and in some rounds jacc.row ops queued behind the held rows. The kernel
+    runs from a restored empty image, because a save holds the row source until a restore.
+    The fresh kernel must find both banks and the readout register empty, and the resumed
+    one its saved blocks."""
+    rng = p.rng
+    for rounds in range(8):
+        p.shape(rng.randrange(4))
+        p.block(random_rows(rng, rng.randrange(1, 4)))
+        for entries in random_rows(rng, rng.randrange(0, 3)):
+            p.row(entries)
+        p.ctx_save(2)
+        p.ctx_clear()
+        p.ctx_save(3)
+        p.ctx_restore(3)
+        p.walk([random_rows(rng, rng.randrange(1, 9)) for _ in range(rng.randrange(4, 9))])
+        if rounds % 4 >= 2:
+            for entries in random_rows(rng, 2):
+                p.row(entries)
+        p.op(K_CHECK_HOLD, gap=80)
+        if rounds % 2 == 0:
+            p.launch()
+            p.check_status()
+            p.rd(rng.randrange(4))
+            p.swap()
+            p.read_block(extra=False)
+            p.block(random_rows(rng, rng.randrange(1, 4)))
+            p.read_block(extra=False)
+        else:
+            p.launch(2)
+            while p.model.closed:
+                p.read_block()
+            p.swap()
+            p.read_block()
+        p.check_status()
+        p.write_status(0)
+    p.shape(0)
+
+
 def scenario_long(p):
     """A full 65536-row block of the largest products, then one row too many."""
     biggest = [FP16_MAX] * ENTRIES
@@ -748,6 +796,7 @@ def main():
         scenario_reset(p)
         scenario_context(p, 4)
         scenario_fresh_after_save(p)
+        scenario_launch_flush(p)
         scenario_random_alu(p, 30)
         p.check_status()
         scenario_reset_shape(p)

@@ -12,6 +12,7 @@ module tb_pds_jacc;
   localparam int unsigned RESET_LEN   = 3;
   localparam int unsigned IMAGES      = 4;
   localparam int unsigned CTX_SETTLE  = 4;      // cycles from the last restored row to the next op
+  localparam int unsigned FLUSH_IDLE  = 4;      // flush cycle and the three carry-settle cycles
 
   typedef struct packed {
     logic [3:0]   kind;
@@ -58,7 +59,7 @@ module tb_pds_jacc;
   localparam logic [3:0] K_MARK_START = 4'd11;
   localparam logic [3:0] K_MARK_END   = 4'd12;
   localparam logic [3:0] K_CHECK_OPEN = 4'd13;
-  localparam logic [3:0] K_CTX        = 4'd14;   // part 0 save, 1 clear, 2 restore; group is the image
+  localparam logic [3:0] K_CTX        = 4'd14;   // part 0 save, 1 clear, 2 restore, 3 launch flush; group is the image
   localparam logic [3:0] K_END        = 4'hF;
 
   prog_t   prog_mem   [MAX_OPS];
@@ -85,6 +86,7 @@ module tb_pds_jacc;
   ctx_req_t ctx_req;
   ctx_row_t ctx_rdata;
   logic     idle;
+  logic     flush = 1'b0;
 
   pds_jacc u_dut (
     .clk_i  (clk),
@@ -96,6 +98,7 @@ module tb_pds_jacc;
     .load   (load),
     .ctx_req_i   (ctx_req),
     .ctx_rdata_o (ctx_rdata),
+    .flush_i     (flush),
     .idle_o      (idle)
   );
 
@@ -149,6 +152,7 @@ module tb_pds_jacc;
   int unsigned ctx_saves;
   int unsigned ctx_clears;
   int unsigned ctx_restores;
+  int unsigned ctx_flushes;
   logic [511:0] group_data  [MAX_GROUPS][4];
   logic         group_known [MAX_GROUPS][4];
 
@@ -180,6 +184,7 @@ module tb_pds_jacc;
     op.rd_valid   <= 1'b0;
     cfg.wr_en     <= 1'b0;
     ctx_req       <= '0;
+    flush         <= 1'b0;
   endtask
 
   task automatic check_result();
@@ -377,6 +382,33 @@ module tb_pds_jacc;
                   end
                 end
               end
+              // A launch after a kernel that ended: its walk stops sending and JACC must go
+              // idle under the flush alone, whatever rows wait for the readout register.
+              4'd3: begin
+                csr_held = 1'b1;
+                if (!ctx_active && !rows.valid) begin
+                  ctx_active = 1'b1;
+                  ctx_step   = 0;
+                  csr_next   = csr_next + walk_left;
+                  walk_left  = 0;
+                end
+                if (ctx_active) begin
+                  if (ctx_step != 0 && idle) begin
+                    ctx_active = 1'b0;
+                    csr_held   = 1'b0;
+                    ctx_flushes++;
+                    issue = 1'b1;
+                  end else if (ctx_step > FLUSH_IDLE) begin
+                    fail($sformatf("JACC not idle %0d cycles into a launch flush", ctx_step));
+                    ctx_active = 1'b0;
+                    csr_held   = 1'b0;
+                    issue = 1'b1;
+                  end else begin
+                    flush <= 1'b1;
+                    ctx_step++;
+                  end
+                end
+              end
               4'd1: begin
                 ctx_req.clear <= 1'b1;
                 ctx_clears++;
@@ -509,6 +541,7 @@ module tb_pds_jacc;
     ctx_saves = 0;
     ctx_clears = 0;
     ctx_restores = 0;
+    ctx_flushes = 0;
     ctx_req = '0;
     for (int group = 0; group < MAX_GROUPS; group++) begin
       for (int part = 0; part < 4; part++) begin
@@ -549,7 +582,8 @@ module tb_pds_jacc;
     repeat (8) @(posedge clk);
     $display("tb_pds_jacc %s: %0d records, %0d ALU rows, %0d CSR rows, %0d readouts (%0d no-block, %0d in order groups, %0d undefined skipped), row input held %0d cycles, %0d open-bank checks",
              dir, pc, rows_fed, csr_next, readouts, no_block_reads, group_reads, skipped, hold_total, open_checks);
-    $display("tb_pds_jacc %s: %0d context saves, %0d clears, %0d restores", dir, ctx_saves, ctx_clears, ctx_restores);
+    $display("tb_pds_jacc %s: %0d context saves, %0d clears, %0d restores, %0d launch flushes", dir, ctx_saves,
+             ctx_clears, ctx_restores, ctx_flushes);
     if (errors == 0 && readouts != 0) begin
       $display("PASS");
     end else begin
