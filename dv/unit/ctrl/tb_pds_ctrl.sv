@@ -92,6 +92,7 @@ module tb_pds_ctrl #(
   logic       csr_quiet;
   logic       jacc_idle;
   logic       switch_hold;
+  logic       jacc_flush;
   logic       ctx_save;
   logic       ctx_restore;
   logic       ctx_clear;
@@ -145,6 +146,7 @@ module tb_pds_ctrl #(
     .csr_quiet_i    (csr_quiet),
     .jacc_idle_i    (jacc_idle),
     .switch_hold_o  (switch_hold),
+    .jacc_flush_o   (jacc_flush),
     .ctx_save_o     (ctx_save),
     .ctx_restore_o  (ctx_restore),
     .ctx_clear_o    (ctx_clear),
@@ -1667,6 +1669,39 @@ module tb_pds_ctrl #(
     expected_irq = '0;
   endtask
 
+  // A START after done and a NEXT start at done must not wait for the ended
+  // kernel's JACC rows.
+  task automatic test_launch_stuck_jacc();
+    int unsigned starts;
+    write_ok(A_ENTRY0, 32'h0000_0100);
+    write_ok(A_ENTRY1, 32'h0000_0200);
+    starts = start_count;
+    write_expect(A_START, 32'h2, 4'hF, OKAY, "START slot 0 fresh");
+    jacc_stuck = 1'b1;
+    core_done();
+    write_expect(A_START, 32'h3, 4'hF, OKAY, "START slot 1 after done with JACC rows held");
+    check(start_count == starts + 2 && last_start_slot === 1'b1 && last_start_pc === 13'h0200,
+          $sformatf("START after done: count %0d slot %b pc %h", start_count - starts, last_start_slot,
+                    last_start_pc));
+    check(!jacc_stuck, "START after done did not flush JACC");
+
+    jacc_stuck = 1'b1;
+    write_expect(A_NEXT, 32'h2, 4'hF, OKAY, "NEXT slot 0");
+    core_done();
+    for (int i = 0; i < 40 && start_count == starts + 2; i++) @(negedge clk);
+    check(start_count == starts + 3 && last_start_slot === 1'b0 && last_start_pc === 13'h0100,
+          $sformatf("NEXT start at done with JACC rows held: count %0d slot %b", start_count - starts,
+                    last_start_slot));
+    check(!jacc_stuck, "NEXT start at done did not flush JACC");
+    read_expect(A_STATUS, {16'h0100, 12'h0, 4'b0001}, OKAY, "STATUS running slot 0 after the NEXT start");
+
+    core_done();
+    repeat (10) @(negedge clk);
+    write_ok(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    write_ok(A_ERR_STATUS, 32'hFFFF_FFFF);
+    expected_irq = '0;
+  endtask
+
   // Random page traffic against the model, with live flags changing and
   // commits of the running slot.
   task automatic test_page_random();
@@ -2040,6 +2075,11 @@ module tb_pds_ctrl #(
   end
 
   // DRAIN STRETCH
+  // jacc_stuck stands for rows of an ended kernel that wait for a readout
+  // that never comes, so JACC goes idle only when the launch flushes it.
+  logic jacc_stuck = 1'b0;
+  logic stop_seen  = 1'b0;
+
   // csr_quiet and jacc_idle drop at the stop and rise again after their own
   // delays, and stay high under the hold, as the units guarantee.
   always @(posedge clk) begin
@@ -2056,8 +2096,17 @@ module tb_pds_ctrl #(
         if (quiet_left > 0) quiet_left--;
         if (jacc_left > 0) jacc_left--;
       end
+      if (run.preempted) begin
+        stop_seen = 1'b1;
+      end else if (run.start) begin
+        stop_seen = 1'b0;
+      end
+      if (jacc_flush) begin
+        check(!stop_seen, "JACC flushed during a switch, where its rows must be kept");
+        jacc_stuck = 1'b0;
+      end
       csr_quiet <= quiet_left == 0;
-      jacc_idle <= jacc_left == 0;
+      jacc_idle <= jacc_left == 0 && !jacc_stuck;
       if (csr_quiet && jacc_idle) quiet_seen = 1'b1;
       if (ctx_save) begin
         check(quiet_seen && csr_quiet && jacc_idle,
@@ -2334,6 +2383,7 @@ module tb_pds_ctrl #(
     test_page_registers();
     test_page_arm_withdraw();
     test_next();
+    test_launch_stuck_jacc();
     test_page_random();
     test_switch();
     test_switch_halt_bank();
