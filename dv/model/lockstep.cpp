@@ -311,7 +311,20 @@ bool Lockstep::match(Record& rec, const Event& ev) {
       // A sticky OR from one of the bundle's FP ops: the value holds that
       // op's flags and what was seen before, and nothing that cannot have
       // landed yet.
-      if (rec.flags.empty()) return fail(&rec, "FP status", "no FP status change", hex(value));
+      // Flags pending at a stop land after the resume under the tag of the
+      // bundle whose issue is their write point, because the op's own tag is
+      // not kept across the switch.
+      if (rec.flags.empty()) {
+        uint32_t landing = model_.fp_flags_landing(rec.bundle + 1);
+        uint32_t upper = model_.fp_status_upper(rec.bundle + 1);
+        uint32_t floor = landing | (fp_seen_ & upper);
+        if (landing == 0) return fail(&rec, "FP status", "no FP status change", hex(value));
+        if ((value & floor) != floor || (value & ~upper) != 0) {
+          return fail(&rec, "FP status", "between " + hex(floor) + " and " + hex(upper), hex(value));
+        }
+        fp_seen_ = value;
+        return true;
+      }
       bool ok = false;
       uint32_t lower = 0, upper = 0;
       for (const auto& f : rec.flags) {

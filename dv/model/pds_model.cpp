@@ -1937,6 +1937,13 @@ uint32_t Model::fp_status_upper(uint64_t bundle) const {
   return value;
 }
 
+uint32_t Model::fp_flags_landing(uint64_t bundle) const {
+  uint32_t value = 0;
+  for (const FlagEvent& e : flag_events_)
+    if (!e.replace && e.lands == bundle) value |= e.value;
+  return value;
+}
+
 // An OR landing at the same bundle as a cfg write comes after it, because
 // the write acts in its issue bundle and the OR at the write point. Only a
 // kernel's start or resume goes after the ORs landing with it.

@@ -349,6 +349,7 @@ class Model {
   // replacing write.
   uint32_t fp_status_landed(uint64_t bundle) const;
   uint32_t fp_status_upper(uint64_t bundle) const;
+  uint32_t fp_flags_landing(uint64_t bundle) const;  // ORs whose write point is that bundle
 
   // Performs every accepted descriptor still held (DMA runs on after done).
   void complete_dma();
