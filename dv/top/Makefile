@@ -71,23 +71,12 @@ RUNS := main_path:1 \
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
-# Seed 8 of preempt_walk_gathers stops a JACC-mode walk with a one-column
-# gather running, and the switch never reaches the other kernel's first
-# bundle. The core answers PREEMPT only after the save of the scalar-register
-# row, so no host byte write in element_hold_context can meet that save.
-# The walk_left tests launch a kernel after one that ended, was aborted or
-# was stopped with a JACC-mode walk still sending rows, and the launch never
-# reaches the next kernel's first bundle. In dma_quiesce_writes, write
-# bursts start after the response of the write that sets DMA_CTRL.QUIESCE.
-# The three status tests fail because FP flags and the JACC no-block bit reach
-# their status in a fixed cycle after issue, not at the write point counted in
-# bundles, when a vsync holds issue or a preemption stops it. For the same
-# reason the saved image of the four preemption runs after them holds the
-# flags in the FP status instead of among the pending flags.
-KNOWN_ISSUES := preempt_walk_gathers:8 element_hold_context \
-                walk_left_start_done walk_left_start_abort walk_left_next walk_left_preempt \
-                dma_quiesce_writes fp_status_hold jacc_status_hold fp_status_preempt \
-                preempt_sweep:1 preempt_gather:1 switch_pingpong:1 preempt_random:1
+# Seed 8 of preempt_walk_gathers and walk_left_preempt stop a kernel whose
+# JACC-mode walk ran ahead of its readout, and the switch drain, which would
+# never end, passes the switch checker's bound. The core answers PREEMPT only
+# after the save of the scalar-register row, so no host byte write in
+# element_hold_context can meet that save.
+KNOWN_ISSUES := preempt_walk_gathers:8 element_hold_context walk_left_preempt
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
