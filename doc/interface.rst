@@ -2027,12 +2027,13 @@ carry and the loop state. In either case the slot's armed page is then applied
 and its first bundle is fetched. Scalar, vector and predicate registers are
 undefined at a fresh start, as after reset.
 
-A start at ``done``, by ``START`` or after an abort does not wait for the
-kernel that ended. Its JACC rows that have not been added into a bank are
-dropped, together with its queued ``jacc.row`` and ``jacc.swap`` ops, because
-the launch then clears JACC or restores it from an image. Its CSR walk sends
-no further row. A switch to the slot queued in
-``NEXT`` clears ``NEXT``. The switch takes at most 256 cycles from the
+A launch that is not a switch (a ``START``, also after an abort, or the start
+of the queued slot at ``done``) does not wait for the kernel that ended. Its
+JACC rows that have not been added into a bank are dropped, together with its
+queued ``jacc.row`` and ``jacc.swap`` ops, because the launch then clears JACC
+or restores it from an image. Its CSR walk sends no further row.
+
+A switch to the slot queued in ``NEXT`` clears ``NEXT``. The switch takes at most 256 cycles from the
 ``PREEMPT`` write to the other kernel's first bundle issuing. DMA keeps
 running throughout, and its descriptors keep their windows.
 
