@@ -172,6 +172,7 @@ module pds_top
   logic              csr_quiet;
   logic              jacc_idle;
   logic              jacc_flush;
+  logic              jacc_rewind;
   logic              ctx_save;
   logic              ctx_restore;
   logic              ctx_clear;
@@ -238,6 +239,7 @@ module pds_top
     .jacc_idle_i    (jacc_idle),
     .switch_hold_o  (switch_hold),
     .jacc_flush_o   (jacc_flush),
+    .jacc_rewind_o  (jacc_rewind),
     .ctx_save_o     (ctx_save),
     .ctx_restore_o  (ctx_restore),
     .ctx_clear_o    (ctx_clear),
@@ -397,6 +399,7 @@ module pds_top
     .ctx_req_i      (ctx_req),
     .ctx_rdata_o    (ctx_rdata_jacc),
     .flush_i        (jacc_flush),
+    .rewind_i       (jacc_rewind),
     .idle_o         (jacc_idle)
   );
 

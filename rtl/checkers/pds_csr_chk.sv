@@ -38,6 +38,7 @@ module pds_csr_chk
   input logic                   jrow_ready,
   input logic [JROW_W-1:0]      jrow_row,
   input logic                   jrow_block_end,
+  input logic                   jrow_dropped,
   input logic [POS_W-1:0]       blocks,
 
   // QUEUES
@@ -136,6 +137,7 @@ module pds_csr_chk
   logic                  jump_q;     // positions may jump: mode write, reset or restore
   logic                  ctx_load_q;
   logic                  jrow_fire_q;
+  logic                  jrow_dropped_q;
   logic                  jacc_q;
 
   always_ff @(posedge clk_i) begin
@@ -146,6 +148,7 @@ module pds_csr_chk
     jump_q      <= clear || ctx_load || !rst_ni;
     ctx_load_q  <= ctx_load;
     jrow_fire_q <= jrow_valid && jrow_ready;
+    jrow_dropped_q <= jrow_dropped;
     jacc_q      <= jacc;
   end
 
@@ -168,13 +171,19 @@ module pds_csr_chk
 
   a_jacc_pos_step: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    !jump_q && jacc_q |-> pos[1] == pos_q[1] + POS_W'(jrow_fire_q)
+    !jump_q && jacc_q && !jrow_dropped_q |-> pos[1] == pos_q[1] + POS_W'(jrow_fire_q)
   ) else $error("JACC row count does not follow the rows sent");
+
+  // JACC holds at most three rows, so a drop takes the count back by that many at most.
+  a_jacc_pos_rewind: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    !jump_q && jacc_q && jrow_dropped_q |-> pos[1] <= pos_q[1] && pos_q[1] - pos[1] <= POS_W'(3)
+  ) else $error("JACC row count %0d after a drop from %0d", pos[1], pos_q[1]);
 
   a_block_gate: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
     jacc |-> pos[2] <= blocks
-  ) else $error("row number %0d handed out before its block end was sent (%0d)", pos[2], blocks);
+  ) else $error("row number %0d handed out before its block end was added into a bank (%0d)", pos[2], blocks);
 
   // EACH NONZERO ONCE, IN ROW ORDER
   // Only the last chunk of a walk may be short, so the lanes handed out by a
@@ -405,6 +414,7 @@ bind pds_csr pds_csr_chk #(
   .jrow_ready     (jrow.ready),
   .jrow_row       (jrow.row),
   .jrow_block_end (jrow.block_end),
+  .jrow_dropped   (jrow.dropped),
   .blocks         (blocks),
   .idx_pop        (idx_pop_i),
   .idx_ready      (idx_ready_o),

@@ -10,17 +10,27 @@ interface pds_jrow_if;
   logic [ROW_W-1:0] row;        // bits 16i+15:16i hold Ji, bits 159:144 hold r
   logic             block_end;  // last row of a non-empty CSR row
 
+  // BANK ADDS
+  // JACC answers every walk row it took with an add into a bank, in order,
+  // unless a switch drops it first. A drop takes every walk row not yet added.
+  logic             added;
+  logic             dropped;
+
   modport csr (
     output valid,
     output row,
     output block_end,
-    input  ready
+    input  ready,
+    input  added,
+    input  dropped
   );
 
   modport jacc (
     input  valid,
     input  row,
     input  block_end,
-    output ready
+    output ready,
+    output added,
+    output dropped
   );
 endinterface

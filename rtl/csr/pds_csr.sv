@@ -239,6 +239,8 @@ module pds_csr
     .jrow_ready_i     (1'b0),
     .jrow_row_o       (idx_jrow_row),
     .jrow_block_end_o (idx_jrow_end),
+    .jrow_added_i     (1'b0),
+    .jrow_dropped_i   (1'b0),
     .blocks_o         (idx_blocks),
     .blocks_i         ('0)
   );
@@ -280,6 +282,8 @@ module pds_csr
     .jrow_ready_i     (jrow.ready && !hold_i),
     .jrow_row_o       (jrow.row),
     .jrow_block_end_o (jrow.block_end),
+    .jrow_added_i     (jrow.added),
+    .jrow_dropped_i   (jrow.dropped),
     .blocks_o         (blocks),
     .blocks_i         ('0)
   );
@@ -321,6 +325,8 @@ module pds_csr
     .jrow_ready_i     (1'b0),
     .jrow_row_o       (row_jrow_row),
     .jrow_block_end_o (row_jrow_end),
+    .jrow_added_i     (1'b0),
+    .jrow_dropped_i   (1'b0),
     .blocks_o         (row_blocks),
     .blocks_i         (blocks)
   );

@@ -49,7 +49,9 @@ module pds_csr_cursor
   input  logic                jrow_ready_i,
   output logic [JROW_W-1:0]   jrow_row_o,
   output logic                jrow_block_end_o,
-  output logic [POS_W-1:0]    blocks_o,
+  input  logic                jrow_added_i,     // JACC added the oldest walk row in flight into a bank
+  input  logic                jrow_dropped_i,   // JACC dropped every walk row in flight
+  output logic [POS_W-1:0]    blocks_o,         // block ends added into a bank
   input  logic [POS_W-1:0]    blocks_i
 );
 
@@ -307,6 +309,7 @@ module pds_csr_cursor
   assign advance = spmv && head_valid && (!finish || (q_in_ready && data_ok));
 
   // JACC SENDER (value queue) AND BLOCK ENDS (row-number queue)
+  logic                 sent_ready;
   logic                 jacc_run;
   logic                 jrow_words_ok;
   logic                 block_end;
@@ -319,7 +322,7 @@ module pds_csr_cursor
   assign jrow_cross    = (jrow_off_q > JOFF_W'(LINE_BYTES / 4 - JROW_BYTES / 4));
   assign jrow_words_ok = data_ready_q && (words_count >= (jrow_cross ? WCNT_W'(2) : WCNT_W'(1)));
   assign jrow_valid_o  = (KIND == QUEUE_VALUE) && jacc_run && head_valid && head.has_row
-                         && jrow_words_ok;
+                         && jrow_words_ok && sent_ready;
   assign jrow_row_o    = window[32 * int'(jrow_off_q) +: JROW_W];
   assign jrow_block_end_o = block_end;
   assign jrow_fire     = jrow_valid_o && jrow_ready_i;
@@ -450,6 +453,73 @@ module pds_csr_cursor
     end
   end
 
+  // ROWS IN FLIGHT TO JACC
+  // Each row sent keeps the position it was sent from until JACC adds it into
+  // a bank. When JACC drops the rows in flight, the position goes back to that
+  // of the oldest, so the saved position counts added rows only. Rows still in
+  // flight at a mode write belong to the old walk and are skipped by count.
+  typedef struct packed {
+    logic [ROWN_W-1:0] row;
+    logic [POS_W-1:0]  pos;
+    logic [POS_W-1:0]  blocks;
+  } restart_t;
+
+  localparam int unsigned SENT_DEPTH = 4;   // JACC holds at most three rows
+  localparam int unsigned SENT_CNT_W = $clog2(SENT_DEPTH + 1);
+
+  restart_t              sent_in;
+  restart_t              sent_head;
+  logic                  sent_valid;
+  logic                  sent_pop;
+  logic                  sent_flush;
+  logic [SENT_CNT_W-1:0] sent_count;
+  logic [SENT_CNT_W-1:0] stale_q;
+  logic                  rewind;
+
+  assign sent_in.row    = row_q;
+  assign sent_in.pos    = pos_q;
+  assign sent_in.blocks = blocks_q;
+  assign sent_pop       = jrow_added_i && stale_q == '0;
+  assign sent_flush     = clear_i || ctx_load_i || jrow_dropped_i;
+  assign rewind         = (KIND == QUEUE_VALUE) && jrow_dropped_i && sent_valid;
+
+  if (KIND == QUEUE_VALUE) begin : g_sent
+    pds_fifo #(
+      .WIDTH ($bits(restart_t)),
+      .DEPTH (SENT_DEPTH)
+    ) u_sent (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (sent_flush),
+      .in_valid_i  (jrow_fire),
+      .in_ready_o  (sent_ready),
+      .in_data_i   (sent_in),
+      .out_valid_o (sent_valid),
+      .out_ready_i (sent_pop),
+      .out_data_o  (sent_head),
+      .count_o     (sent_count)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || ctx_load_i || jrow_dropped_i) begin
+        stale_q <= '0;
+      end else if (clear_i) begin
+        stale_q <= stale_q + sent_count - SENT_CNT_W'(jrow_added_i);
+      end else if (jrow_added_i && stale_q != '0) begin
+        stale_q <= stale_q - SENT_CNT_W'(1);
+      end
+    end
+  end else begin : g_no_sent
+    assign sent_ready = 1'b1;
+    assign sent_valid = 1'b0;
+    assign sent_head  = '0;
+    assign sent_count = '0;
+    assign stale_q    = '0;
+
+    logic unused;
+    assign unused = ^{sent_in, sent_pop, sent_flush, jrow_added_i, jrow_dropped_i};
+  end
+
   // POSITION AND RESTART ROW
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
@@ -458,6 +528,9 @@ module pds_csr_cursor
     end else if (ctx_load_i) begin
       pos_q    <= ctx_i.pos;
       blocks_q <= ctx_i.blocks;
+    end else if (rewind) begin
+      pos_q    <= sent_head.pos;
+      blocks_q <= sent_head.blocks;
     end else begin
       if (q_pop || (jrow_fire && KIND == QUEUE_VALUE)) begin
         pos_q <= pos_q + POS_W'(1);
@@ -490,6 +563,8 @@ module pds_csr_cursor
   always_ff @(posedge clk_i) begin
     if (ctx_load_i) begin
       row_q <= ctx_i.row;
+    end else if (rewind) begin
+      row_q <= sent_head.row;
     end else if (go_i && fresh_q) begin
       row_q <= first_i;
     end else if (q_pop) begin
@@ -518,6 +593,6 @@ module pds_csr_cursor
 
   assign done_o        = done_q;
   assign pos_o         = pos_q;
-  assign blocks_o      = blocks_q;
+  assign blocks_o      = sent_valid ? sent_head.blocks : blocks_q;
 
 endmodule

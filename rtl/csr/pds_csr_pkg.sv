@@ -110,7 +110,7 @@ package pds_csr_pkg;
     logic              fresh;          // 66, no walk has run since the mode write
     logic              base_known;     // 65
     logic [NZ_W-1:0]   base;           // 64:48, row_ptr[FIRST]
-    logic [POS_W-1:0]  blocks;         // 47:32, JACC block ends sent (value cursor)
+    logic [POS_W-1:0]  blocks;         // 47:32, JACC block ends added into a bank (value cursor)
     logic [ROWN_W-1:0] row;            // 31:16, row where the next entry starts
     logic [POS_W-1:0]  pos;            // 15:0
   } cursor_ctx_t;

@@ -48,6 +48,7 @@ module pds_ctrl
   input  logic                   jacc_idle_i,
   output logic                   switch_hold_o,
   output logic                   jacc_flush_o,
+  output logic                   jacc_rewind_o,
 
   // CONTEXT ENGINE
   output logic                   ctx_save_o,
@@ -294,6 +295,7 @@ module pds_ctrl
     .jacc_idle_i    (jacc_idle_i),
     .switch_hold_o  (switch_hold_o),
     .jacc_flush_o   (jacc_flush_o),
+    .jacc_rewind_o  (jacc_rewind_o),
     .ctx_save_o     (ctx_save_o),
     .ctx_restore_o  (ctx_restore_o),
     .ctx_clear_o    (ctx_clear_o),

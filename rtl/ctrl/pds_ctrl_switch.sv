@@ -41,6 +41,7 @@ module pds_ctrl_switch
   input  logic                   jacc_idle_i,
   output logic                   switch_hold_o,
   output logic                   jacc_flush_o,     // drop the rows that have not reached a bank
+  output logic                   jacc_rewind_o,    // drop held walk rows, to be refetched on resume
 
   // CONTEXT ENGINE
   output logic                   ctx_save_o,
@@ -227,6 +228,7 @@ module pds_ctrl_switch
   // A launch that is not a switch clears or restores JACC next, so the rows of
   // the ended kernel are dropped. They may wait on a readout that never comes.
   assign jacc_flush_o   = state_q == SW_DRAIN && !switch_q;
+  assign jacc_rewind_o  = state_q == SW_DRAIN && switch_q;
 
   assign ctx_save_o     = state_q == SW_SAVE && !issued_q;
   assign ctx_restore_o  = state_q == SW_LOAD && !issued_q && resume_q;

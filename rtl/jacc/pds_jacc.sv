@@ -13,6 +13,7 @@ module pds_jacc
   input  ctx_req_t           ctx_req_i,
   output ctx_row_t           ctx_rdata_o,
   input  logic               flush_i,   // launch after an end or abort, rows and queued ops dropped
+  input  logic               rewind_i,  // switch drain, walk rows held for a closed bank dropped
   output logic               idle_o     // no row or op in the pipeline and the banks hold plain sums
 );
 
@@ -182,6 +183,7 @@ module pds_jacc
   // The queued ALU ops go first. A kernel does not feed jacc.row during a walk, so the
   // order between the two sources only matters for jacc.swap.
   logic             advance;
+  logic             rewind;
   logic             take_alu;
   logic             take_csr;
   logic             accept;
@@ -228,6 +230,10 @@ module pds_jacc
       open_bank_q <= ctl_in.open_bank;
       open_rows_q <= ctl_in.open_rows;
       open_walk_q <= ctl_in.open_walk;
+    end else if (rewind) begin
+      open_bank_q <= align_q.bank;
+      open_rows_q <= align_q.was_rows;
+      open_walk_q <= align_q.was_walk;
     end else if (accept) begin
       if (entry_end) begin
         open_bank_q <= !open_bank_q;
@@ -253,6 +259,9 @@ module pds_jacc
     logic               block_end;
     logic               bank;
     logic [ENTRIES-1:0] nonfinite;
+    logic               walk;        // from the CSR walk
+    logic [ROWS_W-1:0]  was_rows;    // open block before the row was taken
+    logic               was_walk;
   } stage_t;
 
   stage_t           in_q;
@@ -265,8 +274,19 @@ module pds_jacc
   assign hold    = align_q.valid && closed_q[align_q.bank];
   assign advance = !hold;
 
+  // REWIND
+  // A held pipeline that carries walk rows only is emptied during a switch
+  // drain, and the open bank goes back to its state before the oldest of them.
+  // The walk refetches those rows on resume. Rows from the ALU slot cannot be
+  // refetched, so a pipeline that holds one is left to drain.
+  logic walk_only;
+
+  assign walk_only = !alu_valid && (!in_q.valid || in_q.walk) && (!mul_q.valid || mul_q.walk)
+                     && align_q.walk;
+  assign rewind    = rewind_i && hold && walk_only;
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i) begin
+    if (!rst_ni || flush_i || rewind) begin
       in_q    <= '0;
       mul_q   <= '0;
       align_q <= '0;
@@ -275,10 +295,16 @@ module pds_jacc
       in_q.block_end <= entry_end;
       in_q.bank      <= open_bank_q;
       in_q.nonfinite <= entry_nonfinite;
+      in_q.walk      <= take_csr;
+      in_q.was_rows  <= open_rows_q;
+      in_q.was_walk  <= open_walk_q;
       mul_q          <= in_q;
       align_q        <= mul_q;
     end
   end
+
+  assign rows.added   = add && align_q.walk;
+  assign rows.dropped = rewind;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
