@@ -22,7 +22,7 @@ FP16_MIN_SUB = 0x0001
 # Program kinds, as in the testbench
 (K_ROW, K_SWAP, K_RD, K_SHAPE, K_STATUS_WR, K_STATUS_CHK, K_WALK, K_WAIT_WALK,
  K_RESET, K_CHECK_HOLD, K_MARK_START, K_MARK_END, K_CHECK_OPEN, K_CTX) = range(1, 15)
-CTX_SAVE, CTX_CLEAR, CTX_RESTORE, CTX_FLUSH = range(4)
+CTX_SAVE, CTX_CLEAR, CTX_RESTORE, CTX_FLUSH, CTX_SWITCH = range(5)
 K_END = 0xF
 
 PROG_FIELDS = [("kind", 4), ("gap", 8), ("part", 4), ("rmode", 4), ("elem", 16), ("group", 16),
@@ -316,10 +316,15 @@ class Program:
 
     # A switch leaves the architectural state alone: a save keeps a copy of the model, a
     # clear starts a fresh kernel and a restore brings the saved kernel back.
-    def ctx_save(self, image):
+    def ctx_save(self, image, part=CTX_SAVE):
         self.images[image] = copy.deepcopy(self.model)
         control = self.model.shape | int(self.model.no_block) << 2 | int(self.model.overflow) << 3
-        self.op(K_CTX, part=CTX_SAVE, group=image, count=self.model.open.rows, data=control)
+        self.op(K_CTX, part=part, group=image, count=self.model.open.rows, data=control)
+
+    # The save of a switch, which drops the walk rows held in the row pipeline. The walk
+    # sends them again after the restore, so the model keeps them.
+    def ctx_switch_save(self, image):
+        self.ctx_save(image, CTX_SWITCH)
 
     def ctx_clear(self):
         checks = self.model.rounding_checks
@@ -731,6 +736,38 @@ def scenario_launch_flush(p):
     p.shape(0)
 
 
+def scenario_switch_rewind(p):
+    """Switches while a walk runs ahead of its readout. The readout register and both banks
+    hold blocks, and walk rows wait in the row pipeline for a closed bank. The save drops
+    them and the walk sends them again after the restore, so every block must read as in a
+    run without the switch."""
+    rng = p.rng
+    for rounds in range(8):
+        p.shape(rng.randrange(4))
+        if rounds % 2:
+            p.block(random_rows(rng, rng.randrange(1, 4)))
+        blocks = [random_rows(rng, rng.randrange(1, 9)) for _ in range(3)]
+        blocks += [random_rows(rng, rng.randrange(2, 9)) for _ in range(rng.randrange(2, 6))]
+        p.walk(blocks)
+        p.op(K_CHECK_HOLD, gap=80)
+        p.ctx_switch_save(2)
+        p.ctx_clear()
+        # the other kernel runs without a walk, as the row source stays held until the restore
+        p.block(random_rows(rng, rng.randrange(1, 6)))
+        p.read_block()
+        p.ctx_restore(2)
+        if rounds % 4 == 3:
+            p.op(K_CHECK_HOLD, gap=80)
+            p.ctx_switch_save(2)
+            p.ctx_clear()
+            p.ctx_restore(2)
+        while p.model.closed:
+            p.read_block()
+        p.check_status()
+        p.write_status(0)
+    p.shape(0)
+
+
 def scenario_long(p):
     """A full 65536-row block of the largest products, then one row too many."""
     biggest = [FP16_MAX] * ENTRIES
@@ -797,6 +834,7 @@ def main():
         scenario_context(p, 4)
         scenario_fresh_after_save(p)
         scenario_launch_flush(p)
+        scenario_switch_rewind(p)
         scenario_random_alu(p, 30)
         p.check_status()
         scenario_reset_shape(p)

@@ -59,7 +59,7 @@ module tb_pds_jacc;
   localparam logic [3:0] K_MARK_START = 4'd11;
   localparam logic [3:0] K_MARK_END   = 4'd12;
   localparam logic [3:0] K_CHECK_OPEN = 4'd13;
-  localparam logic [3:0] K_CTX        = 4'd14;   // part 0 save, 1 clear, 2 restore, 3 launch flush; group is the image
+  localparam logic [3:0] K_CTX        = 4'd14;   // part 0 save, 1 clear, 2 restore, 3 launch flush, 4 switch save; group is the image
   localparam logic [3:0] K_END        = 4'hF;
 
   prog_t   prog_mem   [MAX_OPS];
@@ -87,6 +87,7 @@ module tb_pds_jacc;
   ctx_row_t ctx_rdata;
   logic     idle;
   logic     flush = 1'b0;
+  logic     rewind = 1'b0;
 
   pds_jacc u_dut (
     .clk_i  (clk),
@@ -99,6 +100,7 @@ module tb_pds_jacc;
     .ctx_req_i   (ctx_req),
     .ctx_rdata_o (ctx_rdata),
     .flush_i     (flush),
+    .rewind_i    (rewind),
     .idle_o      (idle)
   );
 
@@ -153,6 +155,10 @@ module tb_pds_jacc;
   int unsigned ctx_clears;
   int unsigned ctx_restores;
   int unsigned ctx_flushes;
+  int unsigned ctx_rewinds;
+  int unsigned walk_in_flight;   // walk rows taken and not yet added into a bank
+  int unsigned rows_dropped;
+  logic        save_dropped;
   logic [511:0] group_data  [MAX_GROUPS][4];
   logic         group_known [MAX_GROUPS][4];
 
@@ -185,6 +191,7 @@ module tb_pds_jacc;
     cfg.wr_en     <= 1'b0;
     ctx_req       <= '0;
     flush         <= 1'b0;
+    rewind        <= 1'b0;
   endtask
 
   task automatic check_result();
@@ -257,6 +264,32 @@ module tb_pds_jacc;
     ctx_rd_row[1] = ctx_rd_row[0];
 
     csr_taken = rst_n && rows.valid && rows.ready;
+
+    // walk rows in flight, and their refetch after a drop
+    if (rst_n && !in_reset) begin
+      if (rows.added) begin
+        if (walk_in_flight == 0) begin
+          fail("walk row added with none in flight");
+        end else begin
+          walk_in_flight--;
+        end
+      end
+      if (rows.dropped) begin
+        if (!(prog_mem[pc].kind == K_CTX && prog_mem[pc].part == 4'd4)) begin
+          fail("walk rows dropped outside a switch save");
+        end
+        if (walk_in_flight == 0) fail("walk rows dropped with none in flight");
+        if (walk_left == 0) csr_gap_left = 32'(csr_mem[csr_next - walk_in_flight].gap);
+        csr_next       = csr_next - walk_in_flight;
+        walk_left      = walk_left + walk_in_flight;
+        mark_rows      = mark_rows - walk_in_flight;
+        rows_dropped   = rows_dropped + walk_in_flight;
+        walk_in_flight = 0;
+        save_dropped   = 1'b1;
+      end
+    end
+    if (!rst_n || flush) walk_in_flight = 0;
+    if (csr_taken) walk_in_flight++;
     if (rst_n && rows.valid && !rows.ready) begin
       hold_cycles++;
       hold_total++;
@@ -346,12 +379,21 @@ module tb_pds_jacc;
           K_CTX: begin
             ctx_slot = int'(cur.group) % IMAGES;
             case (cur.part)
-              4'd0: begin
+              // A switch save asks JACC to drop held walk rows until it is idle, and
+              // must see them dropped.
+              4'd0, 4'd4: begin
                 csr_held = 1'b1;
                 if (!ctx_active && pending.size() == 0 && !op.rd_valid && !op.row_valid && !op.swap_valid
                     && !cfg.wr_en && !rows.valid && idle) begin
+                  if (cur.part == 4'd4) begin
+                    if (!save_dropped) fail("switch save found no walk row to drop");
+                    ctx_rewinds++;
+                  end
                   ctx_active = 1'b1;
                   ctx_step   = 0;
+                end
+                if (!ctx_active && cur.part == 4'd4) begin
+                  rewind <= 1'b1;
                 end
                 if (ctx_active) begin
                   if (ctx_step < CTX_ROWS) begin
@@ -376,7 +418,8 @@ module tb_pds_jacc;
                                      saved.open_rows, saved.shape, saved.overflow, saved.no_block,
                                      cur.count, cur.data[1:0], cur.data[3], cur.data[2]));
                     end
-                    ctx_active = 1'b0;
+                    ctx_active   = 1'b0;
+                    save_dropped = 1'b0;
                     ctx_saves++;
                     issue = 1'b1;
                   end
@@ -542,6 +585,10 @@ module tb_pds_jacc;
     ctx_clears = 0;
     ctx_restores = 0;
     ctx_flushes = 0;
+    ctx_rewinds = 0;
+    walk_in_flight = 0;
+    rows_dropped = 0;
+    save_dropped = 1'b0;
     ctx_req = '0;
     for (int group = 0; group < MAX_GROUPS; group++) begin
       for (int part = 0; part < 4; part++) begin
@@ -582,8 +629,8 @@ module tb_pds_jacc;
     repeat (8) @(posedge clk);
     $display("tb_pds_jacc %s: %0d records, %0d ALU rows, %0d CSR rows, %0d readouts (%0d no-block, %0d in order groups, %0d undefined skipped), row input held %0d cycles, %0d open-bank checks",
              dir, pc, rows_fed, csr_next, readouts, no_block_reads, group_reads, skipped, hold_total, open_checks);
-    $display("tb_pds_jacc %s: %0d context saves, %0d clears, %0d restores, %0d launch flushes", dir, ctx_saves,
-             ctx_clears, ctx_restores, ctx_flushes);
+    $display("tb_pds_jacc %s: %0d context saves, %0d clears, %0d restores, %0d launch flushes, %0d switch saves dropping %0d walk rows",
+             dir, ctx_saves, ctx_clears, ctx_restores, ctx_flushes, ctx_rewinds, rows_dropped);
     if (errors == 0 && readouts != 0) begin
       $display("PASS");
     end else begin
