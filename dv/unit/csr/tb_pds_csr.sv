@@ -364,6 +364,25 @@ module tb_pds_csr;
   int unsigned resumes_done;
   int unsigned jblocks_taken;
   int unsigned irq_count;
+
+  // JACC MODEL
+  // A row taken is added into a bank three or more cycles later, in order, and
+  // at most three rows are in flight. A switch may drop the rows in flight
+  // instead, and the walk must send them again. Rows of an earlier walk are
+  // still added but no longer counted.
+  typedef struct {
+    int unsigned walk_id;
+    bit          block_end;
+    longint      taken;
+  } flight_t;
+
+  flight_t     in_flight [$];
+  int unsigned walk_id;
+  int unsigned add_pace;           // add chance of the oldest row in flight, percent
+  int unsigned jblocks_added;
+  bit          drop_request;
+  int unsigned rows_dropped;
+  int unsigned switch_drops;
   longint      chunks_checked;
 
   // Walk scoreboard, from what the queues hand out. Nonzeros are counted once
@@ -390,9 +409,9 @@ module tb_pds_csr;
       expected = '{default: '0};
       expected.lanes[0] = 16'(ref_blocks[exp_pos[q]]);
       expected.mask     = 1;
-      if (exp_pos[q] >= jblocks_taken) begin
+      if (exp_pos[q] >= jblocks_added) begin
         errors++;
-        $error("row number %0d handed out before its block end was sent", exp_pos[q]);
+        $error("row number %0d handed out before its block end was added into a bank", exp_pos[q]);
       end
     end else begin
       expected = (q == 0) ? ref_idx[exp_pos[q]] : (q == 1) ? ref_val[exp_pos[q]] : ref_row[exp_pos[q]];
@@ -467,10 +486,35 @@ module tb_pds_csr;
       val_pop        = 1'b0;
       row_pop        = 1'b0;
       jrow.ready     = 1'b0;
+      jrow.added     = 1'b0;
+      jrow.dropped   = 1'b0;
+      in_flight.delete();
+      drop_request   = 1'b0;
       resume         = 1'b0;
       check_pending  = '{default: 1'b0};
     end else begin
       drive_memory();
+
+      jrow.added   = 1'b0;
+      jrow.dropped = 1'b0;
+      if (drop_request) begin
+        drop_request = 1'b0;
+        jrow.dropped = 1'b1;
+        foreach (in_flight[k]) begin
+          if (in_flight[k].walk_id == walk_id) begin
+            jrows_taken--;
+            jblocks_taken -= int'(in_flight[k].block_end);
+            rows_dropped++;
+          end
+        end
+        in_flight.delete();
+      end else if (in_flight.size() != 0 && cycle - in_flight[0].taken >= 3 && chance(add_pace)) begin
+        jrow.added = 1'b1;
+        if (in_flight[0].walk_id == walk_id) begin
+          jblocks_added += int'(in_flight[0].block_end);
+        end
+        void'(in_flight.pop_front());
+      end
 
       if (irq_error) begin
         irq_count++;
@@ -489,7 +533,7 @@ module tb_pds_csr;
       if (scribbling) begin
         scribble();
       end
-      jrow.ready = checking_q && chance(jrow_pace);
+      jrow.ready = checking_q && chance(jrow_pace) && in_flight.size() < 3;
       // A resume drops every prefetched entry, and each queue refetches from
       // its own position, pops of the same cycle included.
       resume = checking_q && resumes_left > 0 && chance(1);
@@ -514,6 +558,7 @@ module tb_pds_csr;
         jblocks_taken += int'(jrow.block_end);
         last_jend = jrow.block_end;
         jrows_taken++;
+        in_flight.push_back('{walk_id: walk_id, block_end: jrow.block_end, taken: cycle});
       end
     end
   end
@@ -548,6 +593,8 @@ module tb_pds_csr;
     extra_pops    = '{default: 0};
     jrows_taken   = 0;
     jblocks_taken = 0;
+    jblocks_added = 0;
+    walk_id++;
     irq_count     = 0;
     lanes_out     = '{default: 0};
     row_ends_out  = 0;
@@ -667,6 +714,7 @@ module tb_pds_csr;
       pace[q] = chance(25) ? 100 : 5 + below(96);
     end
     jrow_pace = chance(40) ? 100 : 10 + below(91);
+    add_pace  = chance(50) ? 100 : 10 + below(91);
     grant_pct = chance(30) ? 100 : 20 + below(81);
     store_pct = chance(50) ? 0 : below(101);
   endtask
@@ -1099,22 +1147,42 @@ module tb_pds_csr;
     longint      reads_before;
     int unsigned expected_pos [3];
     int unsigned saved_resumes;
+    bit          stop_seen;
+    int unsigned saved_add_pace;
 
     saved_resumes = resumes_left;
     resumes_left  = 0;
     checking = 1'b0;
     repeat (2) @(negedge clk);
     hold = 1'b1;
+    // JACC often holds its rows for a closed bank when the switch comes.
+    saved_add_pace = add_pace;
+    if (walk.jacc && chance(70)) begin
+      add_pace = 0;
+    end
     // The stop for the switch usually comes a few cycles after the request,
     // and drops the lines still waiting for banks.
+    stop_seen = 1'b0;
     if (chance(80)) begin
       repeat (below(4)) @(negedge clk);
       stopped = 1'b1;
       @(negedge clk);
       stopped = 1'b0;
       stops_done++;
+      stop_seen = 1'b1;
     end
     wait_quiet(name);
+
+    // JACC drops its rows in flight after a stop, or else adds them
+    if (stop_seen && in_flight.size() != 0 && (add_pace == 0 || chance(50))) begin
+      drop_request = 1'b1;
+      switch_drops++;
+      repeat (2) @(negedge clk);
+    end
+    add_pace = saved_add_pace;
+    while (in_flight.size() != 0) begin
+      @(negedge clk);
+    end
 
     // no read while held
     reads_before = reads;
@@ -1251,6 +1319,7 @@ module tb_pds_csr;
     pace      = '{default: 100};
     resumes_left = 0;
     jrow_pace = 100;
+    add_pace  = 100;
     grant_pct = 100;
     store_pct = stores ? 100 : 0;
     start_walk();
@@ -1283,6 +1352,12 @@ module tb_pds_csr;
     hold           = 1'b0;
     stopped        = 1'b0;
     stops_done     = 0;
+    walk_id        = 0;
+    add_pace       = 100;
+    jblocks_added  = 0;
+    drop_request   = 1'b0;
+    rows_dropped   = 0;
+    switch_drops   = 0;
     switches_done  = 0;
     quiet_max      = 0;
     idle_checks    = 0;
@@ -1361,11 +1436,12 @@ module tb_pds_csr;
              walks_done, jacc_walks, error_walks, ahead_runs, resumes_done, chunks_checked, lanes_checked, reads);
     $display("tb_pds_csr: %0d context switches (%0d onto a cleared walk, %0d after another walk, %0d inside a row), quiet at most %0d cycles after a hold",
              switches_done, switch_clears, switch_disturbs, switch_mid_row, quiet_max);
+    $display("tb_pds_csr: %0d switches dropped %0d JACC rows in flight", switch_drops, rows_dropped);
     $display("tb_pds_csr: %0d bank words read, %0d bank refusals, %0d stops dropping lines, %0d fenced walks, %0d bytes written beside walks, %0d idle pop checks, %0d idle images",
              reads, line_waits, stops_done, fence_walks, scribbles, idle_checks, idle_images);
     if (walks_done < 100 || error_walks < 20 || jacc_walks < 20 || chunks_checked < 5000 || resumes_done < 20
         || switches_done < 2 * CONTEXT_WALKS || switch_clears < 4 || switch_disturbs < 4
-        || switch_mid_row < 4 || fence_walks < 8 || stops_done < 4 || scribbles < 1000 || idle_checks < 3 || idle_images < 9 || line_waits < 1000) begin
+        || switch_mid_row < 4 || switch_drops < 4 || fence_walks < 8 || stops_done < 4 || scribbles < 1000 || idle_checks < 3 || idle_images < 9 || line_waits < 1000) begin
       errors++;
       $error("traffic too thin to judge the CSR walk");
     end
