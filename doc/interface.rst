@@ -1452,10 +1452,11 @@ JACC mode
 
 Each CSR row is one JACC block and each nonzero is one JACC row. The engine
 sends the walk's JACC rows to JACC at up to one a cycle, marks the last row of
-each non-empty block as its block end, and pushes the block's row number into
-the row-number queue when that row is sent. Empty blocks send nothing and push
-nothing, so the kernel pops one row number (``csr.pop``) with each block's
-readout and places the block by it. After the walk has ended and every row
+each non-empty block as its block end, and queues the block's row number in
+the row-number queue. A row number can be popped once its block end has been
+added into a bank. Empty blocks send nothing and push nothing, so the kernel
+pops one row number (``csr.pop``) with each block's readout and places the
+block by it. After the walk has ended and every row
 number has been popped, ``csr.pop`` returns all ones. ``vgather.csr``,
 ``vscatter.csr`` and ``csr.val`` are undefined in JACC mode. The index and
 value queues count as ended in JACC mode, so a pop of them never waits.
@@ -1469,6 +1470,13 @@ In JACC mode the value-queue position counts the JACC rows sent, the
 row-number position counts the row numbers handed out, and the index position
 stays 0. A mode write during a JACC-mode walk stops the row stream between
 two rows. Rows already sent stay in JACC.
+
+A switch can find walk rows that JACC has taken but not yet added into a
+bank, because the bank they belong to is still closed. These rows are
+dropped in the drain, the open bank returns to its state before the oldest
+of them, and the value-queue position, block-end count and restart row return
+to that row. The resumed walk sends them again, so the saved image counts
+only rows added into a bank.
 
 Line reads
 ^^^^^^^^^^
@@ -1515,7 +1523,8 @@ Restart
 
 The walk restarts exactly, mid-row included, from this state: the position of
 each queue, the row where the next entry of each queue starts, the value of
-``row_ptr[FIRST]`` and, in JACC mode, the number of block ends sent. A restart
+``row_ptr[FIRST]`` and, in JACC mode, the number of block ends added into a
+bank. A restart
 drops every prefetched entry, and each queue fetches again from its own
 position. The walk counts as running until its queues have found the end
 again, and an error found a second time raises no second interrupt.
@@ -1964,11 +1973,13 @@ the next bundle boundary, also inside a loop and also when the next bundle is
 waiting on an interlock, because such a bundle has not issued. The core then
 lets every issued op finish (the slot pipelines, the gather and scatter
 scheduler and the JACC row input, while the CSR walk drops its lines and
-prefetched entries, see "CSR walk"), saves the running slot's context image
-into that slot's context area, and switches to the other slot. That slot
-resumes from its saved image when it has one, or else starts fresh at its
-entry PC. A fresh start sets every configuration group to its reset value and
-clears both JACC banks, the readout register, the INT16 accumulators, the ALU
+prefetched entries, see "CSR walk"). JACC walk rows held for a closed bank
+are dropped and refetched when the walk resumes ("CSR walk", "JACC mode").
+After the drain the core saves the running slot's context image into that
+slot's context area and switches to the other slot. The other slot resumes from its
+saved image when it has one, or else starts fresh at its entry PC. A fresh
+start sets every configuration group to its reset value and clears both JACC
+banks, the readout register, the INT16 accumulators, the ALU
 carry and the loop state. In either case the slot's armed page is then applied
 and its first bundle is fetched. Scalar, vector and predicate registers are
 undefined at a fresh start, as after reset.
@@ -2209,11 +2220,11 @@ then one 128-bit field per queue ``q`` (0 index, 1 value, 2 row number) at bit
      - walk active, JACC mode, sticky error
    * - queue field +15:0
      - entries handed out (for the value queue of a JACC-mode walk, rows
-       sent)
+       added into a bank)
    * - +31:16
      - row where the next entry starts
    * - +47:32
-     - JACC block ends sent (value queue only)
+     - JACC block ends added into a bank (value queue only)
    * - +64:48, +65
      - ``row_ptr[FIRST]`` and whether it has been read
    * - +66
