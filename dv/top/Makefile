@@ -63,7 +63,8 @@ RUNS := main_path:1 \
         stream_wide_fields:1 column_stores:1 ls_extension_offsets:1 odd_address_sums:1 \
         window_byte_merge:1 \
         gather_retire_interlock:1 gather_retire_interlock:2 preempt_sched_phases:1 preempt_sched_phases:2 \
-        perf_switch_drain:1 preempt_walk_gathers:8 preempt_walk_gathers:11 element_hold:1 element_hold_context:1
+        perf_switch_drain:1 preempt_walk_gathers:8 preempt_walk_gathers:11 element_hold:1 element_hold_context:1 \
+        walk_left_start_done:1 walk_left_start_abort:1 walk_left_next:1 walk_left_preempt:1
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
