@@ -174,6 +174,8 @@ module pds_csr_cursor_fv
     .pos_o            (pos),
     .jrow_valid_o     (jrow_valid),
     .jrow_ready_i     (1'b0),
+    .jrow_added_i     (1'b0),
+    .jrow_dropped_i   (1'b0),
     .jrow_row_o       (jrow_row),
     .jrow_block_end_o (jrow_end),
     .blocks_o         (blocks),

@@ -13,6 +13,7 @@ module pds_csr_fv
   input  logic [VM_BANKS-1:0]    bank_free_i,   // banks the higher clients leave free
   input  logic [2:0]             pop_i,
   input  logic                   jrow_ready_i,
+  input  logic                   jrow_add_i,    // JACC adds its oldest row in flight
 
   // DESCRIPTOR AND ROW_PTR WORD, held by assumption
   input  logic [4:0]             rp_base_c,
@@ -148,6 +149,20 @@ module pds_csr_fv
   assign load.data     = '0;
 
   assign jrow.ready = jrow_ready_i;
+
+  // JACC adds the rows taken in order, any number of cycles later, and never drops them here.
+  logic [2:0] in_flight_q = '0;
+
+  assign jrow.added   = rst_n && jrow_add_i && in_flight_q != '0;
+  assign jrow.dropped = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 3'(jrow.valid && jrow.ready) - 3'(jrow.added);
+    end
+  end
   assign resume     = resume_i && started_q;
   assign pop        = pop_i;
 

@@ -15,6 +15,7 @@ module pds_csr_walk_fv
   input  logic                          rvalid_i,
   input  logic                          pop_i,
   input  logic                          jrow_ready_i,
+  input  logic                          jrow_add_i,    // JACC adds its oldest row in flight
   input  logic [63:0]                   walk_pace_i,   // free choices of the abstract row walkers
   input  logic [63:0]                   row_pace_i,
 
@@ -123,6 +124,19 @@ module pds_csr_walk_fv
   logic [JROW_W-1:0]        jrow_row;
   logic                     jrow_end;
   logic [POS_W-1:0]         blocks;
+  logic                     jrow_added;
+  logic [2:0]               in_flight_q = '0;
+
+  // JACC adds the rows sent in order, any number of cycles later, and never drops them here.
+  assign jrow_added = rst_n && jrow_add_i && in_flight_q != '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 3'(jrow_valid && jrow_ready_i) - 3'(jrow_added);
+    end
+  end
 
   pds_csr_cursor #(
     .KIND  (KIND),
@@ -159,6 +173,8 @@ module pds_csr_walk_fv
     .pos_o            (),
     .jrow_valid_o     (jrow_valid),
     .jrow_ready_i     (jrow_ready_i),
+    .jrow_added_i     (jrow_added),
+    .jrow_dropped_i   (1'b0),
     .jrow_row_o       (jrow_row),
     .jrow_block_end_o (jrow_end),
     .blocks_o         (blocks),
@@ -210,6 +226,8 @@ module pds_csr_walk_fv
       .pos_o            (),
       .jrow_valid_o     (),
       .jrow_ready_i     (1'b0),
+      .jrow_added_i     (1'b0),
+      .jrow_dropped_i   (1'b0),
       .jrow_row_o       (),
       .jrow_block_end_o (),
       .blocks_o         (),
