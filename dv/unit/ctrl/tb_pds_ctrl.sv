@@ -93,6 +93,7 @@ module tb_pds_ctrl #(
   logic       jacc_idle;
   logic       switch_hold;
   logic       jacc_flush;
+  logic       jacc_rewind;
   logic       ctx_save;
   logic       ctx_restore;
   logic       ctx_clear;
@@ -147,6 +148,7 @@ module tb_pds_ctrl #(
     .jacc_idle_i    (jacc_idle),
     .switch_hold_o  (switch_hold),
     .jacc_flush_o   (jacc_flush),
+    .jacc_rewind_o  (jacc_rewind),
     .ctx_save_o     (ctx_save),
     .ctx_restore_o  (ctx_restore),
     .ctx_clear_o    (ctx_clear),
@@ -2104,6 +2106,9 @@ module tb_pds_ctrl #(
       if (jacc_flush) begin
         check(!stop_seen, "JACC flushed during a switch, where its rows must be kept");
         jacc_stuck = 1'b0;
+      end
+      if (jacc_rewind) begin
+        check(stop_seen && !jacc_flush, "JACC rewind outside the drain of a switch");
       end
       csr_quiet <= quiet_left == 0;
       jacc_idle <= jacc_left == 0 && !jacc_stuck;
