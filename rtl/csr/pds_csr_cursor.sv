@@ -517,7 +517,7 @@ module pds_csr_cursor
     assign stale_q    = '0;
 
     logic unused;
-    assign unused = ^{sent_in, sent_pop, sent_flush, jrow_added_i, jrow_dropped_i};
+    assign unused = ^{sent_in, sent_pop, sent_flush, sent_count, jrow_added_i, jrow_dropped_i};
   end
 
   // POSITION AND RESTART ROW

@@ -221,33 +221,6 @@ module pds_jacc
 
   assign overflow_event = accept && entry_row && (open_rows_q == ROWS_W'(MAX_ROWS));
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || ctx_clear) begin
-      open_bank_q <= 1'b0;
-      open_rows_q <= '0;
-      open_walk_q <= 1'b0;
-    end else if (ctl_load) begin
-      open_bank_q <= ctl_in.open_bank;
-      open_rows_q <= ctl_in.open_rows;
-      open_walk_q <= ctl_in.open_walk;
-    end else if (rewind) begin
-      open_bank_q <= align_q.bank;
-      open_rows_q <= align_q.was_rows;
-      open_walk_q <= align_q.was_walk;
-    end else if (accept) begin
-      if (entry_end) begin
-        open_bank_q <= !open_bank_q;
-        open_rows_q <= '0;
-        open_walk_q <= 1'b0;
-      end else begin
-        if (open_rows_q != ROWS_W'(MAX_ROWS)) begin
-          open_rows_q <= open_rows_q + ROWS_W'(1);
-        end
-        open_walk_q <= open_walk_q || take_csr;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // ROW PIPELINE
   // ---------------------------------------------------------------------------
@@ -285,6 +258,34 @@ module pds_jacc
                      && align_q.walk;
   assign rewind    = rewind_i && hold && walk_only;
 
+  // OPEN BANK STATE
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || ctx_clear) begin
+      open_bank_q <= 1'b0;
+      open_rows_q <= '0;
+      open_walk_q <= 1'b0;
+    end else if (ctl_load) begin
+      open_bank_q <= ctl_in.open_bank;
+      open_rows_q <= ctl_in.open_rows;
+      open_walk_q <= ctl_in.open_walk;
+    end else if (rewind) begin
+      open_bank_q <= align_q.bank;
+      open_rows_q <= align_q.was_rows;
+      open_walk_q <= align_q.was_walk;
+    end else if (accept) begin
+      if (entry_end) begin
+        open_bank_q <= !open_bank_q;
+        open_rows_q <= '0;
+        open_walk_q <= 1'b0;
+      end else begin
+        if (open_rows_q != ROWS_W'(MAX_ROWS)) begin
+          open_rows_q <= open_rows_q + ROWS_W'(1);
+        end
+        open_walk_q <= open_walk_q || take_csr;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i || rewind) begin
       in_q    <= '0;
@@ -302,9 +303,6 @@ module pds_jacc
       align_q        <= mul_q;
     end
   end
-
-  assign rows.added   = add && align_q.walk;
-  assign rows.dropped = rewind;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -357,6 +355,8 @@ module pds_jacc
   end
 
   assign add        = align_q.valid && !hold;
+  assign rows.added = add && align_q.walk;
+  assign rows.dropped = rewind;
   assign release_ro = op.rd_valid && ro_full_q && (op.part == last_part(ro_shape_q));
   assign copy       = closed_q[copy_bank_q] && (!ro_full_q || release_ro);
 
