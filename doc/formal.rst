@@ -146,6 +146,9 @@ Proofs
        the walk in lane 0 with a one-lane mask, only after the block end of
        that row has been sent, and the empty result comes only after the
        last one. Both cursors report an error exactly when a row failed.
+       The harness's JACC adds the rows sent into a bank in order, any
+       number of cycles later, and never drops them, so the drop of held
+       rows at a switch is left to the unit and top-level tests.
      - bmc, depth 14
      - up to four rows, ``row_ptr`` below 16, the same memory with the
        chosen JACC row as the followed value
@@ -153,7 +156,8 @@ Proofs
      - A complete walk of two rows of one nonzero each and an empty row, in
        the index, value and row-number queues and in JACC mode, and a walk
        cut by an error. In JACC mode also rows sent in two cycles in a row.
-     - cover, depth 14
+     - cover, depth 14, and 16 in JACC mode, where the last row number
+       waits for its block end to be added into a bank
      - as above
    * - ``csr_engine`` (whole CSR engine)
      - With every bank granted in any cycle the harness leaves it free, the

@@ -17,7 +17,11 @@ value_mask: depth 13
 row_bmc: depth 8
 jacc_bmc: depth 14
 cover: mode cover
-cover: depth 14
+index_cover: depth 14
+value_cover: depth 14
+row_cover: depth 14
+# The last row number waits for JACC to add its block end into a bank.
+jacc_cover: depth 16
 # The JACC and value tasks take up to about 650 s of one core with real array data.
 timeout 1500
 
