@@ -69,11 +69,9 @@ RUNS := main_path:1 \
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
-# Seed 8 of preempt_walk_gathers stops a JACC-mode walk with a one-column
-# gather running, and the switch never reaches the other kernel's first
-# bundle. The core answers PREEMPT only after the save of the scalar-register
-# row, so no host byte write in element_hold_context can meet that save.
-KNOWN_ISSUES := preempt_walk_gathers:8 element_hold_context
+# The core answers PREEMPT only after the save of the scalar-register row, so
+# no host byte write in element_hold_context can meet that save.
+KNOWN_ISSUES := element_hold_context
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
