@@ -233,8 +233,6 @@ module pds_jacc
     logic               bank;
     logic [ENTRIES-1:0] nonfinite;
     logic               walk;        // from the CSR walk
-    logic [ROWS_W-1:0]  was_rows;    // open block before the row was taken
-    logic               was_walk;
   } stage_t;
 
   stage_t           in_q;
@@ -251,7 +249,9 @@ module pds_jacc
   // A held pipeline that carries walk rows only is emptied during a switch
   // drain, and the open bank goes back to its state before the oldest of them.
   // The walk refetches those rows on resume. Rows from the ALU slot cannot be
-  // refetched, so a pipeline that holds one is left to drain.
+  // refetched, so a pipeline that holds one is left to drain. A bank closes
+  // only at a block end, so the held row starts its block and the open block
+  // it leaves behind is empty.
   logic walk_only;
 
   assign walk_only = !alu_valid && (!in_q.valid || in_q.walk) && (!mul_q.valid || mul_q.walk)
@@ -270,8 +270,8 @@ module pds_jacc
       open_walk_q <= ctl_in.open_walk;
     end else if (rewind) begin
       open_bank_q <= align_q.bank;
-      open_rows_q <= align_q.was_rows;
-      open_walk_q <= align_q.was_walk;
+      open_rows_q <= '0;
+      open_walk_q <= 1'b0;
     end else if (accept) begin
       if (entry_end) begin
         open_bank_q <= !open_bank_q;
@@ -297,8 +297,6 @@ module pds_jacc
       in_q.bank      <= open_bank_q;
       in_q.nonfinite <= entry_nonfinite;
       in_q.walk      <= take_csr;
-      in_q.was_rows  <= open_rows_q;
-      in_q.was_walk  <= open_walk_q;
       mul_q          <= in_q;
       align_q        <= mul_q;
     end
