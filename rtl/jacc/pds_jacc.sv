@@ -13,6 +13,7 @@ module pds_jacc
   input  ctx_req_t           ctx_req_i,
   output ctx_row_t           ctx_rdata_o,
   input  logic               flush_i,   // launch after an end or abort, rows and queued ops dropped
+  input  logic               rewind_i,  // switch drain, walk rows held for a closed bank dropped
   output logic               idle_o     // no row or op in the pipeline and the banks hold plain sums
 );
 
@@ -225,6 +226,7 @@ module pds_jacc
   // The queued ALU ops go first. A kernel does not feed jacc.row during a walk, so the
   // order between the two sources only matters for jacc.swap.
   logic             advance;
+  logic             rewind;
   logic             take_alu;
   logic             take_csr;
   logic             accept;
@@ -262,6 +264,44 @@ module pds_jacc
 
   assign overflow_event = accept && entry_row && (open_rows_q == ROWS_W'(MAX_ROWS));
 
+  // ---------------------------------------------------------------------------
+  // ROW PIPELINE
+  // ---------------------------------------------------------------------------
+  // Stages: input register, multiply, align, then the add into the bank. A row may enter
+  // a bank only after the block before it there has been copied out, and the whole
+  // pipeline holds while the align stage waits for that.
+  typedef struct packed {
+    logic               valid;
+    logic               block_end;
+    logic               bank;
+    logic [ENTRIES-1:0] nonfinite;
+    logic               walk;        // from the CSR walk
+  } stage_t;
+
+  stage_t           in_q;
+  stage_t           mul_q;
+  stage_t           align_q;
+  logic [ROW_W-1:0] in_row_q;
+  logic [1:0]       closed_q;
+  logic             hold;
+
+  assign hold    = align_q.valid && closed_q[align_q.bank];
+  assign advance = !hold;
+
+  // REWIND
+  // A held pipeline that carries walk rows only is emptied during a switch
+  // drain, and the open bank goes back to its state before the oldest of them.
+  // The walk refetches those rows on resume. Rows from the ALU slot cannot be
+  // refetched, so a pipeline that holds one is left to drain. A bank closes
+  // only at a block end, so the held row starts its block and the open block
+  // it leaves behind is empty.
+  logic walk_only;
+
+  assign walk_only = !alu_valid && (!in_q.valid || in_q.walk) && (!mul_q.valid || mul_q.walk)
+                     && align_q.walk;
+  assign rewind    = rewind_i && hold && walk_only;
+
+  // OPEN BANK STATE
   always_ff @(posedge clk_i) begin
     if (!rst_ni || ctx_clear) begin
       open_bank_q <= 1'b0;
@@ -271,6 +311,10 @@ module pds_jacc
       open_bank_q <= ctl_in.open_bank;
       open_rows_q <= ctl_in.open_rows;
       open_walk_q <= ctl_in.open_walk;
+    end else if (rewind) begin
+      open_bank_q <= align_q.bank;
+      open_rows_q <= '0;
+      open_walk_q <= 1'b0;
     end else if (accept) begin
       if (entry_end) begin
         open_bank_q <= !open_bank_q;
@@ -285,31 +329,8 @@ module pds_jacc
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // ROW PIPELINE
-  // ---------------------------------------------------------------------------
-  // Stages: input register, multiply, align, then the add into the bank. A row may enter
-  // a bank only after the block before it there has been copied out, and the whole
-  // pipeline holds while the align stage waits for that.
-  typedef struct packed {
-    logic               valid;
-    logic               block_end;
-    logic               bank;
-    logic [ENTRIES-1:0] nonfinite;
-  } stage_t;
-
-  stage_t           in_q;
-  stage_t           mul_q;
-  stage_t           align_q;
-  logic [ROW_W-1:0] in_row_q;
-  logic [1:0]       closed_q;
-  logic             hold;
-
-  assign hold    = align_q.valid && closed_q[align_q.bank];
-  assign advance = !hold;
-
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i) begin
+    if (!rst_ni || flush_i || rewind) begin
       in_q    <= '0;
       mul_q   <= '0;
       align_q <= '0;
@@ -318,6 +339,7 @@ module pds_jacc
       in_q.block_end <= entry_end;
       in_q.bank      <= open_bank_q;
       in_q.nonfinite <= entry_nonfinite;
+      in_q.walk      <= take_csr;
       mul_q          <= in_q;
       align_q        <= mul_q;
     end
@@ -374,6 +396,8 @@ module pds_jacc
   end
 
   assign add        = align_q.valid && !hold;
+  assign rows.added = add && align_q.walk;
+  assign rows.dropped = rewind;
   assign release_ro = op.rd_valid && ro_full_q && (op.part == last_part(ro_shape_q));
   assign copy       = closed_q[copy_bank_q] && (!ro_full_q || release_ro);
 
