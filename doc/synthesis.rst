@@ -334,12 +334,12 @@ output, max      period less the earliest setup required time at the loads outsi
 output, min      the latest hold required time at those loads, negated
 ================ ===============================================================================
 
-The bits of a port share its worst figure. A port that the whole design leaves untimed (tied off, or read by nothing that is timed) gets 0 for both delays. The layout SDC has no timing exceptions. The tables were made on commit ``42b40e4``, whose RTL is that of ``7015e9b``, with ``rst_ni`` timed (15 minutes on two threads, 4 for synthesis and 11 for the timing). The tables before them, made on the RTL of ``6106aa5`` while the constraints left the reset out, gave every unit's ``rst_ni`` 0 for both delays. The reset now arrives at 1,028 ps (max) and 151 to 153 ps (min) in twelve units, behind the buffers that synthesis put in ``pds_top``, and at 900 ps and 60 ps in the load-store unit, which it reaches unbuffered. The tables leave out the wire between two units and the clock skew between them, so a joined layout still needs a timing of the whole.
+The bits of a port share its worst figure. A port that the whole design leaves untimed (tied off, or read by nothing that is timed) gets 0 for both delays. The layout SDC has no timing exceptions. The tables were made on commit ``5caebbb``, with ``rst_ni`` timed (on two threads, beside other jobs). The tables made before the constraints timed the reset gave every unit's ``rst_ni`` 0 for both delays. On ``42b40e4`` the reset arrived at 1,028 ps (max) and 151 to 153 ps (min) in twelve units, behind the buffers that synthesis put in ``pds_top``, and at 900 ps and 60 ps in the load-store unit, which it reaches unbuffered. The tables leave out the wire between two units and the clock skew between them, so a joined layout still needs a timing of the whole.
 
 Reset paths
 ~~~~~~~~~~~
 
-``make pnr-reset`` times the netlist of ``make pnr-ports`` in OpenSTA, with the same constraints and corner, and reports the worst setup and hold path from the ``rst_ni`` port through each unit's own ``rst_ni``. It fails when a unit has no timed reset path. On commit ``42b40e4`` every unit meets:
+``make pnr-reset`` times the netlist of ``make pnr-ports`` in OpenSTA, with the same constraints and corner, and reports the worst setup and hold path from the ``rst_ni`` port through each unit's own ``rst_ni``. It fails when a unit has no timed reset path. On commit ``42b40e4`` every unit meets. Its run on the netlist of ``5caebbb`` was ended by the machine's memory limit while twelve layouts ran beside it, so the figures below are of ``42b40e4``:
 
 ========== ========== ========
 Unit       Setup      Hold
@@ -364,40 +364,29 @@ The latest reset path ends at a bank request register of the load-store unit (``
 Results
 ~~~~~~~
 
-The address generators and the DMA were laid out with the present port tables, in which ``rst_ni`` is timed. Every other unit not marked * was laid out with the tables made on ``6106aa5``, in which ``rst_ni`` had 0 for both delays, on the RTL of the commit given. Between those commits only host control (``0d0cffd``) and decode (``e5f95ea``) changed, and each of them was laid out on the commit that holds its change, so every row is on the unit's present RTL.
+Every unit but the load-store unit was laid out on commit ``5caebbb`` with the port tables of that commit, in which ``rst_ni`` is timed. Six layouts ran side by side on two threads each, then the other six.
 
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
 Unit       Commit    Cells   Macros Area (um2) Setup WC  Hold WC Setup BC  Hold BC DRC Time     Threads Result
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
-pds_agu    127ded9   57,276  0      7,107      +578 ps   +42 ps  +1,307 ps +42 ps  0   1.6 min  2       pass
-pds_decode e5f95ea   10,301  0      1,197      +336 ps   +38 ps  +446 ps   +22 ps  0   9.0 min  2       pass
-pds_ctx    9b98571   5,764   0      685        +1,263 ps +54 ps  +1,399 ps +42 ps  0   0.9 min  2       pass
-pds_ctrl   0d0cffd   21,270  0      2,751      +798 ps   +53 ps  +944 ps   +35 ps  0   4.7 min  2       pass
-pds_scalar 9b98571   26,323  0      3,306      +263 ps   +29 ps  +694 ps   +24 ps  0   2.5 min  2       pass
-pds_dma    127ded9   55,779  0      7,928      +397 ps   +63 ps  +453 ps   +28 ps  0   2.1 min  1       pass
-pds_csr    0d0cffd   173,909 0      23,981     +760 ps   +55 ps  +1,068 ps +27 ps  0   15.8 min 2       pass
-pds_jacc   6106aa5 * 225,925 0      29,037     +774 ps   +48 ps  +1,338 ps +21 ps  0   18.1 min 2       pass
-pds_fetch  9b98571   32,978  8      26,944     +663 ps   +83 ps  +974 ps   +37 ps  0   6.5 min  2       pass
+pds_agu    5caebbb   56,475  0      7,079      +564 ps   +29 ps  +1,316 ps +32 ps  0   2.3 min  2       pass
+pds_decode 5caebbb   10,558  0      1,219      +447 ps   +40 ps  +562 ps   +23 ps  0   1.0 min  2       pass
+pds_ctx    5caebbb   5,739   0      684        +1,380 ps +73 ps  +1,492 ps +34 ps  0   0.9 min  2       pass
+pds_ctrl   5caebbb   21,347  0      2,787      +485 ps   +47 ps  +537 ps   +34 ps  0   1.3 min  2       pass
+pds_scalar 5caebbb   28,551  0      3,593      +324 ps   +18 ps  +715 ps   +26 ps  0   1.8 min  2       pass
+pds_dma    5caebbb   55,284  0      7,897      +447 ps   +44 ps  +502 ps   +24 ps  0   2.1 min  2       pass
+pds_csr    5caebbb   177,568 0      24,213     +712 ps   +43 ps  +1,112 ps +27 ps  0   5.5 min  2       pass
+pds_jacc   5caebbb   225,157 0      29,139     +672 ps   +47 ps  +1,318 ps +13 ps  0   9.7 min  2       pass
+pds_fetch  5caebbb   32,886  8      26,891     +716 ps   +91 ps  +1,017 ps +23 ps  0   2.7 min  2       pass
 pds_vlsu   6106aa5           64                -517 ps                                          4       failed
-pds_vrf    9b98571   209,529 0      25,975     +398 ps   +50 ps  +742 ps   +40 ps  0   30.8 min 2       pass
-pds_valu   6106aa5 * 271,330 0      34,563     +478 ps   +38 ps  +1,585 ps +12 ps  0   28.1 min 2       pass
-pds_vfma   e5f95ea   298,886 0      38,517     +290 ps   +44 ps  +1,622 ps +10 ps  0   44.9 min 2       pass
+pds_vrf    5caebbb   204,178 0      25,341     +427 ps   +47 ps  +782 ps   +40 ps  0   11.3 min 2       pass
+pds_valu   5caebbb   292,279 0      36,431     +420 ps   +40 ps  +1,466 ps +13 ps  0   9.7 min  2       pass
+pds_vfma   5caebbb   296,694 0      38,416     +191 ps   +39 ps  +1,514 ps +13 ps  0   8.5 min  2       pass
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
 
-The rows marked * were laid out on the same RTL of these units with the port tables made before those of ``6106aa5``, on an older RTL of the other units. Their runs with the ``6106aa5`` tables were started late and did not finish before these notes were written.
+Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow on the threads given, with the other layouts of its group beside it.
 
-Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow on the threads given, on a machine loaded with other layout runs and simulations, so the times are long against a quiet machine.
-
-Every unit but the load-store unit passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner, with no port or endpoint left unconstrained. Hold and timing repair grew the FMA slot by a fifth, from 252,334 cells after synthesis to 298,886. Their hold at the fast corner is the smallest margin of the table (+10 ps in the FMA slot). The latest setup endpoint of the FMA slot is its accumulator trace port, which the port table gives no delay because ``pds_top`` has no such port.
-
-In the two layouts with the present tables the flow buffered ``rst_ni`` inside the unit and timed it with the other inputs. We read the worst paths from ``rst_ni`` out of the routed database in OpenROAD by hand (not a make target). In the DMA the latest is the reset-gated vector-memory request (``vm.req``), which is also the unit's worst setup endpoint.
-
-========== ========= ========= ========= =========
-Unit       Setup WC  Hold WC   Setup BC  Hold BC
-========== ========= ========= ========= =========
-pds_agu    +1,064 ps +101 ps   +1,534 ps +117 ps
-pds_dma    +397 ps   +75 ps    +453 ps   +92 ps
-========== ========= ========= ========= =========
+Every unit but the load-store unit passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner, with no port or endpoint left unconstrained. The smallest margins are the FMA slot's setup at the slow corner (+191 ps) and the hold of JACC and the ALU and FMA slots at the fast corner (+13 ps). In every layout the flow buffered ``rst_ni`` inside the unit and timed it with the other inputs. In the layouts of ``127ded9`` we read the worst paths from ``rst_ni`` out of the routed database in OpenROAD by hand (not a make target): the address generators at +1,064 ps setup and +101 ps hold (slow corner), and the DMA at +397 ps and +75 ps, where the latest is the reset-gated vector-memory request (``vm.req``). This was not repeated on ``5caebbb``.
 
 The load-store unit (``pds_vlsu``) failed after two attempts, and it is listed as a known issue with its best figure. Both attempts were made on this RTL, at 50 % utilization, on four threads, and with the port tables made before those of ``6106aa5``, which move some of its port delays by up to 1.3 ns. The first left the 64 vector-memory macros to the flow's macro placer (11 minutes on one thread) and was stopped by us after the clock tree's timing repair, at -517 ps setup at the slow corner (-282 ns total, 1,566 failing endpoints), because we expected a hand placement to do better. The second placed the macros by a script in two flanks, one bank to four adjacent columns, and reached -615 ps after the clock tree. Its global routing then failed on congestion: 28,996 nets had to cross the strip between the flanks, which holds 23,708 tracks, and half the die was over capacity. So -517 ps, before routing, is the best figure, and no figure after routing exists. An earlier attempt, at 40 % utilization on an older RTL, was stopped after global placement.
 
@@ -419,22 +408,22 @@ Equivalence
 ========== ========= ================== ===== ============
 Unit       Commit    x of the reference Time  Result
 ========== ========= ================== ===== ============
-pds_agu    127ded9   don't care         12 s  proved
-pds_decode e5f95ea   don't care         45 s  proved
-pds_ctx    9b98571   don't care         2 s   proved
-pds_ctrl   0d0cffd   don't care         43 s  proved
-pds_scalar 9b98571   free               37 s  proved
-pds_dma    127ded9   don't care         20 s  proved
-pds_csr    0d0cffd   don't care         105 s proved
-pds_jacc   6106aa5 * don't care         220 s proved
-pds_fetch  9b98571   free               41 s  proved
+pds_agu    5caebbb   don't care         17 s  proved
+pds_decode 5caebbb   don't care         5 s   proved
+pds_ctx    5caebbb   don't care         3 s   proved
+pds_ctrl   5caebbb   don't care         10 s  proved
+pds_scalar 5caebbb   free               19 s  proved
+pds_dma    5caebbb   don't care         29 s  proved
+pds_csr    5caebbb   don't care         70 s  proved
+pds_jacc   5caebbb   don't care         100 s proved
+pds_fetch  5caebbb   free               11 s  proved
 pds_vlsu                                      not run
-pds_vrf    9b98571   don't care         56 s  proved
-pds_valu   6106aa5 * don't care         241 s proved
-pds_vfma                                      not finished
+pds_vrf    5caebbb   don't care         50 s  proved
+pds_valu   5caebbb   don't care         111 s proved
+pds_vfma   5caebbb   don't care         150 s proved
 ========== ========= ================== ===== ============
 
-Every check was made by ``make equiv-unit-<unit>`` on the routed netlist of the run of the same unit under Layout, on one or two threads, and compared the unit's shell. The references of the scalar slots and fetch name no open value, so their x values were left free. Every other reference names an x constant, an x index or a parallel case, so those jobs took an x of the reference as don't care. For the ALU and FMA slots the only such finding is a guarded read of a register-file port above the last one. Layouts of both made with the earlier port tables were also proved by hand with every x free (not a make target), and those of the table were not. Fetch's eight program-memory macros were compared at their pins. The rows marked * are the checks of the layouts marked * under Layout. The check of the FMA slot's present layout ran at the lowest priority beside a CI run and was stopped unfinished. Its layout with the earlier port tables, on the same RTL, was proved in 305 s with x as don't care.
+Every check was made by ``make equiv-unit-<unit>`` on the routed netlist of the run of the same unit under Layout and compared the unit's shell. The references of the scalar slots and fetch name no open value, so their x values were left free. Every other reference names an x constant, an x index or a parallel case, so those jobs took an x of the reference as don't care. For the ALU and FMA slots the only such finding is a guarded read of a register-file port above the last one. Fetch's eight program-memory macros were compared at their pins.
 
 Before the shell, ``pds_agu`` differed from its RTL at ``agu.addr[11]``, in the netlist before layout as well as after it. The unit reads ``load.load[k]`` for each of its four streams, while alone it took a load port of one group. Inside the shell the port has four groups, and the routed netlist is proved equal. We did not trace the old difference further than that.
 
@@ -448,7 +437,7 @@ Gate level
 
 We measured the build on one unit first. The address generator (``pds_agu``, 33,555 cells) took under a second to compile and run in the four-state simulator and 9 s to build two-state, so both checks were run on the whole netlist.
 
-We ran both checks on two netlists. The first is that of ``make pnr-ports`` on the RTL of ``6106aa5`` (1,599,181 cells, 207,654 registers, the units kept in place). The second is the flat netlist of run O (``GATE_NETLIST=build/synth/pds_top.v``), on the RTL with the host control changes but before the decode fix of a ``cfgi`` without its extension word in S1. Both times are on a machine loaded with layout runs. Once the reset was timed, we ran ``make gate-reset`` again on the netlist of ``make pnr-ports`` on commit ``42b40e4`` (1,644,959 cells, 210,752 registers), and did not run ``gate-main-path`` on it.
+We ran both checks on two netlists. The first is that of ``make pnr-ports`` on the RTL of ``6106aa5`` (1,599,181 cells, 207,654 registers, the units kept in place). The second is the flat netlist of run O (``GATE_NETLIST=build/synth/pds_top.v``), on the RTL with the host control changes but before the decode fix of a ``cfgi`` without its extension word in S1. Both times are on a machine loaded with layout runs. Once the reset was timed, we ran ``make gate-reset`` again on the netlist of ``make pnr-ports`` on commit ``42b40e4`` (1,644,959 cells, 210,752 registers), and did not run ``gate-main-path`` on it. Both checks passed on the netlist of ``make pnr-ports`` on ``5caebbb``.
 
 ============ ======================= ============================================ ==============================
 Netlist      Target                  Result                                       Time
@@ -458,6 +447,8 @@ pnr-ports    ``make gate-main-path`` pass, 4,175 cycles, 96 bundles and 70 write
 run O        ``make gate-reset``     pass, every control output known after reset not timed on its own
 run O        ``make gate-main-path`` pass, 4,175 cycles, 96 bundles and 70 writes 7.2 min to build and run
 42b40e4      ``make gate-reset``     pass, every control output known after reset not timed on its own
+5caebbb      ``make gate-reset``     pass, every control output known after reset not timed on its own
+5caebbb      ``make gate-main-path`` pass, 4,383 cycles, 96 bundles and 70 writes not timed on its own
 ============ ======================= ============================================ ==============================
 
 A copy of the reset testbench that never asserts ``rst_ni`` failed, with the handshake outputs unknown, so the check can fail. No planted difference between the netlist and the RTL was run through ``gate-main-path``. The netlist drives the bus models there, so a netlist that moves wrong data also fails the test's own compares of the memories and of the AXI writes.
