@@ -364,7 +364,7 @@ The latest reset path ends at a bank request register of the load-store unit (``
 Results
 ~~~~~~~
 
-Every unit but the load-store unit was laid out on commit ``5caebbb`` with the port tables of that commit, in which ``rst_ni`` is timed. Six layouts ran side by side on two threads each, then the other six.
+Every unit but the load-store unit was laid out on commit ``5caebbb`` with the port tables of that commit, in which ``rst_ni`` is timed. Six layouts ran side by side on two threads each, then the other six. JACC, the CSR walk engine and host control changed after that commit, with the rewind of a JACC-mode walk at a switch, so their rows below are of their RTL before it, and the port tables of their changed interfaces are stale.
 
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
 Unit       Commit    Cells   Macros Area (um2) Setup WC  Hold WC Setup BC  Hold BC DRC Time     Threads Result
