@@ -1515,7 +1515,16 @@ sent, so a ``jacc.rd`` issued before the matching ``csr.pop`` completes as
 In JACC mode the value-queue position counts the JACC rows sent, the
 row-number position counts the row numbers handed out, and the index position
 stays 0. A mode write during a JACC-mode walk stops the row stream between
-two rows. Rows already sent stay in JACC.
+two rows. Rows already sent stay in JACC, except those that find no bank: a
+row of the stopped walk that would wait for a closed bank is dropped, and
+every later row of that walk with it. Such a row always starts a block, so
+the stopped walk leaves whole blocks out and no row of it waits in JACC.
+
+The readout register and both banks hold three closed blocks, and a block's
+row number is handed out only once its block end has been added into a bank.
+A kernel that pops the row number of block ``b + 3`` before it issues the
+``jacc.rd`` of the last part of block ``b`` therefore never proceeds. The pop
+waits in decode, so a switch still stops such a kernel before it.
 
 A switch can find walk rows that JACC has taken but not yet added into a
 bank, because the bank they belong to is still closed. These rows are
@@ -1610,12 +1619,17 @@ walk to the issue of the last block's last ``jacc.rd``, the batch must take at
 most 1.05 x 4,096 + 64 = 4,364 cycles.
 
 Rows that ``jacc.row`` and ``jacc.swap`` bring are never dropped either.
-Decode holds these two ops, with no effect on results, while the row input is
-held. Because of this, a kernel that feeds rows with ``jacc.row`` must issue
-the ``jacc.rd`` of the last part of block ``b`` before any ``jacc.row`` or
-``jacc.swap`` of block ``b + 3``. Three closed blocks fill the readout register
-and both banks, and the rows of a fourth block wait until the first one has
-been read out, so a program that breaks this rule never proceeds.
+Decode holds these two ops, with no effect on results, until the block they
+feed or close has a bank, counting the ``jacc.swap`` ops that have issued and
+not yet reached JACC as closed blocks and a ``jacc.rd`` of a last part that
+has issued as a freed readout register. An issued ``jacc.row`` or
+``jacc.swap`` therefore reaches a bank with no help from a later bundle, and a
+drain never waits on it. Because of this, a kernel that feeds rows with
+``jacc.row`` must issue the ``jacc.rd`` of the last part of block ``b`` before
+any ``jacc.row`` or ``jacc.swap`` of block ``b + 3``. Three closed blocks fill
+the readout register and both banks, and the ops of a fourth block wait in
+decode until the first one has been read out, so a program that breaks this
+rule never proceeds, and a switch stops it before the held op.
 
 The readout register holds one block. ``jacc.rd vd`` with part ``p`` in
 ``sub[1:0]`` writes values ``16p`` to ``16p + 15`` of the block's layout as
