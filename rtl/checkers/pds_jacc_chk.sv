@@ -15,6 +15,14 @@ module pds_jacc_chk
   input logic             queue_ready,
   input logic             add,
   input logic             add_bank,
+  input logic             hold,
+  input logic             accept,
+  input logic             flush,
+  input logic             rewind,
+  input logic             drop_stale,
+  input logic [2:0]       stage_valid,   // input, multiply and align stages
+  input logic [2:0]       stage_walk,
+  input logic [2:0]       stage_stale,
   input logic [1:0]       closed,
   input logic             copy,
   input logic             copy_bank,
@@ -76,6 +84,51 @@ module pds_jacc_chk
     @(posedge clk_i) disable iff (!rst_ni)
     copy && add |-> add_bank != copy_bank
   ) else $error("pds_jacc: bank copied while a row adds into it");
+
+  // Decode issues jacc.row and jacc.swap only when their block will find a
+  // bank, so an ALU-slot entry waits at align only for a copy out of its
+  // bank, never for a readout.
+  a_feed_no_readout_wait: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    hold && !stage_walk[2] |-> !ro_full
+  ) else $error("pds_jacc: jacc.row or jacc.swap waits for a readout");
+
+  // STOPPED WALK
+  // Rows of a stopped walk are the youngest in the pipeline, so dropping them
+  // leaves no entry behind, and a switch rewind never meets one.
+  a_stale_youngest: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (!stage_stale[1] || !stage_valid[0] || stage_stale[0])
+    && (!stage_stale[2] || !stage_valid[1] || stage_stale[1])
+  ) else $error("pds_jacc: entry behind a row of a stopped walk");
+
+  a_stale_walk: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    (stage_stale & ~(stage_valid & stage_walk)) == '0
+  ) else $error("pds_jacc: stale mark on an entry that is not a walk row");
+
+  a_rewind_running_walk: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    rewind |-> stage_stale == '0
+  ) else $error("pds_jacc: switch drop of rows of a stopped walk");
+
+  // A bank closes only at a block end and takes no row while closed, so a row
+  // waits at align only as the first entry of its block. The switch rewind and
+  // the drop of a stopped walk's rows rely on it.
+  logic [2:0] first_q;   // entry taken with no row since the last block end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush || rewind || drop_stale) begin
+      first_q <= '0;
+    end else if (!hold) begin
+      first_q <= {first_q[1:0], accept && open_rows == '0};
+    end
+  end
+
+  a_held_starts_block: assert property (
+    @(posedge clk_i) disable iff (!rst_ni)
+    hold |-> first_q[2]
+  ) else $error("pds_jacc: entry waits for a closed bank inside its block");
 
   a_rows_bounded: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
@@ -197,6 +250,14 @@ bind pds_jacc pds_jacc_chk u_pds_jacc_chk (
   .queue_ready    (alu_push_ready),
   .add            (add),
   .add_bank       (align_q.bank),
+  .hold           (hold),
+  .accept         (accept),
+  .flush          (flush_i),
+  .rewind         (rewind),
+  .drop_stale     (drop_stale),
+  .stage_valid    ({align_q.valid, mul_q.valid, in_q.valid}),
+  .stage_walk     ({align_q.walk, mul_q.walk, in_q.walk}),
+  .stage_stale    ({align_q.stale, mul_q.stale, in_q.stale}),
   .closed         (closed_q),
   .copy           (copy),
   .copy_bank      (copy_bank_q),

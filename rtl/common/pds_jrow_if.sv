@@ -9,10 +9,12 @@ interface pds_jrow_if;
   logic             ready;
   logic [ROW_W-1:0] row;        // bits 16i+15:16i hold Ji, bits 159:144 hold r
   logic             block_end;  // last row of a non-empty CSR row
+  logic             stop;       // mode write, the rows in flight belong to a stopped walk
 
   // BANK ADDS
-  // JACC answers every walk row it took with an add into a bank, in order,
-  // unless a switch drops it first. A drop takes every walk row not yet added.
+  // JACC answers every row of the running walk it took with an add into a
+  // bank, in order, unless a switch drops it first. A drop takes every walk
+  // row not yet added. Rows of a stopped walk are never answered.
   logic             added;
   logic             dropped;
 
@@ -20,6 +22,7 @@ interface pds_jrow_if;
     output valid,
     output row,
     output block_end,
+    output stop,
     input  ready,
     input  added,
     input  dropped
@@ -29,6 +32,7 @@ interface pds_jrow_if;
     input  valid,
     input  row,
     input  block_end,
+    input  stop,
     output ready,
     output added,
     output dropped

@@ -334,6 +334,7 @@ module pds_csr
   // A held walk withdraws its JACC row, as a mode write would, so the switch
   // never waits on a JACC whose row input is held for the readout register.
   assign jrow.valid = value_jrow_valid && !hold_i;
+  assign jrow.stop  = clear;
 
   assign req[CL_ROW]  = row_req[0];
   assign addr[CL_ROW] = row_addr[0];

@@ -49,7 +49,7 @@ module pds_csr_cursor
   input  logic                jrow_ready_i,
   output logic [JROW_W-1:0]   jrow_row_o,
   output logic                jrow_block_end_o,
-  input  logic                jrow_added_i,     // JACC added the oldest walk row in flight into a bank
+  input  logic                jrow_added_i,     // JACC added the oldest row of this walk in flight into a bank
   input  logic                jrow_dropped_i,   // JACC dropped every walk row in flight
   output logic [POS_W-1:0]    blocks_o,         // block ends added into a bank
   input  logic [POS_W-1:0]    blocks_i
@@ -457,7 +457,8 @@ module pds_csr_cursor
   // Each row sent keeps the position it was sent from until JACC adds it into
   // a bank. When JACC drops the rows in flight, the position goes back to that
   // of the oldest, so the saved position counts added rows only. Rows still in
-  // flight at a mode write belong to the old walk and are skipped by count.
+  // flight at a mode write belong to the stopped walk, which JACC adds or
+  // drops without an answer, so the mode write forgets them.
   typedef struct packed {
     logic [ROWN_W-1:0] row;
     logic [POS_W-1:0]  pos;
@@ -473,13 +474,12 @@ module pds_csr_cursor
   logic                  sent_pop;
   logic                  sent_flush;
   logic [SENT_CNT_W-1:0] sent_count;
-  logic [SENT_CNT_W-1:0] stale_q;
   logic                  rewind;
 
   assign sent_in.row    = row_q;
   assign sent_in.pos    = pos_q;
   assign sent_in.blocks = blocks_q;
-  assign sent_pop       = jrow_added_i && stale_q == '0;
+  assign sent_pop       = jrow_added_i;
   assign sent_flush     = clear_i || ctx_load_i || jrow_dropped_i;
   assign rewind         = (KIND == QUEUE_VALUE) && jrow_dropped_i && sent_valid;
 
@@ -500,21 +500,13 @@ module pds_csr_cursor
       .count_o     (sent_count)
     );
 
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni || ctx_load_i || jrow_dropped_i) begin
-        stale_q <= '0;
-      end else if (clear_i) begin
-        stale_q <= stale_q + sent_count - SENT_CNT_W'(jrow_added_i);
-      end else if (jrow_added_i && stale_q != '0) begin
-        stale_q <= stale_q - SENT_CNT_W'(1);
-      end
-    end
+    logic unused;
+    assign unused = ^sent_count;
   end else begin : g_no_sent
     assign sent_ready = 1'b1;
     assign sent_valid = 1'b0;
     assign sent_head  = '0;
     assign sent_count = '0;
-    assign stale_q    = '0;
 
     logic unused;
     assign unused = ^{sent_in, sent_pop, sent_flush, sent_count, jrow_added_i, jrow_dropped_i};

@@ -90,6 +90,7 @@ module pds_decode_hold
   logic       jacc_release;
   logic [1:0] jacc_blocks;
   logic       jacc_can_close;
+  logic [2:0] jacc_ahead;
 
   always_comb begin
     gather_hit = 1'b0;
@@ -142,8 +143,13 @@ module pds_decode_hold
     jacc_blocks    = jacc_status.blocks - 2'(jacc_release);
     jacc_can_close = jacc_status.closing || recent_jacc_swap_q || jacc_rows_i
                   || (jacc_status.open_walk && walk_running_i);
+
+    // A jacc.row or jacc.swap waits until its block will find a bank without
+    // a later bundle, which a drain could not wait for. Three blocks ahead of
+    // it fill the readout register and both banks.
+    jacc_ahead     = jacc_status.ahead + 3'(recent_jacc_swap_q) - 3'(jacc_release);
     jacc_hold      = (jacc_rd_i && jacc_blocks == '0 && jacc_can_close)
-                  || (jacc_feed_i && jacc_status.row_hold);
+                  || (jacc_feed_i && (jacc_status.row_hold || jacc_ahead >= 3'd3));
 
     interlock = gather_hit || sched_hold || vsync_hold || dma_hold || stream_hold
              || port_hold || csr_hold || jacc_hold || lsu_status.age_hold;

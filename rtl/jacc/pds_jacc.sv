@@ -180,8 +180,8 @@ module pds_jacc
   // ALU-SLOT ROW QUEUE
   // ---------------------------------------------------------------------------
   // Issued ops are never frozen, so jacc.row and jacc.swap wait here while the row
-  // pipeline is held. Decode stops issuing them at OP_HOLD entries, which leaves room for
-  // the ops already on their way.
+  // pipeline is held. Decode stops issuing them while their block would find no bank, and
+  // at OP_HOLD entries, which leaves room for the ops already on their way.
   alu_entry_t           alu_in;
   alu_entry_t           alu_head;
   logic                 alu_push;
@@ -224,9 +224,12 @@ module pds_jacc
   // ROW INPUT
   // ---------------------------------------------------------------------------
   // The queued ALU ops go first. A kernel does not feed jacc.row during a walk, so the
-  // order between the two sources only matters for jacc.swap.
+  // order between the two sources only matters for jacc.swap. Nothing enters behind rows
+  // of a stopped walk, so that those rows are always the youngest in the pipeline.
   logic             advance;
   logic             rewind;
+  logic             drop_stale;
+  logic             stale_ahead;
   logic             take_alu;
   logic             take_csr;
   logic             accept;
@@ -236,11 +239,11 @@ module pds_jacc
   logic [ENTRIES-1:0] entry_nonfinite;
   logic [ROW_W-1:0] entry_clean;
 
-  assign take_alu   = alu_valid;
-  assign take_csr   = !alu_valid && rows.valid;
+  assign take_alu   = alu_valid && !stale_ahead;
+  assign take_csr   = !alu_valid && rows.valid && !stale_ahead;
   assign accept     = advance && (take_alu || take_csr);
   assign alu_pop    = advance && take_alu;
-  assign rows.ready = advance && !alu_valid;
+  assign rows.ready = advance && !alu_valid && !stale_ahead;
 
   assign entry_row  = take_csr || !alu_head.swap;
   assign entry_end  = take_csr ? rows.block_end : alu_head.swap;
@@ -276,6 +279,7 @@ module pds_jacc
     logic               bank;
     logic [ENTRIES-1:0] nonfinite;
     logic               walk;        // from the CSR walk
+    logic               stale;       // from a walk stopped by a mode write
   } stage_t;
 
   stage_t           in_q;
@@ -299,7 +303,27 @@ module pds_jacc
 
   assign walk_only = !alu_valid && (!in_q.valid || in_q.walk) && (!mul_q.valid || mul_q.walk)
                      && align_q.walk;
-  assign rewind    = rewind_i && hold && walk_only;
+  assign rewind    = rewind_i && hold && walk_only && !align_q.stale;
+
+  // STOPPED WALK
+  // A mode write marks the walk rows in flight as stale. The first of them
+  // that finds its bank closed starts its block, as above, and is dropped with
+  // every row behind it, which are all stale. The stopped walk therefore leaves
+  // whole blocks out, and no row is left waiting that a switch could not refetch.
+  stage_t in_mark;
+  stage_t mul_mark;
+  logic   align_stale;
+
+  always_comb begin
+    in_mark        = in_q;
+    mul_mark       = mul_q;
+    in_mark.stale  = in_q.stale || (rows.stop && in_q.walk);
+    mul_mark.stale = mul_q.stale || (rows.stop && mul_q.walk);
+    align_stale    = align_q.stale || (rows.stop && align_q.walk);
+  end
+
+  assign stale_ahead = in_mark.stale || mul_mark.stale || align_stale;
+  assign drop_stale  = hold && align_q.stale;
 
   // OPEN BANK STATE
   always_ff @(posedge clk_i) begin
@@ -311,7 +335,7 @@ module pds_jacc
       open_bank_q <= ctl_in.open_bank;
       open_rows_q <= ctl_in.open_rows;
       open_walk_q <= ctl_in.open_walk;
-    end else if (rewind) begin
+    end else if (rewind || drop_stale) begin
       open_bank_q <= align_q.bank;
       open_rows_q <= '0;
       open_walk_q <= 1'b0;
@@ -330,7 +354,7 @@ module pds_jacc
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i || rewind) begin
+    if (!rst_ni || flush_i || rewind || drop_stale) begin
       in_q    <= '0;
       mul_q   <= '0;
       align_q <= '0;
@@ -340,8 +364,13 @@ module pds_jacc
       in_q.bank      <= open_bank_q;
       in_q.nonfinite <= entry_nonfinite;
       in_q.walk      <= take_csr;
-      mul_q          <= in_q;
-      align_q        <= mul_q;
+      in_q.stale     <= take_csr && rows.stop;
+      mul_q          <= in_mark;
+      align_q        <= mul_mark;
+    end else begin
+      in_q.stale     <= in_mark.stale;
+      mul_q.stale    <= mul_mark.stale;
+      align_q.stale  <= align_stale;
     end
   end
 
@@ -396,7 +425,7 @@ module pds_jacc
   end
 
   assign add        = align_q.valid && !hold;
-  assign rows.added = add && align_q.walk;
+  assign rows.added = add && align_q.walk && !align_q.stale;
   assign rows.dropped = rewind;
   assign release_ro = op.rd_valid && ro_full_q && (op.part == last_part(ro_shape_q));
   assign copy       = closed_q[copy_bank_q] && (!ro_full_q || release_ro);
@@ -500,11 +529,19 @@ module pds_jacc
   // ---------------------------------------------------------------------------
   // STATUS TO DECODE
   // ---------------------------------------------------------------------------
+  logic [3:0] ahead;
+
   assign status.ro_full   = ro_full_q;
   assign status.blocks    = 2'(ro_full_q) + 2'(closed_q[0]) + 2'(closed_q[1]);
   assign status.ro_last   = last_part(ro_shape_q);
+
+  assign ahead = 4'(ro_full_q) + 4'(closed_q[0]) + 4'(closed_q[1]) + 4'(swaps_queued_q)
+               + 4'(in_q.valid && in_q.block_end) + 4'(mul_q.valid && mul_q.block_end)
+               + 4'(align_q.valid && align_q.block_end);
+
   assign status.closing   = (swaps_queued_q != '0) || (in_q.valid && in_q.block_end)
                          || (mul_q.valid && mul_q.block_end) || (align_q.valid && align_q.block_end);
+  assign status.ahead     = (ahead > 4'd4) ? 3'd4 : ahead[2:0];
   assign status.open_walk = open_walk_q;
   assign status.row_hold  = (alu_count >= OP_CNT_W'(OP_HOLD));
 
