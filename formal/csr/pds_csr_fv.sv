@@ -151,13 +151,14 @@ module pds_csr_fv
   assign jrow.ready = jrow_ready_i;
 
   // JACC adds the rows taken in order, any number of cycles later, and never drops them here.
+  // Rows in flight at a mode write belong to the stopped walk and get no answer.
   logic [2:0] in_flight_q = '0;
 
   assign jrow.added   = rst_n && jrow_add_i && in_flight_q != '0;
   assign jrow.dropped = 1'b0;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
+    if (!rst_n || jrow.stop) begin
       in_flight_q <= '0;
     end else begin
       in_flight_q <= in_flight_q + 3'(jrow.valid && jrow.ready) - 3'(jrow.added);

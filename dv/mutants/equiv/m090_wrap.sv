@@ -41,6 +41,7 @@ module m090_wrap
   input  logic [1:0]                             blocks_i,
   input  logic [1:0]                             ro_last_i,
   input  logic                                   closing_i,
+  input  logic [2:0]                             ahead_i,
   input  logic                                   open_walk_i,
   input  logic                                   row_hold_i,
   input  logic [3:0]                             dma_busy_i,
@@ -144,6 +145,7 @@ module m090_wrap
   assign jacc_status.blocks    = blocks_i;
   assign jacc_status.ro_last   = ro_last_i;
   assign jacc_status.closing   = closing_i;
+  assign jacc_status.ahead     = ahead_i;
   assign jacc_status.open_walk = open_walk_i;
   assign jacc_status.row_hold  = row_hold_i;
 

@@ -368,13 +368,22 @@ module tb_pds_csr;
   // JACC MODEL
   // A row taken is added into a bank three or more cycles later, in order, and
   // at most three rows are in flight. A switch may drop the rows in flight
-  // instead, and the walk must send them again. Rows of an earlier walk are
-  // still added but no longer counted.
+  // instead, and the walk must send them again. Rows in flight at a mode write
+  // are marked stale by its stop, and are added or dropped without an answer.
   typedef struct {
     int unsigned walk_id;
     bit          block_end;
     longint      taken;
+    bit          stale;
   } flight_t;
+
+  bit jrow_stop_q;
+
+  always @(posedge clk) begin
+    if (rst_n && jrow.stop) begin
+      jrow_stop_q <= 1'b1;
+    end
+  end
 
   flight_t     in_flight [$];
   int unsigned walk_id;
@@ -497,11 +506,17 @@ module tb_pds_csr;
 
       jrow.added   = 1'b0;
       jrow.dropped = 1'b0;
+      if (jrow_stop_q) begin
+        jrow_stop_q = 1'b0;
+        foreach (in_flight[k]) begin
+          in_flight[k].stale = 1'b1;
+        end
+      end
       if (drop_request) begin
         drop_request = 1'b0;
         jrow.dropped = 1'b1;
         foreach (in_flight[k]) begin
-          if (in_flight[k].walk_id == walk_id) begin
+          if (in_flight[k].walk_id == walk_id && !in_flight[k].stale) begin
             jrows_taken--;
             jblocks_taken -= int'(in_flight[k].block_end);
             rows_dropped++;
@@ -509,8 +524,12 @@ module tb_pds_csr;
         end
         in_flight.delete();
       end else if (in_flight.size() != 0 && cycle - in_flight[0].taken >= 3 && chance(add_pace)) begin
-        jrow.added = 1'b1;
-        if (in_flight[0].walk_id == walk_id) begin
+        if (in_flight[0].walk_id != walk_id && !in_flight[0].stale) begin
+          errors++;
+          $error("JACC row of an earlier walk in flight with no stop");
+        end
+        if (!in_flight[0].stale) begin
+          jrow.added = 1'b1;
           jblocks_added += int'(in_flight[0].block_end);
         end
         void'(in_flight.pop_front());
@@ -558,7 +577,7 @@ module tb_pds_csr;
         jblocks_taken += int'(jrow.block_end);
         last_jend = jrow.block_end;
         jrows_taken++;
-        in_flight.push_back('{walk_id: walk_id, block_end: jrow.block_end, taken: cycle});
+        in_flight.push_back('{walk_id: walk_id, block_end: jrow.block_end, taken: cycle, stale: 1'b0});
       end
     end
   end

@@ -93,6 +93,7 @@ module tb_pds_front;
   assign jacc_status.blocks      = '0;
   assign jacc_status.ro_last     = '0;
   assign jacc_status.closing     = 1'b0;
+  assign jacc_status.ahead       = '0;
   assign jacc_status.open_walk   = 1'b0;
   assign jacc_status.row_hold    = 1'b0;
 

@@ -25,6 +25,8 @@ FP16_MIN_SUB = 0x0001
 K_HOLD = 0
 RD_POINT = 5  # bundles from a jacc.rd to the issue at which its no-block bit is set
 CTX_SAVE, CTX_CLEAR, CTX_RESTORE, CTX_FLUSH, CTX_SWITCH = range(5)
+FEED_ANY, FEED_HELD, FEED_AT_ONCE = range(3)  # part of a jacc.row or jacc.swap record
+WALK_START, WALK_STOP = range(2)              # part of a walk record
 K_END = 0xF
 
 PROG_FIELDS = [("kind", 4), ("gap", 8), ("part", 4), ("rmode", 4), ("elem", 16), ("group", 16),
@@ -242,6 +244,12 @@ class Program:
         self.model.end()
         self.op(K_SWAP, gap=gap)
 
+    def feed_held(self, kind, entries=None):
+        """A jacc.row or jacc.swap of a fourth block, which decode must hold. A switch stops
+        the kernel before it, so it never reaches the model."""
+        assert len(self.model.closed) >= 3
+        self.op(kind, part=FEED_HELD, data=pack_row(entries) if entries else 0)
+
     def block(self, rows, gap=0):
         for entries in rows:
             self.row(entries, gap=gap)
@@ -282,6 +290,28 @@ class Program:
                 count += 1
         self.op(K_WALK, count=count)
         self.walk_rows += count
+
+    def walk_stopped(self, blocks, dropped):
+        """A walk whose rows of the last block wait for a closed bank when a mode write stops
+        it. JACC drops them, so only the earlier blocks reach the model."""
+        assert len(self.model.closed) + len(blocks) >= 3
+        count = 0
+        for rows in blocks:
+            for r, entries in enumerate(rows):
+                self.model.row(entries)
+                self.model.open.walk = True
+                if r == len(rows) - 1:
+                    self.model.end()
+                self.csr.append({"end": int(r == len(rows) - 1), "row": pack_row(entries)})
+                count += 1
+        for r, entries in enumerate(dropped):
+            self.csr.append({"end": int(r == len(dropped) - 1), "row": pack_row(entries)})
+            count += 1
+        self.op(K_WALK, count=count)
+        self.walk_rows += count
+
+    def stop_walk(self):
+        self.op(K_WALK, part=WALK_STOP)
 
     def walk_repeated(self, entries, count):
         """One CSR walk of one block that repeats a row, summed once in the model."""
@@ -793,6 +823,67 @@ def scenario_switch_rewind(p):
     p.shape(0)
 
 
+def scenario_feed_hold(p):
+    """jacc.row and jacc.swap of a fourth block wait in decode while three closed blocks
+    fill the readout register and both banks, so a switch finds JACC idle. The swap of
+    the third block is still on its way to JACC when the held op comes, and a readout of
+    a last part issued just before lets the op go at once."""
+    rng = p.rng
+    for rounds in range(6):
+        p.shape(rng.randrange(3))
+        for _ in range(3):
+            p.block(random_rows(rng, rng.randrange(0, 6)))
+        if rounds % 2:
+            p.feed_held(K_ROW, random_rows(rng, 1)[0])
+        else:
+            p.feed_held(K_SWAP)
+        p.ctx_save(3)
+        p.ctx_clear()
+        p.block(random_rows(rng, rng.randrange(1, 4)))
+        p.read_block()
+        p.ctx_restore(3)
+        p.read_block(extra=False)
+        entries = random_rows(rng, rng.randrange(1, 4))
+        p.model.row(entries[0])
+        p.op(K_ROW, part=FEED_AT_ONCE, data=pack_row(entries[0]))
+        for row in entries[1:]:
+            p.row(row)
+        p.swap()
+        while p.model.closed:
+            p.read_block()
+    p.shape(0)
+
+
+def scenario_stop_walk(p):
+    """A mode write stops a walk whose last block waits for a closed bank. Its rows are
+    dropped, so the next block holds only what comes after the stop, and a switch drop
+    after the stop takes only rows of the walk that runs then."""
+    rng = p.rng
+    for rounds in range(6):
+        p.shape(0)
+        blocks = [random_rows(rng, rng.randrange(1, 6)) for _ in range(3)]
+        p.walk_stopped(blocks, random_rows(rng, rng.randrange(4, 8)))
+        p.op(K_CHECK_HOLD, gap=60)
+        p.stop_walk()
+        p.check_open_walk()
+        if rounds % 2:
+            p.read_block()
+            p.block(random_rows(rng, rng.randrange(1, 4)))
+        else:
+            # a new walk waits behind the three closed blocks and is dropped by the switch
+            p.walk([random_rows(rng, rng.randrange(4, 7))] + [random_rows(rng, rng.randrange(1, 6))][:rng.randrange(2)])
+            p.op(K_CHECK_HOLD, gap=60)
+            p.ctx_switch_save(2)
+            p.ctx_clear()
+            p.ctx_restore(2)
+        while p.model.closed:
+            p.read_block()
+        p.op(K_WAIT_WALK)
+        p.check_status()
+        p.write_status(0)
+    p.shape(0)
+
+
 def scenario_long(p):
     """A full 65536-row block of the largest products, then one row too many."""
     biggest = [FP16_MAX] * ENTRIES
@@ -861,6 +952,8 @@ def main():
         scenario_fresh_after_save(p)
         scenario_launch_flush(p)
         scenario_switch_rewind(p)
+        scenario_feed_hold(p)
+        scenario_stop_walk(p)
         scenario_random_alu(p, 30)
         p.check_status()
         scenario_reset_shape(p)

@@ -13,6 +13,7 @@ module tb_pds_jacc;
   localparam int unsigned IMAGES      = 4;
   localparam int unsigned CTX_SETTLE  = 4;      // cycles from the last restored row to the next op
   localparam int unsigned FLUSH_IDLE  = 4;      // flush cycle and the three carry-settle cycles
+  localparam int unsigned FEED_WAIT   = 16;     // cycles a held jacc.row or jacc.swap is watched
 
   typedef struct packed {
     logic [3:0]   kind;
@@ -46,13 +47,13 @@ module tb_pds_jacc;
     int unsigned part;
   } pending_t;
 
-  localparam logic [3:0] K_ROW        = 4'd1;
+  localparam logic [3:0] K_ROW        = 4'd1;    // part 1 must be held, part 2 must issue at once
   localparam logic [3:0] K_SWAP       = 4'd2;
   localparam logic [3:0] K_RD         = 4'd3;
   localparam logic [3:0] K_SHAPE      = 4'd4;
   localparam logic [3:0] K_STATUS_WR  = 4'd5;
   localparam logic [3:0] K_STATUS_CHK = 4'd6;
-  localparam logic [3:0] K_WALK       = 4'd7;
+  localparam logic [3:0] K_WALK       = 4'd7;    // part 1 stops the walk, as a mode write does
   localparam logic [3:0] K_WAIT_WALK  = 4'd8;
   localparam logic [3:0] K_RESET      = 4'd9;    // part 1 writes the shape in data at the release edge
   localparam logic [3:0] K_CHECK_HOLD = 4'd10;
@@ -143,6 +144,12 @@ module tb_pds_jacc;
   int unsigned rate_cycles;
   int unsigned open_checks;
   int unsigned rate_bound;
+  int unsigned feed_wait;
+  int unsigned feed_holds;
+  logic        stop_request;
+  logic        stopping;
+  int unsigned walks_stopped;
+  logic        old_hold;
   logic        done;
   pending_t    pending [$];
 
@@ -187,6 +194,17 @@ module tb_pds_jacc;
     readable  = 3'(status.blocks) - 3'(in_flight_release);
     can_close = status.closing || op.swap_valid || (walk_left != 0);
     return (readable != 0) || !can_close;
+  endfunction
+
+  // A jacc.row or jacc.swap issues when its block will find a bank: blocks ahead, with the
+  // op on its way counted, at most two. +old_hold keeps only the queue-room rule, for
+  // showing that the held cases hang without the rest.
+  function automatic logic feed_may_issue();
+    logic       in_flight_release;
+    logic [2:0] ahead;
+    in_flight_release = op.rd_valid && status.ro_full && (op.part == status.ro_last);
+    ahead = status.ahead + 3'(op.swap_valid) - 3'(in_flight_release);
+    return !status.row_hold && (old_hold || ahead <= 3'd2);
   endfunction
 
   task automatic idle_ops();
@@ -249,6 +267,7 @@ module tb_pds_jacc;
     logic  issue;
     logic  no_bundle;
     logic  csr_taken;
+    logic  stale_taken;
     cycle++;
 
     // results
@@ -269,7 +288,8 @@ module tb_pds_jacc;
     ctx_rd_row[2] = ctx_rd_row[1];
     ctx_rd_row[1] = ctx_rd_row[0];
 
-    csr_taken = rst_n && rows.valid && rows.ready;
+    csr_taken   = rst_n && rows.valid && rows.ready;
+    stale_taken = csr_taken && stopping;
 
     // walk rows in flight, and their refetch after a drop
     if (rst_n && !in_reset) begin
@@ -295,7 +315,7 @@ module tb_pds_jacc;
       end
     end
     if (!rst_n || flush) walk_in_flight = 0;
-    if (csr_taken) walk_in_flight++;
+    if (csr_taken && !stale_taken) walk_in_flight++;
     if (rst_n && rows.valid && !rows.ready) begin
       hold_cycles++;
       hold_total++;
@@ -335,12 +355,24 @@ module tb_pds_jacc;
       end else begin
         case (cur.kind)
           K_ROW, K_SWAP: begin
-            if (!status.row_hold) begin
+            // A held op of a fourth block is watched, then left out as a switch before it
+            // would leave it, so the records after it are the next kernel's.
+            if (cur.part == 4'd1 && !feed_may_issue()) begin
+              feed_wait++;
+              if (feed_wait == FEED_WAIT) begin
+                feed_holds++;
+                issue = 1'b1;
+              end
+            end else if (feed_may_issue()) begin
+              if (cur.part == 4'd1) fail("jacc.row or jacc.swap of a fourth block not held");
+              if (cur.part == 4'd2 && feed_wait != 0) fail("jacc.row held after the readout that frees its bank");
               op.row_valid  <= (cur.kind == K_ROW);
               op.swap_valid <= (cur.kind == K_SWAP);
               op.row        <= cur.data;
               issue = 1'b1;
               if (cur.kind == K_ROW) rows_fed++;
+            end else begin
+              feed_wait++;
             end
           end
           K_RD: begin
@@ -370,8 +402,12 @@ module tb_pds_jacc;
             end
           end
           K_WALK: begin
-            if (walk_left == 0) csr_gap_left = 32'(csr_mem[csr_next].gap);
-            walk_left = walk_left + 32'(cur.count);
+            if (cur.part == 4'd1) begin
+              stop_request = 1'b1;
+            end else begin
+              if (walk_left == 0) csr_gap_left = 32'(csr_mem[csr_next].gap);
+              walk_left = walk_left + 32'(cur.count);
+            end
             issue = 1'b1;
           end
           K_CHECK_OPEN: begin
@@ -533,6 +569,7 @@ module tb_pds_jacc;
         endcase
         if (issue) begin
           pc++;
+          feed_wait     = 0;
           gap_loaded    = 1'b0;
           last_progress = cycle;
         end
@@ -540,14 +577,28 @@ module tb_pds_jacc;
     end
 
     // CSR walk source
-    if (csr_taken) begin
+    if (csr_taken && !stale_taken) begin
       walk_left--;
       csr_next++;
       mark_rows++;
       last_progress = cycle;
       if (walk_left != 0) csr_gap_left = 32'(csr_mem[csr_next].gap);
     end
-    if (!rst_n || in_reset || walk_left == 0 || csr_held) begin
+
+    // A stop leaves the offered row up for its own cycle, as the engine may, and a row
+    // taken then belongs to the stopped walk. Rows of a stopped walk get no answer.
+    rows.stop <= stop_request;
+    stopping  = stop_request;
+    if (stop_request) begin
+      stop_request   = 1'b0;
+      csr_next       = csr_next + walk_left;
+      walk_left      = 0;
+      walk_in_flight = 0;
+      walks_stopped++;
+    end
+    if (stopping) begin
+      rows.valid <= rows.valid && !csr_taken;
+    end else if (!rst_n || in_reset || walk_left == 0 || csr_held) begin
       rows.valid <= 1'b0;
     end else if (rows.valid && !csr_taken) begin
       rows.valid <= 1'b1;
@@ -594,6 +645,12 @@ module tb_pds_jacc;
     mark_cycle = 0;
     mark_rows = 0;
     open_checks = 0;
+    feed_wait = 0;
+    feed_holds = 0;
+    stop_request = 1'b0;
+    stopping = 1'b0;
+    walks_stopped = 0;
+    old_hold = $test$plusargs("old_hold");
     done = 1'b0;
     csr_held = 1'b0;
     ctx_active = 1'b0;
@@ -633,6 +690,7 @@ module tb_pds_jacc;
     rows.valid = 1'b0;
     rows.row = '0;
     rows.block_end = 1'b0;
+    rows.stop = 1'b0;
     op.row_valid = 1'b0;
     op.swap_valid = 1'b0;
     op.rd_valid = 1'b0;
@@ -651,6 +709,8 @@ module tb_pds_jacc;
              dir, pc, rows_fed, csr_next, readouts, no_block_reads, group_reads, skipped, hold_total, open_checks);
     $display("tb_pds_jacc %s: %0d context saves, %0d clears, %0d restores, %0d launch flushes, %0d switch saves dropping %0d walk rows",
              dir, ctx_saves, ctx_clears, ctx_restores, ctx_flushes, ctx_rewinds, rows_dropped);
+    $display("tb_pds_jacc %s: %0d jacc.row or jacc.swap ops held for a fourth block, %0d walks stopped",
+             dir, feed_holds, walks_stopped);
     if (errors == 0 && readouts != 0) begin
       $display("PASS");
     end else begin
