@@ -94,13 +94,12 @@ module pds_jacc_chk
   ) else $error("pds_jacc: jacc.row or jacc.swap waits for a readout");
 
   // STOPPED WALK
-  // Rows of a stopped walk are the youngest in the pipeline, so dropping them
-  // leaves no entry behind, and a switch rewind never meets one.
-  a_stale_youngest: assert property (
+  // A row of a stopped walk that waits for a readout is dropped at once, with
+  // only rows of that walk behind it, and a switch rewind never meets one.
+  a_stale_no_readout_wait: assert property (
     @(posedge clk_i) disable iff (!rst_ni)
-    (!stage_stale[1] || !stage_valid[0] || stage_stale[0])
-    && (!stage_stale[2] || !stage_valid[1] || stage_stale[1])
-  ) else $error("pds_jacc: entry behind a row of a stopped walk");
+    hold && stage_stale[2] |-> !ro_full || (drop_stale && (stage_stale | ~stage_valid) == '1)
+  ) else $error("pds_jacc: row of a stopped walk waits for a readout");
 
   a_stale_walk: assert property (
     @(posedge clk_i) disable iff (!rst_ni)

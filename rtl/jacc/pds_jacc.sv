@@ -310,6 +310,8 @@ module pds_jacc
   // that finds its bank closed starts its block, as above, and is dropped with
   // every row behind it, which are all stale. The stopped walk therefore leaves
   // whole blocks out, and no row is left waiting that a switch could not refetch.
+  // An ALU-slot entry taken just before the stop can sit behind stale rows, but
+  // then their wait is for a copy and ends by itself, so nothing is dropped.
   stage_t in_mark;
   stage_t mul_mark;
   logic   align_stale;
@@ -323,7 +325,7 @@ module pds_jacc
   end
 
   assign stale_ahead = in_mark.stale || mul_mark.stale || align_stale;
-  assign drop_stale  = hold && align_q.stale;
+  assign drop_stale  = hold && align_q.stale && (!in_q.valid || in_q.stale) && (!mul_q.valid || mul_q.stale);
 
   // OPEN BANK STATE
   always_ff @(posedge clk_i) begin
