@@ -89,13 +89,30 @@ module tb_pds_front;
   assign lsu_status.sched_empty       = 1'b1;
   assign lsu_status.sched_retire      = 1'b0;
   assign lsu_status.age_hold     = 1'b0;
-  assign jacc_status.ro_full     = 1'b0;
-  assign jacc_status.blocks      = '0;
-  assign jacc_status.ro_last     = '0;
   assign jacc_status.closing     = 1'b0;
-  assign jacc_status.ahead       = '0;
   assign jacc_status.open_walk   = 1'b0;
   assign jacc_status.row_hold    = 1'b0;
+
+  // JACC STATUS
+  // Blocks closed by jacc.swap and not yet released by a jacc.rd of part 3,
+  // taken in the register-read cycle as JACC takes them, with no row pipeline.
+  int unsigned jacc_blocks_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jacc_blocks_q <= 0;
+    end else if (vissue_alu.op.valid && vissue_alu.op.op == A_JACCSWAP) begin
+      jacc_blocks_q <= jacc_blocks_q + 1;
+    end else if (vissue_alu.op.valid && vissue_alu.op.op == A_JACCRD && vissue_alu.op.sub[1:0] == 2'd3
+                 && jacc_blocks_q != 0) begin
+      jacc_blocks_q <= jacc_blocks_q - 1;
+    end
+  end
+
+  assign jacc_status.ro_full = jacc_blocks_q != 0;
+  assign jacc_status.blocks  = 2'((jacc_blocks_q > 3) ? 3 : jacc_blocks_q);
+  assign jacc_status.ro_last = 2'd3;
+  assign jacc_status.ahead   = 3'((jacc_blocks_q > 4) ? 4 : jacc_blocks_q);
 
   // S0 RESOLUTION
   // Every guard in these programs is p0, so each S0 op goes ahead. Loop
@@ -685,6 +702,132 @@ module tb_pds_front;
     repeat (3) @(posedge clk);
   endtask
 
+  // JACC ROW-OP HOLD
+  // A kernel feeds three blocks with jacc.row and jacc.swap and then a row of a
+  // fourth. That row must wait in decode, with the third swap still on its way
+  // to JACC when it comes, and a preemption must stop the kernel before it.
+  // A second kernel then reads out the last part of a block ahead of each
+  // row, and every bundle must issue in the cycle after the one before.
+  int unsigned jacc_issue_cycle [$];
+  int unsigned cycle_count;
+  logic        jacc_timing;
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (rst_n && trace.issue && jacc_timing) begin
+      jacc_issue_cycle.push_back(cycle_count);
+    end
+  end
+
+  function automatic bundle_t jacc_bundle(input int unsigned pc, input opcode_t op, input logic [2:0] sub);
+    bundle_t b;
+    b.pc       = pc;
+    b.kind     = B_PLAIN;
+    b.level    = 0;
+    b.count    = 0;
+    b.last_pc  = 0;
+    b.nwords   = 1;
+    b.words[0] = syllable(1'b1, SLOT_ALU, op, {3'd0, 5'd1, 5'd2, 5'd0, sub});
+    return b;
+  endfunction
+
+  task automatic jacc_program(output program_t p, input logic bank, input int unsigned entry,
+                              input opcode_t ops [$], input logic [2:0] subs [$]);
+    bundle_t b;
+    p.bundles.delete();
+    p.by_pc.delete();
+    p.entry = entry;
+    p.bank  = bank;
+    gen_pc  = entry;
+    foreach (ops[i]) push(p, jacc_bundle(gen_pc, ops[i], subs[i]));
+    b = plain_bundle(gen_pc);
+    b.kind = B_DONE;
+    b.nwords = 1;
+    b.words[0] = syllable(1'b1, SLOT_S0, S_DONE, '0);
+    push(p, b);
+    for (int i = 0; i < 12; i++) begin
+      push(p, plain_bundle(gen_pc));
+    end
+  endtask
+
+  task automatic jacc_hold_case();
+    program_t    feed;
+    program_t    read;
+    ctx_row_t    image;
+    int unsigned stop_pc;
+    logic        finished;
+    opcode_t     ops [$];
+    logic [2:0]  subs [$];
+
+    for (int block = 0; block < 3; block++) begin
+      ops.push_back(A_JACCROW);
+      ops.push_back(A_JACCSWAP);
+    end
+    ops.push_back(A_JACCROW);
+    foreach (ops[i]) subs.push_back(3'd0);
+    jacc_program(feed, 1'b0, 100, ops, subs);
+    ops.delete();
+    subs.delete();
+    for (int block = 0; block < 2; block++) begin
+      ops.push_back(A_JACCRD);
+      subs.push_back(3'd3);
+      ops.push_back(A_JACCROW);
+      subs.push_back(3'd0);
+      if (block == 0) begin
+        ops.push_back(A_JACCSWAP);
+        subs.push_back(3'd0);
+      end
+    end
+    jacc_program(read, 1'b1, 300, ops, subs);
+    load_program(feed);
+    load_program(read);
+    busy_percent = 0;
+
+    walk(feed, path);
+    position = 0;
+    checking = 1'b1;
+    start_kernel(1'b0, feed.entry, 1'b0);
+    repeat (40) @(posedge clk);
+    #1;
+    if (position != 6) begin
+      errors++;
+      $error("jacc hold: %0d bundles issued, expected the 6 before the row of the fourth block", position);
+    end
+    run.preempt_req <= 1'b1;
+    wait_end("jacc hold", finished);
+    run.preempt_req <= 1'b0;
+    if (finished) begin
+      errors++;
+      $error("jacc hold: kernel ended instead of stopping before the held jacc.row");
+    end else begin
+      check_stop("jacc hold", image, stop_pc);
+    end
+    checking = 1'b0;
+    repeat (4) @(posedge clk);
+
+    walk(read, path);
+    position = 0;
+    checking = 1'b1;
+    jacc_issue_cycle.delete();
+    jacc_timing = 1'b1;
+    start_kernel(1'b1, read.entry, 1'b0);
+    wait_end("jacc release", finished);
+    jacc_timing = 1'b0;
+    checking = 1'b0;
+    if (!finished || position != path.size()) begin
+      errors++;
+      $error("jacc release: kernel ended after %0d of %0d bundles", position, path.size());
+    end else if (jacc_issue_cycle[path.size() - 1] - jacc_issue_cycle[0] != path.size() - 1) begin
+      errors++;
+      $error("jacc release: %0d bundles took %0d cycles from the first issue", path.size(),
+             jacc_issue_cycle[path.size() - 1] - jacc_issue_cycle[0] + 1);
+    end
+    jacc_cases++;
+    repeat (3) @(posedge clk);
+  endtask
+
+  int unsigned jacc_cases;
+
   initial begin
     int unsigned seed;
     seed = 1;
@@ -708,6 +851,9 @@ module tb_pds_front;
     clears = 0;
     other_kernels = 0;
     kernels = 0;
+    jacc_cases = 0;
+    jacc_timing = 1'b0;
+    cycle_count = 0;
     ctx_rows = 0;
     checking = 1'b0;
     position = 0;
@@ -745,11 +891,13 @@ module tb_pds_front;
       run_with_preemptions(round[0], pick(3, 8));
       done_race(!round[0]);
     end
+    jacc_hold_case();
 
     $display("tb_pds_front seed=%0d: %0d kernels, %0d bundles issued, %0d stops (%0d in a loop, %0d on a waiting bundle)",
              seed, kernels, issued, stops, stops_in_loop, stops_waiting);
     $display("tb_pds_front seed=%0d: %0d with a halt request, %0d with a breakpoint, %0d done races, %0d clears, %0d other kernels between",
              seed, halt_collisions, bp_collisions, done_races, clears, other_kernels);
+    $display("tb_pds_front seed=%0d: %0d JACC row-op hold cases", seed, jacc_cases);
 
     if (halted_seen != 0 || bp_seen != 0) begin
       errors++;
