@@ -467,6 +467,39 @@ Tests
        through JACC-mode walks and two through ``jacc.row``. Every readout
        must equal the exact sum rounded once, computed in the test, and the
        design is compared in lock-step
+   * - JACC ops held for a bank (``jacc_row_held``, ``jacc_pop_held``)
+     - top
+     - a kernel that feeds a fourth closed block with ``jacc.row``, or pops
+       the row number of a fourth block, before it reads the first block
+       out must stay at that bundle, with ``STATUS`` giving it as the next
+       PC. ``PREEMPT`` is raised once the kernel is held, and in other
+       trials at every cycle from 12 before its last bundle ahead of the
+       held one to 8 after, and 40 and 400 after. Each switch must take at
+       most 256 cycles, the other kernel must run to done, and the resumed
+       kernel must stay held. Every trial ends with a halt, an abort and a
+       fresh ``START`` of a kernel that keeps the rule, checked against the
+       model's run of it alone and against exact sums. The lock-step engine
+       is off, because the model has no held state
+   * - JACC readout just in time (``jacc_row_in_time``, ``jacc_pop_ahead``)
+     - top
+     - 24 blocks of 1 to 12 rows, some empty, fed by ``jacc.row`` and
+       closed by ``jacc.swap``, with block b read out right before the
+       first op of block b + 3. ``PREEMPT`` is raised at every cycle of two
+       windows around such a boundary, one of them opening an empty block,
+       and each run is compared in lock-step. A JACC-mode walk pops the row
+       number of block b + 2 ahead of block b's readout, in lock-step.
+       Both tests also check the readouts against exact sums
+   * - mode write during a JACC walk (``jacc_walk_mode_write``)
+     - top
+     - walk A fills the readout register and both banks while nothing is
+       read out, and walk B starts on new bases with a mode write. The
+       readouts, each followed by one ``csr.pop``, must give A's first
+       three blocks, then B's blocks with none of A's rows, then a readout
+       with no block. The run is repeated with ``PREEMPT`` 1 to 24 and 32
+       cycles after the mode write. The model leaves open how far a stopped
+       walk got, so the lock-step engine is off and the readouts, row
+       numbers and status words are checked against values computed in the
+       test, the sums exactly in Python
    * - random CSR lock-step
      - top
      - ``random_csr`` runs generated programs with CSR walks in both modes

@@ -145,7 +145,8 @@ bool clear_area(Harness& h, uint32_t address, uint32_t bytes) {
 // The design's readouts of each block go to a file in which Python sums
 // every product exactly and rounds once to fp32 (ties to even), so the
 // expected values do not come from the reference model.
-bool exact_check(Harness& h, const std::string& name, const Blocks& blocks, uint32_t out) {
+// Returns the check's exit status, or -1 after a failure of the test.
+int exact_status(Harness& h, const std::string& name, const Blocks& blocks, uint32_t out, bool quiet) {
   mkdir("build", 0755);
   mkdir("build/top", 0755);
   mkdir(kWorkDir, 0755);
@@ -159,7 +160,7 @@ bool exact_check(Harness& h, const std::string& name, const Blocks& blocks, uint
     }
     for (unsigned j = 0; j < 16 * kParts; ++j) {
       uint32_t word = 0;
-      if (!h.read32(kVmBase + out + 256 * static_cast<uint32_t>(b) + 4 * j, word)) return false;
+      if (!h.read32(kVmBase + out + 256 * static_cast<uint32_t>(b) + 4 * j, word)) return -1;
       char text[16];
       std::snprintf(text, sizeof text, "%08x ", word);
       file << text;
@@ -167,10 +168,19 @@ bool exact_check(Harness& h, const std::string& name, const Blocks& blocks, uint
     file << "\n";
   }
   file.close();
-  if (!file.good()) return h.fail("cannot write " + path);
-  std::string command = std::string("python3 ") + kExactCheck + " --jacc " + path;
+  if (!file.good()) {
+    h.fail("cannot write " + path);
+    return -1;
+  }
+  std::string command = std::string("python3 ") + kExactCheck + " --jacc " + path + (quiet ? " > /dev/null" : "");
   std::fflush(stdout);
-  if (std::system(command.c_str()) != 0) return h.fail(name + ": readouts differ from the exact sums (" + command + ")");
+  return std::system(command.c_str());
+}
+
+bool exact_check(Harness& h, const std::string& name, const Blocks& blocks, uint32_t out) {
+  int status = exact_status(h, name, blocks, out, false);
+  if (status < 0) return false;
+  if (status != 0) return h.fail(name + ": readouts differ from the exact sums (build/top/jacc_bank_wait)");
   return true;
 }
 
@@ -922,6 +932,21 @@ std::vector<uint32_t> walk_lengths(Harness& h, uint32_t rows, uint32_t nonempty)
   }
 }
 
+// For the report of a failure: the leading rows of A's fourth block that
+// make B's first readout match its exact sums, if any.
+std::string leak_text(Harness& h, const WalkData& first, const Blocks& expected, uint32_t out) {
+  const std::vector<JaccRow>& fourth = first.blocks[first.nonempty()[kBlocksBeforeWrite]];
+  for (size_t rows = 1; rows <= fourth.size(); ++rows) {
+    std::vector<JaccRow> block(fourth.begin(), fourth.begin() + static_cast<long>(rows));
+    block.insert(block.end(), expected[kBlocksBeforeWrite].begin(), expected[kBlocksBeforeWrite].end());
+    if (exact_status(h, "jacc_walk_mode_write_leak", {block}, out + 256 * kBlocksBeforeWrite, true) == 0) {
+      return ", and B's first block reads as its own rows plus the first " + std::to_string(rows) + " of " +
+             std::to_string(fourth.size()) + " rows of A's fourth block";
+    }
+  }
+  return "";
+}
+
 bool jacc_walk_mode_write(Harness& h) {
   h.set_base_core(false);
   WalkData first = make_walk(h, walk_lengths(h, 8, 5), kWalkPointer, kWalkRows);
@@ -992,8 +1017,10 @@ bool jacc_walk_mode_write(Harness& h) {
     }
     if (!wait_done(h, dones, kKernelLimit, "kernel A's done, " + what)) return false;
     if (!expect_images(h, 0, "after kernel A ended")) return false;
-    if (!exact_check(h, "jacc_walk_mode_write", expected, areas.out) ||
-        !check_words(h, areas.results, pops, what + ", pop") ||
+    int status = exact_status(h, "jacc_walk_mode_write", expected, areas.out, false);
+    if (status < 0) return false;
+    if (status != 0) return h.fail(what + ": readouts differ from the exact sums" + leak_text(h, first, expected, areas.out));
+    if (!check_words(h, areas.results, pops, what + ", pop") ||
         !check_words(h, areas.results + kTail, {1}, what + ", JACC status after the readout with no block") ||
         !check_words(h, areas.results + kTail + 8, {2, second_blocks}, what + ", walk status and row-number position")) {
       return false;

@@ -66,14 +66,20 @@ RUNS := main_path:1 \
         perf_switch_drain:1 preempt_walk_gathers:8 preempt_walk_gathers:11 element_hold:1 element_hold_context:1 \
         walk_left_start_done:1 walk_left_start_abort:1 walk_left_next:1 walk_left_preempt:1 \
         dma_quiesce_writes:1 \
-        fp_status_hold:1 jacc_status_hold:1 fp_status_preempt:1
+        fp_status_hold:1 jacc_status_hold:1 fp_status_preempt:1 \
+        jacc_row_held:1 jacc_row_held:2 jacc_row_in_time:1 jacc_row_in_time:2 jacc_row_in_time:3 \
+        jacc_walk_mode_write:1 jacc_walk_mode_write:2 jacc_pop_held:1 jacc_pop_held:2 \
+        jacc_pop_ahead:1 jacc_pop_ahead:2
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
 # An entry is TEST:SEED, or TEST for every seed.
 # The core answers PREEMPT only after the save of the scalar-register row, so
 # no host byte write in element_hold_context can meet that save.
-KNOWN_ISSUES := element_hold_context
+# jacc_row_held: the jacc.row ops of a fourth closed block issue instead of waiting in decode.
+# jacc_walk_mode_write: rows of the walk stopped by the mode write reach the next walk's first block.
+# jacc_pop_held: after the abort of a kernel held at a csr.pop, a fresh kernel's walk closes only two blocks.
+KNOWN_ISSUES := element_hold_context jacc_row_held jacc_walk_mode_write jacc_pop_held
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
