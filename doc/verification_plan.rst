@@ -489,6 +489,13 @@ Tests
        and each run is compared in lock-step. A JACC-mode walk pops the row
        number of block b + 2 ahead of block b's readout, in lock-step.
        Both tests also check the readouts against exact sums
+   * - launch after a full JACC walk (``jacc_walk_left_launch``)
+     - top
+     - a kernel starts a JACC-mode walk, reads nothing while the walk fills
+       the readout register and both banks, and ends at ``done`` or is
+       halted and aborted. A fresh ``START`` of a kernel that walks the
+       same matrix must then run to done with the model's results of it
+       alone, the exact sums and the row numbers of the matrix
    * - mode write during a JACC walk (``jacc_walk_mode_write``)
      - top
      - walk A fills the readout register and both banks while nothing is

@@ -1032,11 +1032,85 @@ bool jacc_walk_mode_write(Harness& h) {
   return kernel_switch.idle_check() && h.write32(kRegIrqStatus, 0x1FF);
 }
 
+// LAUNCH AFTER A FULL WALK
+// Kernel W starts a JACC-mode walk, reads nothing and spins while the walk
+// fills the readout register and both banks, so a row of the fourth block
+// waits for a bank. W then ends at done in even trials and is halted and
+// aborted in odd ones. A fresh START of the kernel that pops block b + 2
+// ahead of block b's readout follows on the same walk, and must run to done
+// with the results of the model's run of it alone and the exact sums. The
+// lock-step engine is off, because the model has no abort.
+constexpr uint32_t kSpinPasses = 400;        // two bundles a pass
+constexpr uint64_t kAbortAfter = 400;        // cycles from W's start to the halt
+
+std::vector<uint32_t> build_spin_kernel(const WalkData& walk) {
+  Program p;
+  emit_head(p, Areas());
+  start_walk(p, walk);
+  Label& last = p.label();
+  p.s0(loopi(0, kSpinPasses, last)).end();
+  p.s0(nop()).end();
+  p.bind(last);
+  p.s1(nop()).end();
+  p.s0(done()).end();
+  p.finish();
+  return p.words();
+}
+
+bool jacc_walk_left_launch(Harness& h) {
+  h.set_base_core(false);
+  WalkData walk = pop_walk(h);
+  Areas good_areas{kGoodRows, kGoodOut, kGoodResults};
+  uint32_t blocks = static_cast<uint32_t>(walk.nonempty().size());
+  Image image;
+  add_walk(image, walk);
+  add_garbage(image, good_areas.out, 256 * blocks);
+  add_garbage(image, good_areas.results, 0x100);
+  if (!load_image(h, image)) return false;
+  PopKernel fresh = build_pop_kernel(walk, false, kGoodEntry, good_areas);
+  if (!h.load_program(0, 0, build_spin_kernel(walk)) || !h.load_program(0, kGoodEntry, fresh.words)) return false;
+  if (!check_program(h, kModelLimit, 0, 0) || !check_program(h, kModelLimit, 0, kGoodEntry)) return false;
+  pds::Model good_alone = h.model();
+  good_alone.set_entry(0, kGoodEntry);
+  if (!uninterrupted_run(h, good_alone, 0, kModelLimit)) return false;
+  h.lockstep_enabled = false;
+
+  for (unsigned trial = 0; trial < 4; ++trial) {
+    bool abort = trial % 2 != 0;
+    std::string what = "trial " + std::to_string(trial) + (abort ? " (halt and abort)" : " (done)");
+    std::printf("jacc_walk_left_launch: %s\n", what.c_str());
+    if (!clear_area(h, good_areas.out, 256 * blocks) || !clear_area(h, good_areas.results, kTail + kTailBytes)) return false;
+    if (!h.write32(kRegIrqStatus, 0x1FF)) return false;
+    uint64_t dones = h.done_events;
+    if (!h.set_entry(0, 0) || !h.start_slot(0, true)) return false;
+    if (abort) {
+      h.run(kAbortAfter);
+      uint32_t status = 0;
+      if (!h.write32(kRegDbgCtrl, kDbgHalt) || !wait_status(h, kStatusHalted, kStatusHalted, 2000, status)) return false;
+      if (!h.write32(kRegDbgCtrl, kDbgAbort) || !wait_status(h, kStatusRunning | kStatusHalted, 0, 2000, status)) return false;
+      if (h.done_events != dones) return h.fail(what + ": kernel W reached done before the halt (test bug)");
+    } else if (!wait_done(h, dones, 4 * kSpinPasses + 1000, "kernel W's done, " + what)) {
+      return false;
+    }
+    dones = h.done_events;
+    if (!h.set_entry(0, kGoodEntry) || !h.start_slot(0, true)) return false;
+    if (!wait_done(h, dones, kKernelLimit, "the fresh kernel's done, " + what)) return false;
+    if (!compare_with(h, good_alone, good_areas.results, kTail + kTailBytes, what + ", results") ||
+        !compare_with(h, good_alone, good_areas.out, 256 * blocks, what + ", readouts") ||
+        !exact_check(h, "jacc_walk_left_launch", walk_blocks(walk), good_areas.out) ||
+        !check_words(h, good_areas.results, expected_pops(walk), what + ", pop")) {
+      return false;
+    }
+  }
+  return h.write32(kRegIrqStatus, 0x1FF);
+}
+
 RegisterTest register_jacc_row_held("jacc_row_held", jacc_row_held);
 RegisterTest register_jacc_pop_held("jacc_pop_held", jacc_pop_held);
 RegisterTest register_jacc_row_in_time("jacc_row_in_time", jacc_row_in_time);
 RegisterTest register_jacc_pop_ahead("jacc_pop_ahead", jacc_pop_ahead);
 RegisterTest register_jacc_walk_mode_write("jacc_walk_mode_write", jacc_walk_mode_write);
+RegisterTest register_jacc_walk_left_launch("jacc_walk_left_launch", jacc_walk_left_launch);
 
 }  // namespace
 

@@ -69,7 +69,7 @@ RUNS := main_path:1 \
         fp_status_hold:1 jacc_status_hold:1 fp_status_preempt:1 \
         jacc_row_held:1 jacc_row_held:2 jacc_row_in_time:1 jacc_row_in_time:2 jacc_row_in_time:3 \
         jacc_walk_mode_write:1 jacc_walk_mode_write:2 jacc_pop_held:1 jacc_pop_held:2 \
-        jacc_pop_ahead:1 jacc_pop_ahead:2
+        jacc_pop_ahead:1 jacc_pop_ahead:2 jacc_walk_left_launch:1 jacc_walk_left_launch:2
 
 # Runs that fail because of the design stay in the list and are reported
 # without failing the run. Each one is in the known-issues list of the README.
@@ -78,8 +78,8 @@ RUNS := main_path:1 \
 # no host byte write in element_hold_context can meet that save.
 # jacc_row_held: the jacc.row ops of a fourth closed block issue instead of waiting in decode.
 # jacc_walk_mode_write: rows of the walk stopped by the mode write reach the next walk's first block.
-# jacc_pop_held: after the abort of a kernel held at a csr.pop, a fresh kernel's walk closes only two blocks.
-KNOWN_ISSUES := element_hold_context jacc_row_held jacc_walk_mode_write jacc_pop_held
+# jacc_pop_held, jacc_walk_left_launch: after a kernel leaves a JACC walk waiting for a bank, the next walk fills only two.
+KNOWN_ISSUES := element_hold_context jacc_row_held jacc_walk_mode_write jacc_pop_held jacc_walk_left_launch
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
