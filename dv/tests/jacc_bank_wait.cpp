@@ -978,7 +978,7 @@ bool jacc_walk_mode_write(Harness& h) {
   expected.push_back({});
   std::vector<uint32_t> pops = second.nonempty();
   while (pops.size() < readouts - 1) pops.push_back(0xFFFFFFFFu);
-  std::printf("jacc_walk_mode_write: walk A of %zu blocks (%u rows in block 3), walk B of %u blocks\n", first_rows.size(),
+  std::printf("jacc_walk_mode_write: walk A of %zu blocks, the fourth of %u rows, walk B of %u blocks\n", first_rows.size(),
               first.lengths[first_rows[kBlocksBeforeWrite]], second_blocks);
 
   KernelSwitch kernel_switch(h, kEntryB);
