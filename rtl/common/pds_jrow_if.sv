@@ -12,7 +12,8 @@ interface pds_jrow_if;
 
   // BANK ADDS
   // JACC answers every walk row it took with an add into a bank, in order,
-  // unless a switch drops it first. A drop takes every walk row not yet added.
+  // unless a switch or a launch drops it first. A drop takes every walk row not
+  // yet added.
   logic             added;
   logic             dropped;
 

@@ -397,7 +397,7 @@ module pds_jacc
 
   assign add        = align_q.valid && !hold;
   assign rows.added = add && align_q.walk;
-  assign rows.dropped = rewind;
+  assign rows.dropped = rewind || flush_i;
   assign release_ro = op.rd_valid && ro_full_q && (op.part == last_part(ro_shape_q));
   assign copy       = closed_q[copy_bank_q] && (!ro_full_q || release_ro);
 

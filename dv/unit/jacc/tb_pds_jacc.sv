@@ -160,6 +160,7 @@ module tb_pds_jacc;
   int unsigned ctx_clears;
   int unsigned ctx_restores;
   int unsigned ctx_flushes;
+  int unsigned flush_drops;      // launch flushes that found walk rows in flight
   int unsigned ctx_rewinds;
   int unsigned walk_in_flight;   // walk rows taken and not yet added into a bank
   int unsigned rows_dropped;
@@ -280,7 +281,11 @@ module tb_pds_jacc;
           walk_in_flight--;
         end
       end
-      if (rows.dropped) begin
+      // A launch flush drops the ended kernel's walk rows for good.
+      if (rows.dropped && flush) begin
+        if (walk_in_flight != 0) flush_drops++;
+        walk_in_flight = 0;
+      end else if (rows.dropped) begin
         if (!(prog_mem[pc].kind == K_CTX && prog_mem[pc].part == 4'd4)) begin
           fail("walk rows dropped outside a switch save");
         end
@@ -294,6 +299,7 @@ module tb_pds_jacc;
         save_dropped   = 1'b1;
       end
     end
+    if (rst_n && flush && walk_in_flight != 0) fail("launch flush dropped walk rows without telling the walk");
     if (!rst_n || flush) walk_in_flight = 0;
     if (csr_taken) walk_in_flight++;
     if (rst_n && rows.valid && !rows.ready) begin
@@ -605,6 +611,7 @@ module tb_pds_jacc;
     ctx_clears = 0;
     ctx_restores = 0;
     ctx_flushes = 0;
+    flush_drops = 0;
     ctx_rewinds = 0;
     walk_in_flight = 0;
     rows_dropped = 0;
@@ -649,8 +656,8 @@ module tb_pds_jacc;
     repeat (8) @(posedge clk);
     $display("tb_pds_jacc %s: %0d records, %0d ALU rows, %0d CSR rows, %0d readouts (%0d no-block, %0d in order groups, %0d undefined skipped), row input held %0d cycles, %0d open-bank checks",
              dir, pc, rows_fed, csr_next, readouts, no_block_reads, group_reads, skipped, hold_total, open_checks);
-    $display("tb_pds_jacc %s: %0d context saves, %0d clears, %0d restores, %0d launch flushes, %0d switch saves dropping %0d walk rows",
-             dir, ctx_saves, ctx_clears, ctx_restores, ctx_flushes, ctx_rewinds, rows_dropped);
+    $display("tb_pds_jacc %s: %0d context saves, %0d clears, %0d restores, %0d launch flushes (%0d with walk rows in flight), %0d switch saves dropping %0d walk rows",
+             dir, ctx_saves, ctx_clears, ctx_restores, ctx_flushes, flush_drops, ctx_rewinds, rows_dropped);
     if (errors == 0 && readouts != 0) begin
       $display("PASS");
     end else begin
