@@ -78,8 +78,7 @@ RUNS := main_path:1 \
 # no host byte write in element_hold_context can meet that save.
 # jacc_row_held: the jacc.row ops of a fourth closed block issue instead of waiting in decode.
 # jacc_walk_mode_write: rows of the walk stopped by the mode write reach the next walk's first block.
-# jacc_pop_held, jacc_walk_left_launch: after a kernel leaves a JACC walk waiting for a bank, the next walk fills only two.
-KNOWN_ISSUES := element_hold_context jacc_row_held jacc_walk_mode_write jacc_pop_held jacc_walk_left_launch
+KNOWN_ISSUES := element_hold_context jacc_row_held jacc_walk_mode_write
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
