@@ -13,8 +13,8 @@ interface pds_jrow_if;
 
   // BANK ADDS
   // JACC answers every row of the running walk it took with an add into a
-  // bank, in order, unless a switch drops it first. A drop takes every walk
-  // row not yet added. Rows of a stopped walk are never answered.
+  // bank, in order, unless a switch or a launch drops it first. A drop takes
+  // every walk row not yet added. Rows of a stopped walk are never answered.
   logic             added;
   logic             dropped;
 
