@@ -1519,6 +1519,9 @@ two rows. Rows already sent stay in JACC, except those that find no bank: a
 row of the stopped walk that would wait for a closed bank is dropped, and
 every later row of that walk with it. Such a row always starts a block, so
 the stopped walk leaves whole blocks out and no row of it waits in JACC.
+This holds as well for a walk that has sent its last row. Every block of a
+walk has reached a bank once its last row number has been popped, so a
+kernel that needs all of them pops that row number before the mode write.
 
 The readout register and both banks hold three closed blocks, and a block's
 row number is handed out only once its block end has been added into a bank.
@@ -1596,7 +1599,8 @@ accumulator is a 97-bit two's-complement fixed-point number with its LSB at
 Rows come from the CSR walk in JACC mode, or from ``jacc.row va`` (lanes 0 to
 8 of va are ``J0`` to ``J8``, lane 9 is ``r``; ``jacc.row`` and ``jacc.swap``
 ignore ``pred``). A kernel must not issue
-``jacc.row`` while a JACC-mode walk is running; the result is undefined.
+``jacc.row`` or ``jacc.swap`` while a JACC-mode walk is running; the result
+is undefined.
 
 There are two banks of accumulators. Rows go into the open bank. A block end
 (the last row of a CSR block, or ``jacc.swap``) closes the open bank and opens

@@ -76,9 +76,7 @@ RUNS := main_path:1 \
 # An entry is TEST:SEED, or TEST for every seed.
 # The core answers PREEMPT only after the save of the scalar-register row, so
 # no host byte write in element_hold_context can meet that save.
-# jacc_row_held: the jacc.row ops of a fourth closed block issue instead of waiting in decode.
-# jacc_walk_mode_write: rows of the walk stopped by the mode write reach the next walk's first block.
-KNOWN_ISSUES := element_hold_context jacc_row_held jacc_walk_mode_write
+KNOWN_ISSUES := element_hold_context
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
