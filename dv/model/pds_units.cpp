@@ -52,6 +52,31 @@ uint32_t entries_read(uint32_t shape) { return shape == 1 ? 5 : shape == 2 ? 6 :
 
 uint32_t effective_shape(uint32_t shape) { return (shape & 3) == 3 ? 0 : shape & 3; }
 
+// Adds one JACC row into a block. Returns false once the block has passed 65536 rows.
+bool add_jacc_row(JaccBlock& block, const std::array<uint16_t, 10>& row) {
+  std::array<int64_t, 10> units{};
+  for (unsigned i = 0; i < 10; ++i) {
+    if ((row[i] & 0x7C00) == 0x7C00) block.invalid |= i < 6 ? 1u : i < 9 ? 2u : 4u;
+    units[i] = half_units(row[i]);
+  }
+  unsigned index = 0;
+  for (unsigned i = 0; i < 9; ++i)
+    for (unsigned j = i; j < 9; ++j) block.sums[index++] += static_cast<__int128>(units[i]) * units[j];
+  for (unsigned i = 0; i < 9; ++i) block.sums[45 + i] += static_cast<__int128>(units[i]) * units[9];
+  return ++block.rows <= 65536;
+}
+
+// Closes the open block, which goes to the readout register if that is free.
+void close_jacc_block(Jacc& jacc) {
+  jacc.closed.push_back(jacc.open);
+  jacc.open = JaccBlock();
+  if (jacc.readout_full) return;
+  jacc.readout = jacc.closed.front();
+  jacc.closed.pop_front();
+  jacc.readout_shape = effective_shape(jacc.shape);
+  jacc.readout_full = true;
+}
+
 }  // namespace
 
 // Rounds a sum in units of 2^-48 once to binary32. Every such sum is a
@@ -226,31 +251,14 @@ void Model::jacc_feed_row(const std::array<uint16_t, 10>& row) {
   if (jacc_.closed.size() >= 2) {
     note_error(6, "JACC row while both banks wait for the readout register");
   }
-  JaccBlock& block = jacc_.open;
-  std::array<int64_t, 10> units{};
-  for (unsigned i = 0; i < 10; ++i) {
-    if ((row[i] & 0x7C00) == 0x7C00) block.invalid |= i < 6 ? 1u : i < 9 ? 2u : 4u;
-    units[i] = half_units(row[i]);
-  }
-  unsigned index = 0;
-  for (unsigned i = 0; i < 9; ++i)
-    for (unsigned j = i; j < 9; ++j) block.sums[index++] += static_cast<__int128>(units[i]) * units[j];
-  for (unsigned i = 0; i < 9; ++i) block.sums[45 + i] += static_cast<__int128>(units[i]) * units[9];
-  if (++block.rows > 65536) jacc_.status |= 2;
+  if (!add_jacc_row(jacc_.open, row)) jacc_.status |= 2;
 }
 
 void Model::jacc_block_end() {
   if (jacc_.closed.size() >= 2) {
     note_error(6, "JACC block end while both banks wait for the readout register");
   }
-  jacc_.closed.push_back(jacc_.open);
-  jacc_.open = JaccBlock();
-  if (!jacc_.readout_full) {
-    jacc_.readout = jacc_.closed.front();
-    jacc_.closed.pop_front();
-    jacc_.readout_shape = effective_shape(jacc_.shape);
-    jacc_.readout_full = true;
-  }
+  close_jacc_block(jacc_);
 }
 
 void Model::jacc_feed_walk_block() {
@@ -508,6 +516,13 @@ struct Model::Context {
   uint32_t sreg_defined;
   std::array<uint32_t, kNumVregs> vreg_defined;
   std::array<uint32_t, kNumPregs> preg_defined;
+  // JACC-mode walk: the rows not yet fed at the save, each with whether it
+  // ends its block, and the walk's totals.
+  std::vector<std::array<uint16_t, 10>> walk_rows;
+  std::vector<bool> walk_row_ends;
+  uint32_t walk_rows_fed = 0;
+  uint32_t walk_rows_total = 0;
+  uint32_t walk_blocks_total = 0;
 };
 
 void Model::save_context(Context& context) const {
@@ -534,6 +549,21 @@ void Model::save_context(Context& context) const {
   context.sreg_defined = sreg_defined_;
   context.vreg_defined = vreg_defined_;
   context.preg_defined = preg_defined_;
+  context.walk_rows.clear();
+  context.walk_row_ends.clear();
+  if (walk_.mode == 2 && walk_.started) {
+    CsrLayout layout = walk_layout();
+    context.walk_rows_total = static_cast<uint32_t>(layout.nonzeros.size());
+    context.walk_blocks_total = static_cast<uint32_t>(layout.block_ends.size());
+    context.walk_rows_fed = walk_.blocks_fed ? layout.block_ends[walk_.blocks_fed - 1] + 1 : 0;
+    for (uint32_t index = context.walk_rows_fed; !walk_.ended_seen && index < layout.nonzeros.size(); ++index) {
+      std::array<uint16_t, 10> row{};
+      uint64_t address = walk_.running.val_base + 20ull * layout.nonzeros[index].k;
+      for (unsigned e = 0; e < 10; ++e) row[e] = half_at(vmem_, address + 2 * e);
+      context.walk_rows.push_back(row);
+      context.walk_row_ends.push_back(layout.nonzeros[index].row_end);
+    }
+  }
 }
 
 void Model::load_context(const Context& context) {
@@ -736,7 +766,7 @@ bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, Conte
   // The banks are placed by the design's open-bank bit, and with both banks
   // closed by its bank-to-copy-next bit, because the specification does not
   // say which bank opens first.
-  const Jacc& j = c.jacc;
+  Jacc j = c.jacc;
   const Wide sum_mask = (Wide(1) << 97) - 1;
   // A sum that took an infinite or NaN entry is left open, because such a
   // block reads out as NaN whatever its sums hold.
@@ -758,8 +788,24 @@ bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, Conte
     if (invalid == 0) pack.zero(31, bank ? 544 : 534, 10, name);
     else if (invalid == 4) pack.choice(31, bank ? 544 : 534, 10, {1u << 9, 1u}, name);
   };
+  // While a JACC-mode walk feeds, the rows added into a bank at the stop
+  // depend on timing. The design's own count in row 37 (read when its mode
+  // field reads back) then places them: the model's banks take the walk's
+  // next rows up to that count, as long as a bank is open for them, and the
+  // block-end count and every bank must agree with it.
   bool walk_feeds = c.walk.mode == 2 && c.walk.started && !c.walk.ended_seen;
-  if (!walk_feeds && j.closed.size() <= 2) {
+  bool walk_placed = walk_feeds && pack.seen(37, 0, 2) == 2;
+  uint64_t rows_added = c.walk_rows_fed, ends_added = c.walk.blocks_fed;
+  if (walk_placed) {
+    uint64_t seen_rows = pack.seen(37, 256 + 128, 16);
+    for (size_t r = 0; rows_added < seen_rows && r < c.walk_rows.size() && j.closed.size() < 2; ++r, ++rows_added) {
+      add_jacc_row(j.open, c.walk_rows[r]);
+      if (!c.walk_row_ends[r]) continue;
+      close_jacc_block(j);
+      ++ends_added;
+    }
+  }
+  if ((!walk_feeds || walk_placed) && j.closed.size() <= 2) {
     std::array<const JaccBlock*, 2> bank{};
     std::array<bool, 2> closed{};
     unsigned open = static_cast<unsigned>(pack.seen(31, 512, 1));
@@ -868,6 +914,11 @@ bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, Conte
     bool rows_sent = q == 1 && w.mode == 2 && w.started;
     if (!rows_sent) pack.put(37, base, 16, w.position[q] & 0xFFFF, name + " entries handed out");
     if (q != 1 || (w.started && w.mode == 1)) pack.zero(37, base + 32, 16, name + " block ends sent");
+    if (rows_sent && (walk_placed || w.ended_seen)) {
+      pack.put(37, base, 16, (walk_placed ? rows_added : c.walk_rows_total) & 0xFFFF, name + " JACC rows added into a bank");
+      pack.put(37, base + 32, 16, (walk_placed ? ends_added : c.walk_blocks_total) & 0xFFFF,
+               name + " JACC block ends added into a bank");
+    }
     if (!w.any_walk) pack.put(37, base + 66, 1, 1, name + " no walk since the mode write");
     else if (w.started) pack.zero(37, base + 66, 1, name + " no walk since the mode write");
     pack.zero(37, base + 67, 128 - 67, name + " unused bits");
