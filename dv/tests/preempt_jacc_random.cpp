@@ -133,7 +133,7 @@ struct PendingStore {
 
 struct Counts {
   unsigned walks = 0, walk_blocks = 0, fed_blocks = 0, leftover_rows = 0, no_block_reads = 0;
-  unsigned status_ops = 0, spins = 0, shape_changes = 0, stops_with_zero = 0;
+  unsigned status_ops = 0, spins = 0, shape_changes = 0, stops_with_zero = 0, left_walks = 0;
 };
 
 class KernelBuilder {
@@ -200,7 +200,7 @@ class KernelBuilder {
   void set_shape();
   size_t readout(unsigned part, V v, uint32_t out_slot, size_t row = SIZE_MAX);
   void no_block_read();
-  void walk_phase(const Walk& w);
+  void walk_phase(const Walk& w, uint32_t read_limit = UINT32_MAX);
   void fed_phase();
 
   Harness& h_;
@@ -316,10 +316,13 @@ void KernelBuilder::no_block_read() {
 
 // JACC-mode walk read out block by block. Pops run up to two blocks ahead
 // of the readouts, and the pop of block b + 3 always follows the last part
-// of block b. A pop after the last block waits for the walk's end.
-void KernelBuilder::walk_phase(const Walk& w) {
+// of block b. A pop after the last block waits for the walk's end. A walk
+// with a read limit is left running at the kernel's done after that many
+// blocks.
+void KernelBuilder::walk_phase(const Walk& w, uint32_t read_limit) {
+  uint32_t blocks = std::min(w.blocks, read_limit);
   ++counts_.walks;
-  counts_.walk_blocks += w.blocks;
+  counts_.walk_blocks += blocks;
   set_shape();
   size_t row = new_row();
   rows_[row].slot[S0] = cfgi(7, 1, w.rp_base);
@@ -333,15 +336,15 @@ void KernelBuilder::walk_phase(const Walk& w) {
   uint32_t popped = 0, read_blocks = 0, part = 0;
   unsigned lead = static_cast<unsigned>(h_.rng() % 3);
   uint32_t out_first = readouts_;
-  readouts_ += w.blocks;
+  readouts_ += blocks;
   if (readouts_ > kOutSlots) throw std::logic_error("readout area full");
-  while (popped < w.blocks || read_blocks < w.blocks) {
+  while (popped < blocks || read_blocks < blocks) {
     gap();
     maybe_status();
-    bool pop_allowed = popped < w.blocks && popped <= read_blocks + 2;
-    bool pop = pop_allowed && (read_blocks == w.blocks || popped <= read_blocks + lead);
+    bool pop_allowed = popped < blocks && popped <= read_blocks + 2;
+    bool pop = pop_allowed && (read_blocks == blocks || popped <= read_blocks + lead);
     // now and then a part of the current block in the pop's bundle
-    bool both = pop && read_blocks < w.blocks && h_.rng() % 3 == 0;
+    bool both = pop && read_blocks < blocks && h_.rng() % 3 == 0;
     std::optional<V> v;
     if (!pop || both) v = next_readout_register();
     R r = pop ? next_scalar() : r0;
@@ -359,6 +362,11 @@ void KernelBuilder::walk_phase(const Walk& w) {
       ++read_blocks;
       if (h_.rng() % 4 == 0) lead = static_cast<unsigned>(h_.rng() % 3);
     }
+  }
+
+  if (blocks < w.blocks || read_limit != UINT32_MAX) {
+    ++counts_.left_walks;
+    return;
   }
 
   // the end of the walk, its status and positions
@@ -407,6 +415,7 @@ void KernelBuilder::fed_phase() {
   while (read_blocks < blocks) {
     gap();
     maybe_status();
+    if (read_blocks == fed && h_.rng() % 6 == 0) no_block_read();
     bool feed_allowed = fed < blocks && fed <= read_blocks + 2;
     bool read_allowed = read_blocks < fed;
     bool feed = feed_allowed && (!read_allowed || h_.rng() % 2);
@@ -472,6 +481,11 @@ std::vector<uint32_t> KernelBuilder::build(Image& image) {
   for (bool is_walk : order) {
     if (is_walk) walk_phase(make_walk(h_, image, region_, walk_index++));
     else fed_phase();
+  }
+  // now and then a walk still sending rows at done
+  if (walk_index < kWalksMax && h_.rng() % 2) {
+    Walk w = make_walk(h_, image, region_, walk_index);
+    walk_phase(w, static_cast<uint32_t>(h_.rng() % (w.blocks + 1)));
   }
 
   // END
@@ -579,7 +593,8 @@ bool preempt_jacc_random(Harness& h) {
       if (!run_until_or_done(h, [] { return false; }, kRunLimit, "the last kernel's done")) return false;
       continue;
     }
-    uint64_t wait = 5 + h.rng() % (2 * mean);
+    // the first request comes early, so that short kernels are switched too
+    uint64_t wait = 5 + h.rng() % (h.switch_log.empty() ? 200 : 2 * mean);
     uint64_t until = h.cycle() + wait;
     if (!run_until_or_done(h, [&] { return h.cycle() >= until; }, wait + 10, "the next PREEMPT")) return false;
     if (!h.kernel_running() || h.fault_events) continue;
@@ -597,10 +612,10 @@ bool preempt_jacc_random(Harness& h) {
   for (unsigned slot = 0; slot < 2; ++slot) {
     const Counts& c = counts[slot];
     std::printf("preempt_jacc_random: slot %u: %u walks (%u blocks), %u fed blocks, %u rows left open, %u readouts "
-                "without a block, %u shape changes, %u mode writes of 0, %u status ops, %u spin loops, %u readouts "
-                "and %u scalars stored\n",
+                "without a block, %u shape changes, %u mode writes of 0, %u status ops, %u spin loops, %u walks left "
+                "at done, %u readouts and %u scalars stored\n",
                 slot, c.walks, c.walk_blocks, c.fed_blocks, c.leftover_rows, c.no_block_reads, c.shape_changes,
-                c.stops_with_zero, c.status_ops, c.spins, readouts[slot], results[slot]);
+                c.stops_with_zero, c.status_ops, c.spins, c.left_walks, readouts[slot], results[slot]);
   }
   std::printf("preempt_jacc_random: PREEMPT every %llu cycles on average, %u refused at done, %u images drained whole, "
               "%u kernels started again after their done\n",
