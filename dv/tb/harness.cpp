@@ -1,6 +1,9 @@
 #include "harness.h"
 
+#include <algorithm>
 #include <cstdio>
+#include <iterator>
+#include <utility>
 
 #include "Vpds_top.h"
 #include "Vpds_top__Dpi.h"
@@ -570,11 +573,20 @@ void Harness::start_read_back(ImageCheck& check) {
     rows.push_back(row < 31 ? row : row + 1);
   }
   uint32_t area = pds::kContextBase + pds::kContextBytes * check.slot;
+  auto read = [&](unsigned row, unsigned word) {
+    uint32_t offset = row * pds::Model::kContextRowBytes + 4 * word;
+    check.offsets.push_back(offset);
+    check.reads.push_back(host.read_background(kVmBase + area + offset));
+  };
+  // The model places some fields by the design's own bits (the JACC open
+  // bank and copy order, the walk's mode, active bit and rows added into a
+  // bank, the streams' set-up flags), so those words go first and no
+  // compared field ever rests on a word that was not read.
+  const std::pair<unsigned, unsigned> keys[] = {{31, 16}, {37, 0}, {37, 5}, {37, 12}, {35, 10}, {35, 26}, {36, 10}, {36, 26}};
+  for (const auto& [row, word] : keys) read(row, word);
   for (unsigned row : rows) {
     for (unsigned word = kWords; word-- > 0;) {
-      uint32_t offset = row * pds::Model::kContextRowBytes + 4 * word;
-      check.offsets.push_back(offset);
-      check.reads.push_back(host.read_background(kVmBase + area + offset));
+      if (std::find(std::begin(keys), std::end(keys), std::make_pair(row, word)) == std::end(keys)) read(row, word);
     }
   }
 }
