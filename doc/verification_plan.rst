@@ -60,9 +60,7 @@ The specification leaves these open, so they are not compared:
   written with a value the specification leaves undefined;
 - which JACC bank opens first. The open bank, and with both banks closed the
   bank to copy next, are taken from the image itself to place the banks;
-- the walk flag of the open JACC bank (bit 513), and the banks, readout
-  register and row count while a JACC-mode walk still has rows to send,
-  because the engine runs ahead of the pops;
+- the walk flag of the open JACC bank (bit 513);
 - a JACC sum that took an infinite or NaN entry, because its block reads
   out as NaN whatever the sum holds;
 - the order of the ten non-finite flags of a bank. They must be zero when
@@ -75,11 +73,20 @@ The specification leaves these open, so they are not compared:
   stream;
 - the walk-active and sticky-error bits of a walk started by the last mode
   write, the row where each queue's next entry starts, ``row_ptr[FIRST]``
-  with its read flag, the value-queue position and block-end count in JACC
-  mode, and the JACC-mode bit after a mode write of 0;
+  with its read flag, and the JACC-mode bit after a mode write of 0;
 - carry values while the carry is empty, and the order of the four carry
   valid flags, of which either order is accepted;
 - the count, start and last of an inactive loop level.
+
+While a JACC-mode walk still has rows to send, the rows added into a bank
+at the stop depend on how far the engine ran ahead of the pops. The model
+then takes the image's own value-queue position as that count. Its banks
+take the walk's next rows up to it, as long as a bank is open for them,
+and the block-end count, both banks, the readout register and the row
+count must agree. A count below the rows the kernel has already popped or
+read, or above what the banks can hold, fails the compare. Once the walk
+has ended, the position and the block-end count must equal the walk's rows
+and blocks.
 
 Two orders of bits were read from the tables: the closed flags in bits
 532:531 are taken as bank 1 then bank 0, and the non-finite flags of bank 0
@@ -91,8 +98,11 @@ kernel that keeps the banks busy, so a whole image takes ten thousand cycles
 or more. The reads run in the background behind the test's own host
 accesses and are held while a write waits or a switch is in progress. When
 the slot is saved again first, only the words read by then are compared.
-Each read-back starts at another row after row 31, so the rows take turns
-over a test, and each run's summary line gives the images read whole and
+Each read-back first reads the words that the model places fields by (the
+JACC open bank and copy order, the walk's mode, active bit and value-queue
+position, and the streams' set-up flags), so no compared field rests on a
+word that was not read. It then starts at another row after row 31, so the
+rows take turns over a test, and each run's summary line gives the images read whole and
 the rows never read. The timed sweeps read a quarter of each image before
 the stopped kernel resumes, to keep their CPU time down, so that the rows
 take turns over a sweep. Every image still held at the end of a test is read
@@ -367,6 +377,22 @@ Tests
        no switch. After every switch ``CTX_STATUS``,
        ``STATUS`` and ``IRQ_STATUS`` bit 8 are checked, and the switch time
        is held to its limit
+   * - random preemption of JACC kernels (``preempt_jacc_random``)
+     - top
+     - both slots run generated JACC kernels, switched at random cycles
+       (every 60 to 1,000 cycles on average, by seed): JACC-mode walks over
+       random matrices (blocks of 0 to 15 rows, empty blocks, windows of 1
+       to 40 CSR rows inside the matrix, a few blocks with an infinite or
+       NaN entry) read out with random nops and spin loops between the
+       parts, pops up to two blocks ahead of the readouts, phases fed by
+       ``jacc.row`` after a walk has ended, sometimes with rows left in
+       the open bank, readouts without a block, shape changes between
+       phases, and ``fmul.h`` ops that raise flags and writes and reads of
+       the FP and JACC status anywhere. Half of the kernels end with a walk
+       still sending rows at ``done``. A slot switched to after its
+       ``done`` starts again fresh. Every bundle is checked in lock-step,
+       every image as above, and the stored readouts and scalars against
+       each kernel's uninterrupted model run
    * - preemption with waiting walk reads (``preempt_spmv_loads``)
      - top
      - the pipelined SpMV loop with a unit-stride load in its free LS slot
