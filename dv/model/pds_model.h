@@ -286,7 +286,9 @@ class Model {
   };
   static constexpr unsigned kContextRows = 41;
   static constexpr unsigned kContextRowBytes = 128;
-  bool context_image(unsigned slot, const std::vector<uint8_t>& seen, ContextImage& image) const;
+  // With read given, a field is placed by the design's bits only where they were read.
+  bool context_image(unsigned slot, const std::vector<uint8_t>& seen, ContextImage& image,
+                     const std::vector<uint8_t>* read = nullptr) const;
 
   // SHADOW PAGES
   // Host access at a page offset of a slot's page.

@@ -699,7 +699,8 @@ using Wide = unsigned __int128;
 
 class ImagePacker {
  public:
-  ImagePacker(Model::ContextImage& image, const std::vector<uint8_t>& seen) : image_(image), seen_(seen) {
+  ImagePacker(Model::ContextImage& image, const std::vector<uint8_t>& seen, const std::vector<uint8_t>* read)
+      : image_(image), seen_(seen), read_(read) {
     image_.bytes.assign(Model::kContextRows * Model::kContextRowBytes, 0);
     image_.mask.assign(image_.bytes.size(), 0);
     image_.fields.clear();
@@ -714,6 +715,14 @@ class ImagePacker {
   void zero(unsigned row, unsigned low, unsigned width, const std::string& name) { put(row, low, width, 0, name); }
   void choice(unsigned row, unsigned low, unsigned width, std::vector<uint64_t> values, const std::string& name) {
     image_.choices.push_back({{row, low, width, name}, std::move(values)});
+  }
+
+  // Whether every byte of a field of the design's image was read.
+  bool known(unsigned row, unsigned low, unsigned width) const {
+    if (!read_) return true;
+    for (size_t bit = static_cast<size_t>(row) * 1024 + low; bit < static_cast<size_t>(row) * 1024 + low + width; ++bit)
+      if (bit / 8 >= read_->size() || !(*read_)[bit / 8]) return false;
+    return true;
   }
 
   uint64_t seen(unsigned row, unsigned low, unsigned width) const {
@@ -736,6 +745,7 @@ class ImagePacker {
 
   Model::ContextImage& image_;
   const std::vector<uint8_t>& seen_;
+  const std::vector<uint8_t>* read_;
 };
 
 std::string named(const std::string& name, unsigned index) { return name + std::to_string(index); }
@@ -748,11 +758,12 @@ uint64_t reversed(uint64_t value, unsigned width) {
 
 }  // namespace
 
-bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, ContextImage& image) const {
+bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, ContextImage& image,
+                          const std::vector<uint8_t>* read) const {
   const std::shared_ptr<Context>& saved = image_[slot & 1];
   if (!saved) return false;
   const Context& c = *saved;
-  ImagePacker pack(image, seen);
+  ImagePacker pack(image, seen, read);
 
   // VECTOR REGISTERS
   for (unsigned v = 0; v < kNumVregs; ++v)
@@ -789,12 +800,12 @@ bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, Conte
     else if (invalid == 4) pack.choice(31, bank ? 544 : 534, 10, {1u << 9, 1u}, name);
   };
   // While a JACC-mode walk feeds, the rows added into a bank at the stop
-  // depend on timing. The design's own count in row 37 (read when its mode
-  // field reads back) then places them: the model's banks take the walk's
-  // next rows up to that count, as long as a bank is open for them, and the
+  // depend on timing. The design's own count in row 37, where it was read
+  // with the mode, then places them: the model's banks take the walk's next
+  // rows up to that count, as long as a bank is open for them, and the
   // block-end count and every bank must agree with it.
   bool walk_feeds = c.walk.mode == 2 && c.walk.started && !c.walk.ended_seen;
-  bool walk_placed = walk_feeds && pack.seen(37, 0, 2) == 2;
+  bool walk_placed = walk_feeds && pack.known(37, 0, 2) && pack.known(37, 256 + 128, 16) && pack.seen(37, 0, 2) == 2;
   uint64_t rows_added = c.walk_rows_fed, ends_added = c.walk.blocks_fed;
   if (walk_placed) {
     uint64_t seen_rows = pack.seen(37, 256 + 128, 16);
@@ -805,7 +816,18 @@ bool Model::context_image(unsigned slot, const std::vector<uint8_t>& seen, Conte
       ++ends_added;
     }
   }
-  if ((!walk_feeds || walk_placed) && j.closed.size() <= 2) {
+  // A block that has just closed with the readout register free may still
+  // be waiting in its bank for the copy at the stop, which the model makes
+  // at once. The image's own readout-full bit then puts it back into a
+  // closed bank, where the design resumes the copy.
+  bool copy_pending = j.readout_full && pack.known(31, 554, 1) && !pack.seen(31, 554, 1) &&
+                      (j.closed.empty() || (j.closed.size() == 1 && j.open.rows == 0));
+  if (copy_pending) {
+    j.closed.push_front(j.readout);
+    j.readout = JaccBlock();
+    j.readout_full = false;
+  }
+  if ((!walk_feeds || walk_placed) && pack.known(31, 512, 64) && j.closed.size() <= 2) {
     std::array<const JaccBlock*, 2> bank{};
     std::array<bool, 2> closed{};
     unsigned open = static_cast<unsigned>(pack.seen(31, 512, 1));

@@ -579,10 +579,11 @@ void Harness::start_read_back(ImageCheck& check) {
     check.reads.push_back(host.read_background(kVmBase + area + offset));
   };
   // The model places some fields by the design's own bits (the JACC open
-  // bank and copy order, the walk's mode, active bit and rows added into a
-  // bank, the streams' set-up flags), so those words go first and no
-  // compared field ever rests on a word that was not read.
-  const std::pair<unsigned, unsigned> keys[] = {{31, 16}, {37, 0}, {37, 5}, {37, 12}, {35, 10}, {35, 26}, {36, 10}, {36, 26}};
+  // bank, copy order and readout-full bit, the walk's mode, active bit and
+  // rows added into a bank, the streams' set-up flags), so those words go
+  // first and no compared field ever rests on a word that was not read.
+  const std::pair<unsigned, unsigned> keys[] = {{31, 16}, {31, 17}, {37, 0},  {37, 12},
+                                                {37, 5},  {35, 10}, {35, 26}, {36, 10}, {36, 26}};
   for (const auto& [row, word] : keys) read(row, word);
   for (unsigned row : rows) {
     for (unsigned word = kWords; word-- > 0;) {
@@ -634,7 +635,7 @@ bool Harness::compare_image(const ImageCheck& check) {
     return true;
   }
   pds::Model::ContextImage image;
-  if (!model_->context_image(check.slot, seen, image)) return fail(which + ": the model holds no saved state");
+  if (!model_->context_image(check.slot, seen, image, &read)) return fail(which + ": the model holds no saved state");
   // deliberate test bug: the expected PC of the image is one off
   if (options_.plant == "image-pc") image.bytes[40 * pds::Model::kContextRowBytes + 32] ^= 1;
   ++images_compared;

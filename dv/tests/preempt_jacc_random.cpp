@@ -211,6 +211,7 @@ class KernelBuilder {
   unsigned readout_register_ = 0, scalar_ = 0, fma_ = 0;
   uint32_t readouts_ = 0, results_ = 0;
   unsigned shape_ = 0;
+  bool walk_readable_ = true;    // no walk, or the last one has been popped past its end
 };
 
 void KernelBuilder::spin() {
@@ -243,6 +244,14 @@ void KernelBuilder::gap() {
 // FP-flag-raising ops and writes and reads of the FP and JACC status.
 void KernelBuilder::status_op() {
   ++counts_.status_ops;
+  // the walk's status and positions, once its end has been popped
+  if (walk_readable_ && h_.rng() % 10 == 0) {
+    R r = next_scalar();
+    size_t row = new_row();
+    rows_[row].slot[S0] = rdcfg(r, 7, 6 + static_cast<unsigned>(h_.rng() % 4));
+    store_scalar(row, r);
+    return;
+  }
   switch (h_.rng() % 8) {
     case 0:
     case 1: {
@@ -331,6 +340,7 @@ void KernelBuilder::walk_phase(const Walk& w, uint32_t read_limit) {
   rows_[new_row()].slot[S0] = cfgi(7, 5, w.end);
   maybe_status();
   rows_[new_row()].slot[S0] = cfgi(7, 0, 2);
+  walk_readable_ = false;
 
   unsigned parts = parts_of(shape_);
   uint32_t popped = 0, read_blocks = 0, part = 0;
@@ -375,6 +385,7 @@ void KernelBuilder::walk_phase(const Walk& w, uint32_t read_limit) {
   row = new_row();
   rows_[row].slot[S0] = csr_pop(r);
   store_scalar(row, r);
+  walk_readable_ = true;
   maybe_status();
   if (h_.rng() % 2) {
     for (unsigned field = 6; field <= 9; ++field) {
@@ -545,6 +556,12 @@ bool preempt_jacc_random(Harness& h) {
     words[slot] = builder.build(image);
     readouts[slot] = builder.readouts();
     results[slot] = builder.results();
+  }
+  // the programs, for a failure report
+  if (h.options().verbose) {
+    for (unsigned slot = 0; slot < 2; ++slot)
+      for (size_t w = 0; w < words[slot].size(); ++w)
+        std::printf("slot %u word 0x%04zx: %s\n", slot, w, disassemble(words[slot][w]).c_str());
   }
   if (!load_image(h, image)) return false;
   for (unsigned slot = 0; slot < 2; ++slot) {
