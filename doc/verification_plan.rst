@@ -60,6 +60,9 @@ The specification leaves these open, so they are not compared:
   written with a value the specification leaves undefined;
 - which JACC bank opens first. The open bank, and with both banks closed the
   bank to copy next, are taken from the image itself to place the banks;
+- whether a block that closed with the readout register free has been
+  copied into it at the stop. The model copies at once, so where the image
+  shows the register empty, that block is placed back into a closed bank;
 - the walk flag of the open JACC bank (bit 513);
 - a JACC sum that took an infinite or NaN entry, because its block reads
   out as NaN whatever the sum holds;
@@ -99,8 +102,9 @@ or more. The reads run in the background behind the test's own host
 accesses and are held while a write waits or a switch is in progress. When
 the slot is saved again first, only the words read by then are compared.
 Each read-back first reads the words that the model places fields by (the
-JACC open bank and copy order, the walk's mode, active bit and value-queue
-position, and the streams' set-up flags), so no compared field rests on a
+JACC open bank, copy order and readout-full bit, the walk's mode, active bit
+and value-queue position, and the streams' set-up flags), and a field is
+placed by them only where they were read, so no compared field rests on a
 word that was not read. It then starts at another row after row 31, so the
 rows take turns over a test, and each run's summary line gives the images read whole and
 the rows never read. The timed sweeps read a quarter of each image before
