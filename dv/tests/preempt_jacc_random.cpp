@@ -37,6 +37,7 @@ constexpr uint32_t kMarginMax = 3;           // rows of the matrix outside the w
 constexpr uint32_t kLengthMax = 15;
 constexpr uint32_t kFedBlocksMax = 10;
 constexpr uint64_t kRunLimit = 800000;
+constexpr uint64_t kStallLimit = 20000;      // no bundle issued, with no switch pending
 
 // REGISTERS
 // v1 to v7 are finite fed rows and v8 a row with a non-finite entry. v9 to
@@ -580,6 +581,8 @@ bool preempt_jacc_random(Harness& h) {
   SwitchOptions request;
   request.may_meet_done = true;
   unsigned refused = 0, drains = 0, reruns = 0;
+  bool fresh_launch = false;
+  std::array<uint64_t, 2> stalled{};       // cycles of each slot's turns with no bundle issued
   uint64_t dones = h.done_events, begin = h.cycle();
   if (!h.start_slot(first, false)) return false;
   started[first] = true;
@@ -600,24 +603,44 @@ bool preempt_jacc_random(Harness& h) {
       int next = -1;
       for (unsigned slot = 0; slot < 2; ++slot)
         if (h.image_expected(slot) || !started[slot]) next = static_cast<int>(slot);
+      // now and then a fresh START after the last done, a launch that must
+      // flush what the ended kernel left in JACC
+      bool fresh = next < 0 && !fresh_launch && h.rng() % 2;
+      if (fresh) {
+        next = static_cast<int>(h.rng() % 2);
+        fresh_launch = true;
+      }
       if (next < 0) break;
-      if (!h.start_slot(static_cast<unsigned>(next), false)) return false;
+      if (!h.start_slot(static_cast<unsigned>(next), fresh)) return false;
       started[next] = true;
       continue;
     }
     // once both kernels have ended, the one left runs to done
     if (ended[0] && ended[1]) {
-      if (!run_until_or_done(h, [] { return false; }, kRunLimit, "the last kernel's done")) return false;
+      auto stalled = [&] { return h.cycle() - h.last_issue_cycle > kStallLimit; };
+      if (!run_until_or_done(h, stalled, kRunLimit, "the last kernel's done")) return false;
+      if (h.kernel_running() && stalled()) {
+        return h.fail("slot " + std::to_string(h.active_slot()) + " issued no bundle for " + std::to_string(kStallLimit) +
+                      " cycles after pc " + hex_text(h.last_issue_pc) + " with no switch to stop it");
+      }
       continue;
     }
     // the first request comes early, so that short kernels are switched too
     uint64_t wait = 5 + h.rng() % (h.switch_log.empty() ? 200 : 2 * mean);
     uint64_t until = h.cycle() + wait;
+    uint64_t issues = h.issues, from = h.cycle();
+    unsigned running = h.active_slot();
     if (!run_until_or_done(h, [&] { return h.cycle() >= until; }, wait + 10, "the next PREEMPT")) return false;
     if (!h.kernel_running() || h.fault_events) continue;
+    stalled[running] = h.issues == issues ? stalled[running] + (h.cycle() - from) : 0;
+    if (stalled[running] > kStallLimit) {
+      return h.fail("slot " + std::to_string(running) + " issued no bundle in its last " +
+                    std::to_string(stalled[running]) + " cycles of running, after pc " + hex_text(h.last_issue_pc));
+    }
     SwitchRecord record;
     if (!h.preempt(&record, request)) return false;
     refused += record.refused;
+    if (!record.refused) started[record.to_slot] = true;
     if (!record.refused && drains < 2 && h.rng() % 12 == 0) {
       ++drains;
       if (!h.drain_image_checks()) return false;
@@ -635,8 +658,9 @@ bool preempt_jacc_random(Harness& h) {
                 c.stops_with_zero, c.status_ops, c.spins, c.left_walks, readouts[slot], results[slot]);
   }
   std::printf("preempt_jacc_random: PREEMPT every %llu cycles on average, %u refused at done, %u images drained whole, "
-              "%u kernels started again after their done\n",
-              static_cast<unsigned long long>(mean), refused, drains, reruns);
+              "%u kernels started again after their done, %s\n",
+              static_cast<unsigned long long>(mean), refused, drains, reruns,
+              fresh_launch ? "a fresh START at the end" : "no fresh START at the end");
   if (h.switch_log.empty()) return h.fail("no switch took place");
 
   // RESULTS
