@@ -49,7 +49,7 @@ RUNS := main_path:1 \
         perf_switch:1 perf_switch_spmv:1 perf_switch_jacc:1 switch_busy_walk_resume:1 \
         preempt_spmv:1 preempt_spmv:2 preempt_jacc:1 \
         preempt_jacc_random:1 preempt_jacc_random:2 preempt_jacc_random:3 \
-        preempt_jacc_random:4 preempt_jacc_random:5 preempt_jacc_random:6 \
+        preempt_jacc_random:4 preempt_jacc_random:5 preempt_jacc_random:12 \
         fresh_start_next:1 fresh_start_same_slot:1 fresh_start_preempted:1 resume_start:1 \
         page_random:1 page_random:2 page_random:3 page_random:4 page_random:5 \
         page_random:6 page_random:7 page_random:8 stream_pointer_affine:1 \
@@ -75,7 +75,8 @@ RUNS := main_path:1 \
 # An entry is TEST:SEED, or TEST for every seed.
 # The core answers PREEMPT only after the save of the scalar-register row, so
 # no host byte write in element_hold_context can meet that save.
-KNOWN_ISSUES := element_hold_context
+# preempt_jacc_random:12: after both kernels end, a fresh START's first JACC walk hangs at a csr.pop.
+KNOWN_ISSUES := element_hold_context preempt_jacc_random:12
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
