@@ -392,11 +392,15 @@ Tests
        ``jacc.row`` after a walk has ended, sometimes with rows left in
        the open bank, readouts without a block, shape changes between
        phases, and ``fmul.h`` ops that raise flags and writes and reads of
-       the FP and JACC status anywhere. Half of the kernels end with a walk
-       still sending rows at ``done``. A slot switched to after its
-       ``done`` starts again fresh. Every bundle is checked in lock-step,
-       every image as above, and the stored readouts and scalars against
-       each kernel's uninterrupted model run
+       the FP and JACC status anywhere, and of the walk status and
+       positions once the kernel has popped past a walk's end. Half of the
+       kernels end with a walk still sending rows at ``done``. A slot
+       switched to after its ``done`` starts again fresh, and half of the
+       runs end with a fresh ``START`` of one kernel after the last
+       ``done``. Every bundle is checked in lock-step, every image as
+       above, and the stored readouts and scalars against each kernel's
+       uninterrupted model run. A kernel that issues no bundle for 20,000
+       cycles of its turns fails the run
    * - preemption with waiting walk reads (``preempt_spmv_loads``)
      - top
      - the pipelined SpMV loop with a unit-stride load in its free LS slot

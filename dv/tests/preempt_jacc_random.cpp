@@ -543,9 +543,10 @@ std::vector<uint32_t> KernelBuilder::build(Image& image) {
 // ended, and status reads and writes between them. The host preempts the
 // running kernel at random cycles until both kernels have reached done. A
 // kernel whose slot is switched to after its done starts again fresh and is
-// finished by START at the end. Every bundle is checked in lock-step, every
-// saved image against the model, every readout and scalar stored against
-// each kernel's uninterrupted model run.
+// finished by START at the end, and now and then a fresh START runs one
+// kernel again after the last done. Every bundle is checked in lock-step,
+// every saved image against the model, every readout and scalar stored
+// against each kernel's uninterrupted model run.
 bool preempt_jacc_random(Harness& h) {
   h.set_base_core(false);
   Image image;
