@@ -78,8 +78,7 @@ RUNS := main_path:1 \
 # An entry is TEST:SEED, or TEST for every seed.
 # The core answers PREEMPT only after the save of the scalar-register row, so
 # no host byte write in element_hold_context can meet that save.
-# preempt_jacc_random:12: after both kernels end, a fresh START's first JACC walk hangs at a csr.pop.
-KNOWN_ISSUES := element_hold_context preempt_jacc_random:12
+KNOWN_ISSUES := element_hold_context
 
 # The same list for the second simulator's build, where it differs.
 KNOWN_ISSUES_SIM := $(KNOWN_ISSUES)
