@@ -184,19 +184,47 @@ build-trace:
 # the compiler takes many minutes over it in one piece. The runs are those of the test target,
 # with the same verdicts and known issues, and each also writes its data file, listed in
 # data.list for dv/cov/report.py. CI takes its Verilator verdicts from here.
-# The fast paths are compiled for size, as Verilator's own default is, because the model is too
-# large for the instruction cache. The runs took about 5 % less CPU time than at -O1, and at -O2
-# no less, for a build about a minute longer.
-COV     := build/cov/top
-OPT_COV := OPT_FAST=-Os OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# The model's fast paths are compiled twice, with the compiler's profile feedback. The first
+# binary counts its branches over one training run (COV_TRAIN), and the second is compiled
+# from those counts. The code of one clock edge is far larger than the instruction cache, and
+# the profile cut the CPU time of ten of the longest runs by 46 %. Code that the training run
+# never reached is compiled as without a profile. Only the machine code differs, so verdicts
+# and coverage data are those of a plain build. The testbench is compiled once, for size.
+COV         := build/cov/top
+COV_TRAIN   := preempt_random:2
+OPT_COV_TB  := OPT_FAST=-Os OPT_SLOW=-O0 OPT_GLOBAL=-O1
+OPT_COV_GEN := OPT_FAST="-O2 -fprofile-generate -fprofile-update=single" OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+               USER_LDFLAGS=-fprofile-generate
+OPT_COV_USE := OPT_FAST="-O2 -fprofile-use -fprofile-partial-training -Wno-missing-profile" OPT_SLOW=-O0 \
+               OPT_GLOBAL=-O1
+TB_OBJECTS  := $(notdir $(CPP_SRCS:.cpp=.o))
+train_test   = $(word 1,$(subst :, ,$(COV_TRAIN)))
+train_seed   = $(word 2,$(subst :, ,$(COV_TRAIN)))
+
+# $(call cov_compile,MAKE_ARGUMENTS), run from the repository root
+cov_compile = $(MAKE) --no-print-directory -C $(COV)/vl -f V$(TOP_MODULE).mk $(COMPILE_JOBS) $(1) >> $(COV)/build.log 2>&1 \
+  || { tail -n 40 $(COV)/build.log; exit 1; }
+
+# The model's fast objects are removed before each of its compiles, because a change of
+# OPT_FAST alone rebuilds nothing.
+cov_fast_clean = cd $(COV)/vl && find . -maxdepth 1 -name 'V$(TOP_MODULE)*.o' ! -name '*Slow*' -delete && \
+  rm -f V$(TOP_MODULE)__pch.h.fast.gch $(TB_BIN)
 
 .PHONY: build-cov test-cov
 
 build-cov: $(ROOT)/$(COV)/vl/$(TB_BIN)
 
+# The training run's verdict does not count, but a run that leaves no profile fails the build.
 $(ROOT)/$(COV)/vl/$(TB_BIN): $(addprefix $(ROOT)/,$(SV_SRCS) $(CPP_SRCS)) $(HEADERS)
 	@mkdir -p $(ROOT)/$(COV)
-	@cd $(ROOT) && $(call vl_build,$(COV)/vl,$(COV)/build.log,--coverage-line --coverage-user --output-split-cfuncs 1000,$(OPT_COV))
+	@cd $(ROOT) && verilator $(VL_SOURCES) --output-groups 8 --coverage-line --coverage-user --output-split-cfuncs 1000 \
+	  --Mdir $(COV)/vl > $(COV)/build.log 2>&1 || { tail -n 40 $(COV)/build.log; exit 1; }
+	@cd $(ROOT) && $(call cov_compile,$(OPT_COV_TB) $(TB_OBJECTS))
+	@cd $(ROOT) && rm -f $(COV)/vl/*.gcda && ($(cov_fast_clean)) && $(call cov_compile,$(OPT_COV_GEN))
+	@cd $(ROOT) && $(COV)/vl/$(TB_BIN) --test $(train_test) --seed $(train_seed) +verilator+seed+$(train_seed) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(COV)/train.dat > $(COV)/train.log 2>&1; \
+	  ls $(COV)/vl/*.gcda > /dev/null 2>&1 || { echo "training run $(COV_TRAIN) left no profile, see $(COV)/train.log"; exit 1; }
+	@cd $(ROOT) && ($(cov_fast_clean)) && $(call cov_compile,$(OPT_COV_USE))
 
 test-cov: build-cov
 	@cd $(ROOT) && rm -f $(COV)/data.list && \
