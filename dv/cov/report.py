@@ -221,10 +221,12 @@ def main():
         raise CheckError("the data holds no line coverage of the shipped RTL")
 
     # A shipped file with processes but no coverage points was not simulated by any testbench.
+    # Comments are left out, because a word in one is no process.
     unsimulated = []
     for source, line_hit, line_total, branch_hit, branch_total in rows:
         with open(source) as handle:
-            has_process = re.search(r"\balways(_ff|_comb|_latch)?\b", handle.read())
+            text = re.sub(r"//[^\n]*|/\*.*?\*/", "", handle.read(), flags=re.S)
+        has_process = re.search(r"\balways(_ff|_comb|_latch)?\b", text)
         if has_process and line_total == 0:
             unsimulated.append(source)
     line_percent = percent(totals[0], totals[1])
