@@ -8,7 +8,7 @@ interface pds_jacc_status_if;
   // that is zero and no block can close (closing, that op being a jacc.swap, and the CSR
   // walk's rows left or open_walk with a walk that has not ended are all false).
   // A jacc.row or jacc.swap may issue when ahead, plus that op if it is a jacc.swap and
-  // less its release if it is a jacc.rd, is at most two, so its block always finds a bank.
+  // less its release if it is a jacc.rd, is at most two, so its block finds a bank.
   logic        ro_full;     // the readout register holds a block
   logic [1:0]  blocks;      // ro_full plus closed banks that have taken all their rows
   logic [1:0]  ro_last;     // last part of the block in the readout register
