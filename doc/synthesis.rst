@@ -334,71 +334,71 @@ output, max      period less the earliest setup required time at the loads outsi
 output, min      the latest hold required time at those loads, negated
 ================ ===============================================================================
 
-The bits of a port share its worst figure. A port that the whole design leaves untimed (tied off, or read by nothing that is timed) gets 0 for both delays. The layout SDC has no timing exceptions. The tables were made on commit ``5caebbb``, with ``rst_ni`` timed (on two threads, beside other jobs). The tables made before the constraints timed the reset gave every unit's ``rst_ni`` 0 for both delays. On ``42b40e4`` the reset arrived at 1,028 ps (max) and 151 to 153 ps (min) in twelve units, behind the buffers that synthesis put in ``pds_top``, and at 900 ps and 60 ps in the load-store unit, which it reaches unbuffered. The tables leave out the wire between two units and the clock skew between them, so a joined layout still needs a timing of the whole.
+The bits of a port share its worst figure. A port that the whole design leaves untimed (tied off, or read by nothing that is timed) gets 0 for both delays. The layout SDC has no timing exceptions. The tables were made on commit ``f26d52a``, with ``rst_ni`` timed (on three threads, beside other jobs). The reset arrives at 1,013 ps (max) and 141 ps (min) in twelve units, behind the buffers that synthesis put in ``pds_top``, and at 900 ps and 60 ps in the load-store unit, which it reaches unbuffered. The tables leave out the wire between two units and the clock skew between them, so a joined layout still needs a timing of the whole.
 
 Reset paths
 ~~~~~~~~~~~
 
-``make pnr-reset`` times the netlist of ``make pnr-ports`` in OpenSTA, with the same constraints and corner, and reports the worst setup and hold path from the ``rst_ni`` port through each unit's own ``rst_ni``. It fails when a unit has no timed reset path. On commit ``42b40e4`` every unit meets. Its run on the netlist of ``5caebbb`` was ended by the machine's memory limit while twelve layouts ran beside it, so the figures below are of ``42b40e4``:
+``make pnr-reset`` times the netlist of ``make pnr-ports`` in OpenSTA, with the same constraints and corner, and reports the worst setup and hold path from the ``rst_ni`` port through each unit's own ``rst_ni``. It fails when a unit has no timed reset path. On commit ``f26d52a`` every unit meets:
 
 ========== ========== ========
 Unit       Setup      Hold
 ========== ========== ========
-pds_agu    +1,262 ps  +241 ps
-pds_decode +1,288 ps  +177 ps
-pds_ctx    +1,439 ps  +179 ps
-pds_ctrl   +545 ps    +248 ps
-pds_scalar +1,468 ps  +177 ps
-pds_dma    +440 ps    +193 ps
-pds_csr    +1,103 ps  +251 ps
-pds_jacc   +1,167 ps  +186 ps
-pds_fetch  +1,351 ps  +179 ps
-pds_vlsu   +382 ps    +111 ps
-pds_vrf    +1,331 ps  +178 ps
-pds_valu   +1,596 ps  +181 ps
-pds_vfma   +1,068 ps  +248 ps
+pds_agu    +1,100 ps  +238 ps
+pds_decode +1,422 ps  +201 ps
+pds_ctx    +1,589 ps  +165 ps
+pds_ctrl   +616 ps    +232 ps
+pds_scalar +1,362 ps  +190 ps
+pds_dma    +596 ps    +198 ps
+pds_csr    +1,251 ps  +208 ps
+pds_jacc   +1,135 ps  +176 ps
+pds_fetch  +1,371 ps  +170 ps
+pds_vlsu   +407 ps    +153 ps
+pds_vrf    +1,228 ps  +165 ps
+pds_valu   +1,592 ps  +165 ps
+pds_vfma   +1,390 ps  +176 ps
 ========== ========== ========
 
-The latest reset path ends at a bank request register of the load-store unit (``g_bank[15].u_bank.wdata_q``), after 40 cells inside the unit. The synthesis report of that run, with wire loads by fan-out, fails 160 endpoints of this kind from ``rst_ni`` (bank request registers ``wdata_q``, worst -109 ps in ``g_bank[10]``). These figures rest on ideal wires and clock. Only a layout of the load-store unit with the present tables can show the reset paths after placement, and none has been run.
+The latest reset path ends at a bank request register of the load-store unit (``g_bank[1].u_bank.wdata_q``). The synthesis report of that run, with wire loads by fan-out, fails 87 endpoints of this kind from ``rst_ni`` (bank request registers ``wdata_q``, worst -57 ps in ``g_bank[1]``). These figures rest on ideal wires and clock. Only a routed layout of the load-store unit can show the reset paths after placement, and none exists.
 
 Results
 ~~~~~~~
 
-Every unit but the load-store unit was laid out on commit ``5caebbb`` with the port tables of that commit, in which ``rst_ni`` is timed. Six layouts ran side by side on two threads each, then the other six. JACC, the CSR walk engine and host control changed after that commit, with the rewind of a JACC-mode walk at a switch, so their rows below are of their RTL before it, and the port tables of their changed interfaces are stale.
+Every unit but the load-store unit was laid out on commit ``f26d52a`` with the port tables of that commit, in which ``rst_ni`` is timed. Three layouts ran side by side on two threads each, each unit followed by its equivalence check, beside a run of CI and the load-store unit's layout.
 
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
 Unit       Commit    Cells   Macros Area (um2) Setup WC  Hold WC Setup BC  Hold BC DRC Time     Threads Result
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
-pds_agu    5caebbb   56,475  0      7,079      +564 ps   +29 ps  +1,316 ps +32 ps  0   2.3 min  2       pass
-pds_decode 5caebbb   10,558  0      1,219      +447 ps   +40 ps  +562 ps   +23 ps  0   1.0 min  2       pass
-pds_ctx    5caebbb   5,739   0      684        +1,380 ps +73 ps  +1,492 ps +34 ps  0   0.9 min  2       pass
-pds_ctrl   5caebbb   21,347  0      2,787      +485 ps   +47 ps  +537 ps   +34 ps  0   1.3 min  2       pass
-pds_scalar 5caebbb   28,551  0      3,593      +324 ps   +18 ps  +715 ps   +26 ps  0   1.8 min  2       pass
-pds_dma    5caebbb   55,284  0      7,897      +447 ps   +44 ps  +502 ps   +24 ps  0   2.1 min  2       pass
-pds_csr    5caebbb   177,568 0      24,213     +712 ps   +43 ps  +1,112 ps +27 ps  0   5.5 min  2       pass
-pds_jacc   5caebbb   225,157 0      29,139     +672 ps   +47 ps  +1,318 ps +13 ps  0   9.7 min  2       pass
-pds_fetch  5caebbb   32,886  8      26,891     +716 ps   +91 ps  +1,017 ps +23 ps  0   2.7 min  2       pass
+pds_agu    f26d52a   53,765  0      6,832      +646 ps   +30 ps  +1,362 ps +33 ps  0   1.7 min  2       pass
+pds_decode f26d52a   10,613  0      1,223      +324 ps   +41 ps  +443 ps   +30 ps  0   0.7 min  2       pass
+pds_ctx    f26d52a   5,740   0      683        +1,407 ps +68 ps  +1,518 ps +35 ps  0   0.5 min  2       pass
+pds_ctrl   f26d52a   21,364  0      2,787      +529 ps   +47 ps  +602 ps   +34 ps  0   0.9 min  2       pass
+pds_scalar f26d52a   28,157  0      3,575      +359 ps   +31 ps  +742 ps   +28 ps  0   8.5 min  2       pass
+pds_dma    f26d52a   56,373  0      7,949      +462 ps   +51 ps  +551 ps   +29 ps  0   6.0 min  2       pass
+pds_csr    f26d52a   177,200 0      24,352     +770 ps   +42 ps  +1,166 ps +28 ps  0   3.6 min  2       pass
+pds_jacc   f26d52a   221,424 0      28,807     +685 ps   +53 ps  +1,172 ps +19 ps  0   16.1 min 2       pass
+pds_fetch  f26d52a   33,924  8      27,022     +582 ps   +84 ps  +980 ps   +38 ps  0   5.0 min  2       pass
 pds_vlsu   6106aa5           64                -517 ps                                          4       failed
-pds_vrf    5caebbb   204,178 0      25,341     +427 ps   +47 ps  +782 ps   +40 ps  0   11.3 min 2       pass
-pds_valu   5caebbb   292,279 0      36,431     +420 ps   +40 ps  +1,466 ps +13 ps  0   9.7 min  2       pass
-pds_vfma   5caebbb   296,694 0      38,416     +191 ps   +39 ps  +1,514 ps +13 ps  0   8.5 min  2       pass
+pds_vrf    f26d52a   205,526 0      25,827     +446 ps   +45 ps  +800 ps   +37 ps  0   18.8 min 2       pass
+pds_valu   f26d52a   291,278 0      36,325     +530 ps   +37 ps  +1,556 ps +13 ps  0   16.3 min 2       pass
+pds_vfma   f26d52a   293,106 0      38,016     +237 ps   +38 ps  +1,286 ps +12 ps  0   15.0 min 2       pass
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
 
 Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow on the threads given, with the other layouts of its group beside it.
 
-Every unit but the load-store unit passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner, with no port or endpoint left unconstrained. The smallest margins are the FMA slot's setup at the slow corner (+191 ps) and the hold of JACC and the ALU and FMA slots at the fast corner (+13 ps). In every layout the flow buffered ``rst_ni`` inside the unit and timed it with the other inputs. In the layouts of ``127ded9`` we read the worst paths from ``rst_ni`` out of the routed database in OpenROAD by hand (not a make target): the address generators at +1,064 ps setup and +101 ps hold (slow corner), and the DMA at +397 ps and +75 ps, where the latest is the reset-gated vector-memory request (``vm.req``). This was not repeated on ``5caebbb``.
+Every unit but the load-store unit passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner, with no port or endpoint left unconstrained. The smallest margins are the FMA slot's setup at the slow corner (+237 ps) and the hold of the FMA and ALU slots at the fast corner (+12 ps and +13 ps). In every layout the flow buffered ``rst_ni`` inside the unit and timed it with the other inputs. In the layouts of ``127ded9`` we read the worst paths from ``rst_ni`` out of the routed database in OpenROAD by hand (not a make target): the address generators at +1,064 ps setup and +101 ps hold (slow corner), and the DMA at +397 ps and +75 ps, where the latest is the reset-gated vector-memory request (``vm.req``). This was not repeated on later commits.
 
-The load-store unit (``pds_vlsu``) failed after two attempts, and it is listed as a known issue with its best figure. Both attempts were made on this RTL, at 50 % utilization, on four threads, and with the port tables made before those of ``6106aa5``, which move some of its port delays by up to 1.3 ns. The first left the 64 vector-memory macros to the flow's macro placer (11 minutes on one thread) and was stopped by us after the clock tree's timing repair, at -517 ps setup at the slow corner (-282 ns total, 1,566 failing endpoints), because we expected a hand placement to do better. The second placed the macros by a script in two flanks, one bank to four adjacent columns, and reached -615 ps after the clock tree. Its global routing then failed on congestion: 28,996 nets had to cross the strip between the flanks, which holds 23,708 tracks, and half the die was over capacity. So -517 ps, before routing, is the best figure, and no figure after routing exists. An earlier attempt, at 40 % utilization on an older RTL, was stopped after global placement.
+The load-store unit (``pds_vlsu``) failed after three attempts, and it is listed as a known issue with its best figure. The first two were made on older RTL, at 50 % utilization, on four threads, and with the port tables made before those of ``6106aa5``, which move some of its port delays by up to 1.3 ns. The first left the 64 vector-memory macros to the flow's macro placer (11 minutes on one thread) and was stopped by us after the clock tree's timing repair, at -517 ps setup at the slow corner (-282 ns total, 1,566 failing endpoints), because we expected a hand placement to do better. The second placed the macros by a script in two flanks, one bank to four adjacent columns, and reached -615 ps after the clock tree. Its global routing then failed on congestion: 28,996 nets had to cross the strip between the flanks, which holds 23,708 tracks, and half the die was over capacity. Of these two, -517 ps before routing is the best figure. An earlier attempt, at 40 % utilization on an older RTL, was stopped after global placement.
 
-The misses are real paths, not unbuffered nets:
+The misses of those two attempts are real paths, not unbuffered nets:
 
 - The CSR line row input (``csr_line.row``, whose port delay is 2,420 ps of the 3,000 ps period) runs through the bank arbiter to the address pins of its bank's macros. The macro placer spread one bank's four macros up to 580 um apart, and the last gate then drives a long wire into a macro pin. Before repair this path was at -2.0 ns.
 - The scheduler's pick (``lane_half_q`` to ``req_wdata_q``, about 37 logic levels) misses by 53 ps already in run O, and by 1.3 to 3.4 ns once placed.
 - After the clock tree the worst path ran from the scheduler's ``head_q`` to the ``status.age_hold`` output. Its launch clock latency (926 ps) is larger than the miss, because the port delays are taken against an ideal clock (see Port delays).
 
-The configuration keeps 50 % utilization for the unit. No routed netlist exists, so ``make equiv-unit-vlsu`` was not run.
+The configuration keeps 50 % utilization for the unit.
 
-Since these runs the load-store unit has gained a bank request register in front of every macro pin, a host byte write that holds only its element, and a scheduler in two phases (a pick window of four ops and a retire queue of eight). Decode, host control and the DMA changed their interfaces with it. No synthesis of the unit alone, layout or equivalence check has been run on that RTL, and the figures above are of the RTL before it. The present port tables and reset paths (see Port delays) are of that RTL.
+Since these runs the load-store unit has gained a bank request register in front of every macro pin, a host byte write that holds only its element, and a scheduler in two phases (a pick window of four ops and a retire queue of eight). A third attempt was made on that RTL, as it stands in ``7a33eb9``, with port tables made by ``make pnr-ports`` on that commit (not committed), the flow's macro placer, 50 % utilization and three threads. Detailed placement ended at -1,213 ps setup at the slow corner. The clock tree's timing repair then reached -16 ps (-212 ps total). Global routing started with 838,182 tracks of overflow on 692,775 gcell edges and was stopped at its seventh extra iteration, at 817,685, when the machine's disk filled. Run again from the start, the repair after the clock tree reached +5 ps with no failing endpoint, and the machine's memory limit then ended the process before it wrote its database. So +5 ps after the clock tree is the best figure, no global route has finished, and the congestion that stopped the second attempt is still there. No routed netlist exists, so ``make equiv-unit-vlsu`` was not run.
 
 Equivalence
 -----------
@@ -408,19 +408,19 @@ Equivalence
 ========== ========= ================== ===== ============
 Unit       Commit    x of the reference Time  Result
 ========== ========= ================== ===== ============
-pds_agu    5caebbb   don't care         17 s  proved
-pds_decode 5caebbb   don't care         5 s   proved
-pds_ctx    5caebbb   don't care         3 s   proved
-pds_ctrl   5caebbb   don't care         10 s  proved
-pds_scalar 5caebbb   free               19 s  proved
-pds_dma    5caebbb   don't care         29 s  proved
-pds_csr    5caebbb   don't care         70 s  proved
-pds_jacc   5caebbb   don't care         100 s proved
-pds_fetch  5caebbb   free               11 s  proved
+pds_agu    f26d52a   don't care         15 s  proved
+pds_decode f26d52a   don't care         4 s   proved
+pds_ctx    f26d52a   don't care         2 s   proved
+pds_ctrl   f26d52a   don't care         49 s  proved
+pds_scalar f26d52a   free               91 s  proved
+pds_dma    f26d52a   don't care         202 s proved
+pds_csr    f26d52a   don't care         49 s  proved
+pds_jacc   f26d52a   don't care         83 s  proved
+pds_fetch  f26d52a   free               7 s   proved
 pds_vlsu                                      not run
-pds_vrf    5caebbb   don't care         50 s  proved
-pds_valu   5caebbb   don't care         111 s proved
-pds_vfma   5caebbb   don't care         150 s proved
+pds_vrf    f26d52a   don't care         116 s proved
+pds_valu   f26d52a   don't care         86 s  proved
+pds_vfma   f26d52a   don't care         126 s proved
 ========== ========= ================== ===== ============
 
 Every check was made by ``make equiv-unit-<unit>`` on the routed netlist of the run of the same unit under Layout and compared the unit's shell. The references of the scalar slots and fetch name no open value, so their x values were left free. Every other reference names an x constant, an x index or a parallel case, so those jobs took an x of the reference as don't care. For the ALU and FMA slots the only such finding is a guarded read of a register-file port above the last one. Fetch's eight program-memory macros were compared at their pins.
@@ -437,7 +437,7 @@ Gate level
 
 We measured the build on one unit first. The address generator (``pds_agu``, 33,555 cells) took under a second to compile and run in the four-state simulator and 9 s to build two-state, so both checks were run on the whole netlist.
 
-We ran both checks on two netlists. The first is that of ``make pnr-ports`` on the RTL of ``6106aa5`` (1,599,181 cells, 207,654 registers, the units kept in place). The second is the flat netlist of run O (``GATE_NETLIST=build/synth/pds_top.v``), on the RTL with the host control changes but before the decode fix of a ``cfgi`` without its extension word in S1. Both times are on a machine loaded with layout runs. Once the reset was timed, we ran ``make gate-reset`` again on the netlist of ``make pnr-ports`` on commit ``42b40e4`` (1,644,959 cells, 210,752 registers), and did not run ``gate-main-path`` on it. Both checks passed on the netlist of ``make pnr-ports`` on ``5caebbb``.
+We ran both checks on two netlists. The first is that of ``make pnr-ports`` on the RTL of ``6106aa5`` (1,599,181 cells, 207,654 registers, the units kept in place). The second is the flat netlist of run O (``GATE_NETLIST=build/synth/pds_top.v``), on the RTL with the host control changes but before the decode fix of a ``cfgi`` without its extension word in S1. Both times are on a machine loaded with layout runs. Once the reset was timed, we ran ``make gate-reset`` again on the netlist of ``make pnr-ports`` on commit ``42b40e4`` (1,644,959 cells, 210,752 registers), and did not run ``gate-main-path`` on it. Both checks passed on the netlists of ``make pnr-ports`` on ``5caebbb`` and on ``f26d52a``.
 
 ============ ======================= ============================================ ==============================
 Netlist      Target                  Result                                       Time
@@ -449,6 +449,8 @@ run O        ``make gate-main-path`` pass, 4,175 cycles, 96 bundles and 70 write
 42b40e4      ``make gate-reset``     pass, every control output known after reset not timed on its own
 5caebbb      ``make gate-reset``     pass, every control output known after reset not timed on its own
 5caebbb      ``make gate-main-path`` pass, 4,383 cycles, 96 bundles and 70 writes not timed on its own
+f26d52a      ``make gate-reset``     pass, every control output known after reset not timed on its own
+f26d52a      ``make gate-main-path`` pass, 4,383 cycles, 96 bundles and 70 writes not timed on its own
 ============ ======================= ============================================ ==============================
 
 A copy of the reset testbench that never asserts ``rst_ni`` failed, with the handshake outputs unknown, so the check can fail. No planted difference between the netlist and the RTL was run through ``gate-main-path``. The netlist drives the bus models there, so a netlist that moves wrong data also fails the test's own compares of the memories and of the AXI writes.
