@@ -55,16 +55,6 @@ const char* const kWorkDir = "build/top/jacc_bank_wait";
 
 using JaccRow = std::array<uint16_t, 10>;
 
-// Subnormal, large, zero and ordinary finite fp16 entries.
-uint16_t random_entry(std::mt19937_64& rng) {
-  switch (rng() % 6) {
-    case 0: return static_cast<uint16_t>((rng() & 0x8000) | (rng() & 0x3FF));
-    case 1: return static_cast<uint16_t>((rng() & 0x8000) | (25 + rng() % 6) << 10 | (rng() & 0x3FF));
-    case 2: return 0;
-    default: return static_cast<uint16_t>((rng() & 0x8000) | (1 + rng() % 30) << 10 | (rng() & 0x3FF));
-  }
-}
-
 // BLOCKS
 // Blocks in JACC order, each a list of rows. An empty block has none.
 using Blocks = std::vector<std::vector<JaccRow>>;
@@ -74,7 +64,7 @@ Blocks random_blocks(Harness& h, const std::vector<uint32_t>& lengths) {
   for (uint32_t length : lengths) {
     std::vector<JaccRow> rows(length);
     for (JaccRow& row : rows)
-      for (uint16_t& entry : row) entry = random_entry(h.rng);
+      for (uint16_t& entry : row) entry = random_jacc_entry(h.rng);
     blocks.push_back(rows);
   }
   return blocks;
@@ -87,7 +77,7 @@ void add_fed_rows(Harness& h, Image& image, const Blocks& blocks, uint32_t addre
   for (const auto& block : blocks) {
     for (const JaccRow& row : block) {
       uint32_t base = address + 64 * k++;
-      for (unsigned e = 0; e < 32; ++e) image.put16(base + 2 * e, e < 10 ? row[e] : random_entry(h.rng));
+      for (unsigned e = 0; e < 32; ++e) image.put16(base + 2 * e, e < 10 ? row[e] : random_jacc_entry(h.rng));
     }
   }
   image.touch(address, address + 64 * k);
@@ -457,7 +447,7 @@ std::vector<uint32_t> build_other() {
 }
 
 void add_other(Harness& h, Image& image) {
-  for (uint32_t a = 0; a < 192; a += 2) image.put16(kOther + a, random_entry(h.rng));
+  for (uint32_t a = 0; a < 192; a += 2) image.put16(kOther + a, random_jacc_entry(h.rng));
   image.touch(kOther, kOther + 192);
   add_garbage(image, kOther + 256, kOtherBytes - 256);
 }

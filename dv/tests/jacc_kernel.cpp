@@ -56,23 +56,12 @@ struct Walk {
   uint32_t walked_jacc_rows() const { return pointer[std::min<uint32_t>(error_block, lengths.size())]; }
 };
 
-// Subnormal, large, zero and ordinary fp16 entries, so that products span
-// the whole accumulator range.
-uint16_t random_entry(std::mt19937_64& rng) {
-  switch (rng() % 6) {
-    case 0: return static_cast<uint16_t>((rng() & 0x8000) | (rng() & 0x3FF));
-    case 1: return static_cast<uint16_t>((rng() & 0x8000) | (25 + rng() % 6) << 10 | (rng() & 0x3FF));
-    case 2: return 0;
-    default: return static_cast<uint16_t>((rng() & 0x8000) | (1 + rng() % 30) << 10 | (rng() & 0x3FF));
-  }
-}
-
 void fill_walk(Harness& h, Walk& walk) {
   walk.pointer = {0};
   for (uint32_t length : walk.lengths) walk.pointer.push_back(walk.pointer.back() + length);
   walk.rows.resize(walk.pointer.back());
   for (JaccRow& row : walk.rows)
-    for (uint16_t& entry : row) entry = random_entry(h.rng);
+    for (uint16_t& entry : row) entry = random_jacc_entry(h.rng);
 }
 
 void add_walk(Image& image, const Walk& walk) {

@@ -34,15 +34,6 @@ constexpr uint32_t kOtherBlocks = 3;
 
 constexpr uint32_t kWalkBlocks = 32;          // four passes of the readout loop
 
-uint16_t random_entry(std::mt19937_64& rng) {
-  switch (rng() % 6) {
-    case 0: return static_cast<uint16_t>((rng() & 0x8000) | (rng() & 0x3FF));
-    case 1: return static_cast<uint16_t>((rng() & 0x8000) | (25 + rng() % 6) << 10 | (rng() & 0x3FF));
-    case 2: return 0;
-    default: return static_cast<uint16_t>((rng() & 0x8000) | (1 + rng() % 30) << 10 | (rng() & 0x3FF));
-  }
-}
-
 // Block lengths of the throughput batch, with an empty block after every
 // 16th.
 std::vector<uint32_t> walk_lengths(uint32_t blocks) {
@@ -58,7 +49,7 @@ std::vector<uint32_t> walk_lengths(uint32_t blocks) {
 
 Image make_image(Harness& h, const std::vector<uint32_t>& lengths) {
   Image image;
-  for (uint32_t a = 0; a < 384 * kFedBlocks; a += 2) image.put16(kFedRows + a, random_entry(h.rng));
+  for (uint32_t a = 0; a < 384 * kFedBlocks; a += 2) image.put16(kFedRows + a, random_jacc_entry(h.rng));
   image.touch(kFedRows, kFedRows + 384 * kFedBlocks);
   image.touch(kFedOut, kFedOut + 256 * kFedBlocks);
 
@@ -66,7 +57,7 @@ Image make_image(Harness& h, const std::vector<uint32_t>& lengths) {
   for (uint32_t length : lengths) pointer.push_back(pointer.back() + length);
   for (size_t r = 0; r < pointer.size(); ++r) image.put32(kWalkRowPtr + 4 * static_cast<uint32_t>(r), pointer[r]);
   image.touch(kWalkRowPtr, kWalkRowPtr + 4 * static_cast<uint32_t>(pointer.size()));
-  for (uint32_t a = 0; a < 20 * pointer.back(); a += 2) image.put16(kWalkRows + a, random_entry(h.rng));
+  for (uint32_t a = 0; a < 20 * pointer.back(); a += 2) image.put16(kWalkRows + a, random_jacc_entry(h.rng));
   image.touch(kWalkRows, kWalkRows + 20 * pointer.back());
   uint32_t out_bytes = static_cast<uint32_t>(lengths.size()) << kOutShift;
   for (uint32_t a = 0; a < out_bytes; a += 2) image.put16(kWalkOut + a, 0xBEEF);
@@ -74,11 +65,11 @@ Image make_image(Harness& h, const std::vector<uint32_t>& lengths) {
   image.touch(kResults, kResults + 0x40);
 
   // kernel B: three fed rows, and a walk of three blocks of two rows
-  for (uint32_t a = 0; a < 192; a += 2) image.put16(kOtherRows + a, random_entry(h.rng));
+  for (uint32_t a = 0; a < 192; a += 2) image.put16(kOtherRows + a, random_jacc_entry(h.rng));
   image.touch(kOtherRows, kOtherRows + 192);
   for (uint32_t r = 0; r <= kOtherBlocks; ++r) image.put32(kOtherRowPtr + 4 * r, 2 * r);
   image.touch(kOtherRowPtr, kOtherRowPtr + 4 * (kOtherBlocks + 1));
-  for (uint32_t a = 0; a < 40 * kOtherBlocks; a += 2) image.put16(kOtherWalk + a, random_entry(h.rng));
+  for (uint32_t a = 0; a < 40 * kOtherBlocks; a += 2) image.put16(kOtherWalk + a, random_jacc_entry(h.rng));
   image.touch(kOtherWalk, kOtherWalk + 40 * kOtherBlocks);
   image.touch(kOtherOut, kOtherOut + 0x200);
   return image;

@@ -2,12 +2,24 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <random>
 #include <utility>
 #include <vector>
 
 #include "directed.h"
 
 namespace tb {
+
+// Subnormal, large, zero and ordinary finite fp16 entries for JACC rows, so
+// that products span the whole accumulator range.
+inline uint16_t random_jacc_entry(std::mt19937_64& rng) {
+  switch (rng() % 6) {
+    case 0: return static_cast<uint16_t>((rng() & 0x8000) | (rng() & 0x3FF));
+    case 1: return static_cast<uint16_t>((rng() & 0x8000) | (25 + rng() % 6) << 10 | (rng() & 0x3FF));
+    case 2: return 0;
+    default: return static_cast<uint16_t>((rng() & 0x8000) | (1 + rng() % 30) << 10 | (rng() & 0x3FF));
+  }
+}
 
 // Vector-memory contents built by a test. Each touched range is loaded by a
 // host DMA from a staging copy in AXI memory.
