@@ -3,7 +3,7 @@ import sys
 from pathlib import Path
 
 SECTIONS = ["cells", "area", "routed", "setup WC", "hold WC", "setup BC", "hold BC", "unconstrained", "end"]
-SLACK = re.compile(r"^\S+.*\s(-?[0-9]+\.[0-9]+)\s*(\((VIOLATED|MET)\))?\s*$")
+SLACK = re.compile(r"\s(-?[0-9]+(?:\.[0-9]+)?) \((VIOLATED|MET)\)\s*$")
 AREA = re.compile(r"Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization")
 
 
@@ -19,9 +19,20 @@ def read_sections(path):
     return sections
 
 
+# Only endpoint lines carry the MET or VIOLATED tag. A miss of less than 0.05 ps prints as
+# 0.0 (VIOLATED), so the tag decides the verdict and the figure only reports it.
 def worst_slack(lines):
-    slacks = [float(match.group(1)) for match in map(SLACK.match, lines) if match]
-    return min(slacks) if slacks else None
+    slacks = []
+    violated = False
+    for line in lines:
+        if "(MET)" not in line and "(VIOLATED)" not in line:
+            continue
+        match = SLACK.search(line)
+        if not match:
+            raise ValueError(line)
+        slacks.append(float(match.group(1)))
+        violated = violated or match.group(2) == "VIOLATED"
+    return (min(slacks), violated) if slacks else (None, False)
 
 
 def failing_endpoints(path):
@@ -73,11 +84,14 @@ def main():
     # TIMING
     slacks = {}
     for name in ("setup WC", "hold WC", "setup BC", "hold BC"):
-        slack = worst_slack(sections[name])
+        try:
+            slack, violated = worst_slack(sections[name])
+        except ValueError as error:
+            sys.exit(f"FAIL {unit}: unreadable slack in section {name} of {signoff}: {error}")
         if slack is None:
             sys.exit(f"FAIL {unit}: no endpoint in section {name} of {signoff}")
         slacks[name] = slack
-        if slack < 0:
+        if violated or slack < 0:
             problems.append(f"{name} slack {slack:.1f} ps")
     failing = failing_endpoints(paths)
     if sections["unconstrained"]:
