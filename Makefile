@@ -115,6 +115,7 @@ unit_shell_list = python3 $(UNIT_SHELL) $(SHIPPED_LIST) rtl/$(TOP).sv pds_$(1) $
 # Every unit is run even after one fails, and the target fails at the end.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at the flow with the ASAP7 platform" >&2; exit 1; }
+	@test -n "$(strip $(PNR_UNITS))" || { echo "PNR_UNITS names no unit to lay out" >&2; exit 1; }
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
 	done; $(MAKE) --no-print-directory pnr-summary; exit $$status
