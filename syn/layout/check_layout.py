@@ -42,7 +42,7 @@ def failing_endpoints(path):
         if line.startswith("## "):
             kind = line[3:].strip()
             counts[kind] = 0
-        elif kind and "(VIOLATED)" in line:
+        elif kind and "(VIOLATED)" in line and not line.rstrip().endswith("slack (VIOLATED)"):
             counts[kind] += 1
     return counts
 
@@ -94,6 +94,12 @@ def main():
         if violated or slack < 0:
             problems.append(f"{name} slack {slack:.1f} ps")
     failing = failing_endpoints(paths)
+    missing = [kind for kind in ("max WC", "min WC", "max BC", "min BC") if kind not in failing]
+    if missing:
+        sys.exit(f"FAIL {unit}: {paths} lacks the sections {', '.join(missing)}")
+    for kind, count in failing.items():
+        if count:
+            problems.append(f"{count} failing endpoints ({kind}) in {paths.name}")
     if sections["unconstrained"]:
         problems.append("constraints leave ports or endpoints untimed: " + "; ".join(sections["unconstrained"][:4]))
 
@@ -108,8 +114,8 @@ def main():
         ("hold_wc_ps", f"{slacks['hold WC']:.1f}"),
         ("setup_bc_ps", f"{slacks['setup BC']:.1f}"),
         ("hold_bc_ps", f"{slacks['hold BC']:.1f}"),
-        ("failing_setup_wc", failing.get("max WC", 0)),
-        ("failing_hold_bc", failing.get("min BC", 0)),
+        ("failing_setup_wc", failing["max WC"]),
+        ("failing_hold_bc", failing["min BC"]),
         ("drc", drc_count),
         ("open_nets", open_nets.group(1)),
         ("result", "fail" if problems else "pass"),
