@@ -41,7 +41,13 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
 
 # LOAD-STORE UNIT
+# The 64 vector-memory columns stand in a bottom and a top row (vlsu_macros.tcl), and the logic
+# fills the band of 420 um between them. The scheduler's pick spreads over the whole band and
+# crosses it from side to side on the horizontal layers (vlsu_route.tcl).
 ifeq ($(UNIT),vlsu)
-# At 40 % the macros fill a third of the core and the logic spreads thin between them.
-export CORE_UTILIZATION = 50
+export CORE_UTILIZATION =
+export CORE_AREA            = 2 2 764.534 757.460
+export DIE_AREA             = 0 0 766.534 759.460
+export MACRO_PLACEMENT_TCL  = $(LAYOUT_DIR)/vlsu_macros.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)/vlsu_route.tcl
 endif
