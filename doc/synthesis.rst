@@ -378,27 +378,37 @@ pds_dma    f26d52a   56,373  0      7,949      +462 ps   +51 ps  +551 ps   +29 p
 pds_csr    f26d52a   177,200 0      24,352     +770 ps   +42 ps  +1,166 ps +28 ps  0   3.6 min  2       pass
 pds_jacc   f26d52a   221,424 0      28,807     +685 ps   +53 ps  +1,172 ps +19 ps  0   16.1 min 2       pass
 pds_fetch  f26d52a   33,924  8      27,022     +582 ps   +84 ps  +980 ps   +38 ps  0   5.0 min  2       pass
-pds_vlsu   6106aa5           64                -517 ps                                          4       failed
+pds_vlsu   511fa8a           64     302,549    -440 ps                     -0.5 ps              4       failed
 pds_vrf    f26d52a   205,526 0      25,827     +446 ps   +45 ps  +800 ps   +37 ps  0   18.8 min 2       pass
 pds_valu   f26d52a   291,278 0      36,325     +530 ps   +37 ps  +1,556 ps +13 ps  0   16.3 min 2       pass
 pds_vfma   f26d52a   293,106 0      38,016     +237 ps   +38 ps  +1,286 ps +12 ps  0   15.0 min 2       pass
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
 
-Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow on the threads given, with the other layouts of its group beside it.
+Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow on the threads given, with the other layouts of its group beside it. The load-store unit's slacks are those of its global route, because its detailed routing did not finish (see Load-store unit).
 
 Every unit but the load-store unit passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner, with no port or endpoint left unconstrained. The smallest margins are the FMA slot's setup at the slow corner (+237 ps) and the hold of the FMA and ALU slots at the fast corner (+12 ps and +13 ps). In every layout the flow buffered ``rst_ni`` inside the unit and timed it with the other inputs. In the layouts of ``127ded9`` we read the worst paths from ``rst_ni`` out of the routed database in OpenROAD by hand (not a make target): the address generators at +1,064 ps setup and +101 ps hold (slow corner), and the DMA at +397 ps and +75 ps, where the latest is the reset-gated vector-memory request (``vm.req``). This was not repeated on later commits.
 
-The load-store unit (``pds_vlsu``) failed after three attempts, and it is listed as a known issue with its best figure. The first two were made on older RTL, at 50 % utilization, on four threads, and with the port tables made before those of ``6106aa5``, which move some of its port delays by up to 1.3 ns. The first left the 64 vector-memory macros to the flow's macro placer (11 minutes on one thread) and was stopped by us after the clock tree's timing repair, at -517 ps setup at the slow corner (-282 ns total, 1,566 failing endpoints), because we expected a hand placement to do better. The second placed the macros by a script in two flanks, one bank to four adjacent columns, and reached -615 ps after the clock tree. Its global routing then failed on congestion: 28,996 nets had to cross the strip between the flanks, which holds 23,708 tracks, and half the die was over capacity. Of these two, -517 ps before routing is the best figure. An earlier attempt, at 40 % utilization on an older RTL, was stopped after global placement.
+Load-store unit
+~~~~~~~~~~~~~~~
 
-The misses of those two attempts are real paths, not unbuffered nets:
+The load-store unit is the only unit whose size is set by its macros. Its 64 vector-memory columns (``fakeram7_2048x39``, 20.33 by 166.6 um, pins on one long edge) cover 217,000 um2, against about 59,000 um2 in its 490,000 standard cells. ``syn/layout/vlsu_macros.tcl`` places the columns in a bottom and a top row of 32. The columns stand in pairs whose pins face each other across a channel of 6 um, 1 um apart back to back, and the logic fills the band of 420 um between the rows. The core is given by its corners (762.5 by 755.5 um) rather than by a utilization.
 
-- The CSR line row input (``csr_line.row``, whose port delay is 2,420 ps of the 3,000 ps period) runs through the bank arbiter to the address pins of its bank's macros. The macro placer spread one bank's four macros up to 580 um apart, and the last gate then drives a long wire into a macro pin. Before repair this path was at -2.0 ns.
-- The scheduler's pick (``lane_half_q`` to ``req_wdata_q``, about 37 logic levels) misses by 53 ps already in run O, and by 1.3 to 3.4 ns once placed.
-- After the clock tree the worst path ran from the scheduler's ``head_q`` to the ``status.age_hold`` output. Its launch clock latency (926 ps) is larger than the miss, because the port delays are taken against an ideal clock (see Port delays).
+Most of the unit's wire belongs to the scheduler's pick, which chooses a row and the store data for each of the 64 columns from the 128 lanes of the four window ops. In a global placement of this floorplan the pick's cells spread evenly over the band and drive two thirds of the unit's horizontal wire, and about 17,000 nets cross a vertical line through the middle of the band. That nearly fills the band's horizontal tracks once the global router keeps a quarter of every layer in reserve, the flow's setting for ASAP7. At that reserve the global route overflowed on most gcell edges of the band while every edge kept free tracks, so for this unit the reserve is 10 % (``syn/layout/vlsu_route.tcl``, run just before global routing). Whether the wires fit is still decided by the detailed router and the layout check.
 
-The configuration keeps 50 % utilization for the unit.
+We laid the unit out on the RTL of ``53f3939`` with the configuration of ``511fa8a``, in the steps of ``make pnr-unit-vlsu`` on four threads, with the flow run up to the clock tree first and global routing run from that database with ``syn/layout/vlsu_route.tcl`` added. Every column pin has an access point. The figures, at the slow corner unless named:
 
-Since these runs the load-store unit has gained a bank request register in front of every macro pin, a host byte write that holds only its element, and a scheduler in two phases (a pick window of four ops and a retire queue of eight). A third attempt was made on that RTL, as it stands in ``7a33eb9``, with port tables made by ``make pnr-ports`` on that commit (not committed), the flow's macro placer, 50 % utilization and three threads. Detailed placement ended at -1,213 ps setup at the slow corner. The clock tree's timing repair then reached -16 ps (-212 ps total). Global routing started with 838,182 tracks of overflow on 692,775 gcell edges and was stopped at its seventh extra iteration, at 817,685, when the machine's disk filled. Run again from the start, the repair after the clock tree reached +5 ps with no failing endpoint, and the machine's memory limit then ended the process before it wrote its database. So +5 ps after the clock tree is the best figure, no global route has finished, and the congestion that stopped the second attempt is still there. No routed netlist exists, so ``make equiv-unit-vlsu`` was not run.
+================================ ================================================================
+Step                             Result
+================================ ================================================================
+placement                        302,549 um2 of design area, 53 % of the core
+clock tree                       balanced, latency 646 to 663 ps, skew 17 ps
+repair after the clock tree      setup +8 ps, hold met (+0.3 ps), no failing endpoint
+global route, 10 % reserve       2,048 tracks of overflow on 2,048 gcell edges, none short of tracks
+timing with the global route     setup -440 ps (total -155,778 ps), hold -0.5 ps at the fast corner
+detailed routing                 421,649 violations after its first pass, not finished
+================================ ================================================================
+
+The worst setup path with the global route's wires runs from the scheduler's ``slot_ready_q`` through the pick to a column's ``req_wdata_q``. The pick crosses the whole band between its window registers and the column request registers, and its logic depth (about 37 levels) already missed the synthesis report by 53 ps in run O. The placement estimate met this path, so the miss comes from the global route's detours and layers, which the repair after global routing did not win back. Closing it needs a shorter pick in the RTL, for example the lane match and the column choice in separate cycles, which changes the scheduler's timing and was not attempted. Detailed routing on four threads had not finished its first iteration after 15 minutes, and the run was stopped there for lack of time, so the unit has no routed netlist, its equivalence is not checked and ``make pnr-unit-vlsu`` still fails. The clock tree's insertion delay of about 650 ps counts in full against the port delays, which are taken with an ideal clock. The repair after the tree still met hold, and the timing with the global route misses it by 0.5 ps at the fast corner, from a DMA port address input to a bank address register.
 
 Equivalence
 -----------
@@ -463,6 +473,6 @@ Limitations
 - The unit runs give each port 20 % of the period, which hides the paths that cross units. The top-level run times them, and most of its misses cross units.
 - Synthesis does not time hold. Layout times and repairs it unit by unit (see Layout), and the units are not joined in one layout.
 - The equivalence check covers the routed units listed under Equivalence, not the joined design.
-- The load-store unit (with the 64 vector-memory macros) has no finished layout after two attempts. Its best figure is -517 ps setup at the slow corner, before routing.
-- The layout port delays come from a timing with ideal wires and clock, so the wire, the clock insertion delay and the clock skew between two units are not budgeted. In the load-store unit the launch latency of an output path (926 ps) was larger than that path's miss.
+- The load-store unit (with the 64 vector-memory macros) has no finished layout. Its best figure is -440 ps setup at the slow corner with the global route's wires, on the scheduler's pick (see Load-store unit).
+- The layout port delays come from a timing with ideal wires and clock, so the wire, the clock insertion delay and the clock skew between two units are not budgeted. The load-store unit's own clock tree has about 650 ps of insertion delay.
 - The gate-level run of ``main_path`` is two-state. Only the reset check runs the netlist with unknown values.
