@@ -1,6 +1,7 @@
 # The 64 vector-memory columns stand in a bottom and a top row of 32, with the logic in the band
 # between them. A column's pins lie on one long edge, so the columns go in pairs that face each
-# other across a channel, and their backs abut. The core area in config.mk sets the band.
+# other across a channel, with 1 um between the backs of two pairs. The core area in config.mk
+# sets the band.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
