@@ -378,13 +378,13 @@ pds_dma    f26d52a   56,373  0      7,949      +462 ps   +51 ps  +551 ps   +29 p
 pds_csr    f26d52a   177,200 0      24,352     +770 ps   +42 ps  +1,166 ps +28 ps  0   3.6 min  2       pass
 pds_jacc   f26d52a   221,424 0      28,807     +685 ps   +53 ps  +1,172 ps +19 ps  0   16.1 min 2       pass
 pds_fetch  f26d52a   33,924  8      27,022     +582 ps   +84 ps  +980 ps   +38 ps  0   5.0 min  2       pass
-pds_vlsu   511fa8a           64     302,549    -440 ps                     -0.5 ps              4       failed
+pds_vlsu   511fa8a   956,943 64     319,472    -252 ps   +61 ps  +752 ps   +14 ps  0            4/8     failed
 pds_vrf    f26d52a   205,526 0      25,827     +446 ps   +45 ps  +800 ps   +37 ps  0   18.8 min 2       pass
 pds_valu   f26d52a   291,278 0      36,325     +530 ps   +37 ps  +1,556 ps +13 ps  0   16.3 min 2       pass
 pds_vfma   f26d52a   293,106 0      38,016     +237 ps   +38 ps  +1,286 ps +12 ps  0   15.0 min 2       pass
 ========== ========= ======= ====== ========== ========= ======= ========= ======= === ======== ======= ======
 
-Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow on the threads given, with the other layouts of its group beside it. The load-store unit's slacks are those of its global route, because its layout was stopped before the sign-off reports (see Load-store unit).
+Every figure is from ``make pnr-unit-<unit>`` (the steps of ``make pnr``) on the commit given. Cells are the logic cells of the routed unit, buffers of the clock tree and of timing repair included, and fill, tap and decap cells left out. The area is the flow's design area, macros included. Slacks are the worst endpoint of each check at each corner after routing, with the parasitics of the routed wires. The time is that of synthesis and the whole flow on the threads given, with the other layouts of its group beside it. The load-store unit was run in parts and on four and then eight threads, so it has no time (see Load-store unit).
 
 Every unit but the load-store unit passes: all nets routed, no router DRC violation and no negative setup or hold slack at either corner, with no port or endpoint left unconstrained. The smallest margins are the FMA slot's setup at the slow corner (+237 ps) and the hold of the FMA and ALU slots at the fast corner (+12 ps and +13 ps). In every layout the flow buffered ``rst_ni`` inside the unit and timed it with the other inputs. In the layouts of ``127ded9`` we read the worst paths from ``rst_ni`` out of the routed database in OpenROAD by hand (not a make target): the address generators at +1,064 ps setup and +101 ps hold (slow corner), and the DMA at +397 ps and +75 ps, where the latest is the reset-gated vector-memory request (``vm.req``). This was not repeated on later commits.
 
@@ -406,10 +406,11 @@ repair after the clock tree      setup +8 ps, hold met (+0.3 ps), no failing end
 global route, 10 % reserve       2,048 tracks of overflow on 2,048 gcell edges, none short of tracks
 timing with the global route     setup -440 ps (total -155,778 ps), hold -0.5 ps at the fast corner
 detailed routing, 3 iterations   3,281 violations left, 0 antenna violations
-detailed routing, flow's limit   0 violations at the 21st of 64 iterations, then stopped
+detailed routing, flow's limit   0 violations at the 21st of 64 iterations
+sign-off                         setup -252 ps (1,294 ends), hold +61 ps, BC +752 and +14 ps
 ================================ ================================================================
 
-The worst setup path with the global route's wires runs from the scheduler's ``slot_ready_q`` through the pick to a column's ``req_wdata_q``. The pick crosses the whole band between its window registers and the column request registers, and its logic depth (about 37 levels) already missed the synthesis report by 53 ps in run O. The placement estimate met this path, so the miss comes from the global route's detours and layers, which the repair after global routing did not win back. Closing it needs a shorter pick in the RTL, for example the lane match and the column choice in separate cycles, which changes the scheduler's timing and was not attempted. Detailed routing was run twice more from the global route on eight threads. Cut to three iterations (``DETAILED_ROUTE_END_ITERATION=3``, 15 minutes) it left 3,281 violations, most of them end-of-line spacing, shorts and dead ends. With the flow's own limit of 64 iterations it reached no violation at the 21st, after about 40 minutes, so the wires of this floorplan fit. That run was then stopped for lack of time, in the router's own touch-up of nets at their slew or load limit, before the fill and the sign-off reports. So the unit has no routed netlist and no sign-off timing, its equivalence is not checked, and ``make pnr-unit-vlsu`` still fails, at the least on the setup miss above. The clock tree's insertion delay of about 650 ps counts in full against the port delays, which are taken with an ideal clock. The repair after the tree still met hold, and the timing with the global route misses it by 0.5 ps at the fast corner, from a DMA port address input to a bank address register.
+The worst setup path with the global route's wires runs from the scheduler's ``slot_ready_q`` through the pick to a column's ``req_wdata_q``. The pick crosses the whole band between its window registers and the column request registers, and its logic depth (about 37 levels) already missed the synthesis report by 53 ps in run O. The placement estimate met this path, so the miss comes from the global route's detours and layers, which the repair after global routing did not win back. Closing it needs a shorter pick in the RTL, for example the lane match and the column choice in separate cycles, which changes the scheduler's timing and was not attempted. Detailed routing was run twice more from the global route on eight threads. Cut to three iterations (``DETAILED_ROUTE_END_ITERATION=3``, 15 minutes) it left 3,281 violations. With the flow's own limit of 64 iterations it reached no violation at the 21st, and the flow then finished (51 minutes from the global route): every net routed, no DRC violation, and hold met at both corners, but 1,294 endpoints miss setup at the slow corner, by up to 252 ps. Of those, 878 are the pick's ``req_wdata_q``, 313 bank request registers and 89 the scheduler's lane state (``wait_q``, ``flight_q``, ``reading_q``). The worst runs from ``rst_ni``, which arrives at 900 ps by its port table, to ``flight_q``. ``make pnr-unit-vlsu`` therefore still fails, and ``make equiv-unit-vlsu`` was not run on the routed netlist for lack of time. The clock tree's insertion delay of about 650 ps counts in full against the port delays, which are taken with an ideal clock. The repair after the tree still met hold, and the timing with the global route misses it by 0.5 ps at the fast corner, from a DMA port address input to a bank address register.
 
 Equivalence
 -----------
@@ -474,6 +475,6 @@ Limitations
 - The unit runs give each port 20 % of the period, which hides the paths that cross units. The top-level run times them, and most of its misses cross units.
 - Synthesis does not time hold. Layout times and repairs it unit by unit (see Layout), and the units are not joined in one layout.
 - The equivalence check covers the routed units listed under Equivalence, not the joined design.
-- The load-store unit (with the 64 vector-memory macros) has no finished layout. Its detailed routing reached no violation, but the flow was stopped before its sign-off reports. Its best figure is -440 ps setup at the slow corner with the global route's wires, on the scheduler's pick (see Load-store unit).
+- The load-store unit (with the 64 vector-memory macros) routes with no DRC violation and meets hold, but misses setup at the slow corner by 252 ps on 1,294 endpoints, mostly the scheduler's pick (see Load-store unit). Its routed netlist has not been checked for equivalence.
 - The layout port delays come from a timing with ideal wires and clock, so the wire, the clock insertion delay and the clock skew between two units are not budgeted. The load-store unit's own clock tree has about 650 ps of insertion delay.
 - The gate-level run of ``main_path`` is two-state. Only the reset check runs the netlist with unknown values.
