@@ -359,7 +359,7 @@ pds_valu   +1,592 ps  +165 ps
 pds_vfma   +1,390 ps  +176 ps
 ========== ========== ========
 
-The latest reset path ends at a bank request register of the load-store unit (``g_bank[1].u_bank.wdata_q``). The synthesis report of that run, with wire loads by fan-out, fails 87 endpoints of this kind from ``rst_ni`` (bank request registers ``wdata_q``, worst -57 ps in ``g_bank[1]``). These figures rest on ideal wires and clock. Only a routed layout of the load-store unit can show the reset paths after placement, and none exists.
+The latest reset path ends at a bank request register of the load-store unit (``g_bank[1].u_bank.wdata_q``). The synthesis report of that run, with wire loads by fan-out, fails 87 endpoints of this kind from ``rst_ni`` (bank request registers ``wdata_q``, worst -57 ps in ``g_bank[1]``). These figures rest on ideal wires and clock. In the routed layout of the load-store unit (see Load-store unit) the worst setup path starts at ``rst_ni`` and misses by 252 ps.
 
 Results
 ~~~~~~~
